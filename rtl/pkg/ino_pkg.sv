@@ -1,0 +1,334 @@
+// ============================================================================
+// ino_pkg.sv : shared formats, latencies and derived constants
+// ============================================================================
+
+package ino_pkg;
+
+  // ==========================================================================
+  // Build limits
+  // ==========================================================================
+  localparam int MAX_PIXELS        = 2048;
+  localparam int MAX_IN_BANDS      = 256;
+  localparam int MAX_DET_BANDS     = 64;
+  localparam int MAX_LANES         = 8;
+  localparam int MAX_BLOCK_LINES   = 16;
+  localparam int MAX_WINDOW_BLOCKS = 8;
+  localparam int MAX_RING_ENTRIES  = MAX_WINDOW_BLOCKS + 2;
+
+  // ==========================================================================
+  // Number formats
+  // ==========================================================================
+  localparam int SAMPLE_W      = 16;  // sensor sample container
+  localparam int SAMPLE_BITS   = 14;  // significant bits of a sample
+  localparam int BEAT_SAMPLES  = 4;
+  localparam int BEAT_W        = SAMPLE_W * BEAT_SAMPLES;
+  localparam int X_W           = 16;  // binned sample, unsigned
+  localparam int MU_W          = 32;  // mean, unsigned 16.16
+  localparam int MU_FRAC       = 16;
+  localparam int Z_W           = 33;  // x - mu, signed 17.16
+  localparam int ZM_W          = 25;  // pixel mantissa of z
+  localparam int WM_W          = 24;  // W mantissa, signed
+  localparam int WE_W          = 8;   // W bank exponent, signed
+  localparam int MUL_W         = 25;  // score multiplier operand
+  localparam int ACC_W         = 56;  // exact dot product
+  localparam int YM_W          = 25;  // y mantissa, signed
+  localparam int D_W           = 48;  // score d, unsigned 32.16
+  localparam int D_FRAC        = 16;
+  localparam int STAT_W        = 48;  // ring values
+  localparam int STAT_LANES    = 4;   // values per ring word
+  localparam int TIME_W        = 64;
+  localparam int REC_W         = 128;
+  localparam int LINE_W        = 32;  // line counter
+  localparam int BLOCK_W       = 16;  // block counter
+  localparam int EPOCH_W       = 4;
+  localparam int PIX_W         = 11;  // pixel index in records
+  localparam int SHIFT_W       = 6;   // LOAD_SHIFT
+
+  // Transposer word: four binned samples and per-pixel status
+  localparam int TP_SAT_LSB    = 64;
+  localparam int TP_UNC_LSB    = 68;
+  localparam int TP_MASK_LSB   = 72;
+  localparam int TP_W          = 76;
+
+  // Coefficient words
+  localparam int W_WORD_W      = WM_W * 4;        // 96
+  localparam int RING_WORD_W   = STAT_W * STAT_LANES;  // 192
+
+  // Bus widths
+  localparam int AXIL_ADDR_W   = 16;
+  localparam int AXIL_DATA_W   = 32;
+  localparam int AXI_ADDR_W    = 32;
+  localparam int AXI_DATA_W    = 128;
+  localparam int AXI_ID_W      = 1;
+
+  // ==========================================================================
+  // Fixed latencies (cycles)
+  // ==========================================================================
+  // Every read through ino_edac_ram returns corrected data this many cycles
+  // after the request.
+  localparam int EDAC_RD_LAT   = 2;
+  // Ingest: accepted-line strobe after the last beat, and schedule cycle 0
+  // after the last beat. Every transposer write of the line is done by then.
+  localparam int ACC_LAT       = 2;
+  localparam int INGEST_LAT    = 10;
+  // Score path: W word 0 reaches lane 0 this long after the slot start,
+  // d leaves a lane this long after its norm phase ends, and the record tap
+  // follows d by RECF_LAT. The include decision follows d by EXCL_LAT.
+  localparam int LANE_BASE     = EDAC_RD_LAT + 1;
+  localparam int LANE_NORM_LAT = 8;
+  localparam int RECF_LAT      = 3;
+  localparam int EXCL_LAT      = 2;
+  // Feed: band b of slot q reaches lane 0 at q*SC + b*WPB + FEED_OUT_LAT
+  localparam int FEED_OUT_LAT  = 6;
+  // Scatter read-modify-write, read of word w to write of word w, plus one
+  localparam int SCAT_RMW_LAT  = 5;
+  // Score slot slack for the y ping-pong turnaround
+  localparam int SCORE_SLACK   = 4;
+  // Summary record after the last lane's record of the last slot
+  localparam int SUM_GAP       = 2;
+
+  // ==========================================================================
+  // Derived constants
+  // ==========================================================================
+  function automatic int ceil_div(input int num, input int den);
+    return (num + den - 1) / den;
+  endfunction
+
+  function automatic int max2(input int a, input int b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic int tri_entries(input int det_bands);
+    return det_bands * (det_bands + 1) / 2;
+  endfunction
+
+  function automatic int w_words(input int det_bands);
+    return ceil_div(tri_entries(det_bands), 4);
+  endfunction
+
+  function automatic int ring_words(input int det_bands);
+    return w_words(det_bands) + det_bands / 4;
+  endfunction
+
+  // Transposer words per band: largest over slots of the words that hold
+  // a slot's pixels
+  function automatic int words_per_band(input int lanes);
+    int worst;
+    worst = 0;
+    for (int s = 0; s < 4; s++) begin
+      worst = max2(worst, ceil_div(((s * lanes) % 4) + lanes, 4));
+    end
+    return worst;
+  endfunction
+
+  function automatic int slots_per_line(input int pixels, input int lanes);
+    return ceil_div(pixels, lanes);
+  endfunction
+
+  function automatic int score_term(input int det_bands);
+    return w_words(det_bands) + det_bands / 4 + SCORE_SLACK;
+  endfunction
+
+  function automatic int scatter_term(input int det_bands);
+    return ring_words(det_bands) + SCAT_RMW_LAT;
+  endfunction
+
+  function automatic int transposer_term(input int det_bands, input int lanes);
+    return det_bands * words_per_band(lanes) + FEED_OUT_LAT + 4;
+  endfunction
+
+  function automatic int slot_cycles(input int det_bands, input int lanes);
+    return max2(score_term(det_bands),
+                max2(scatter_term(det_bands), transposer_term(det_bands, lanes)));
+  endfunction
+
+  // Lane-local cycle of d, counted from the lane's slot start
+  function automatic int lane_d_cycle(input int det_bands);
+    return w_words(det_bands) + det_bands / 4 + LANE_NORM_LAT;
+  endfunction
+
+  // Scatter slot start, counted from the start of schedule slot ps + 2
+  function automatic int scatter_offset(input int det_bands, input int lanes);
+    return LANE_BASE + lane_d_cycle(det_bands) + lanes + EXCL_LAT + 2;
+  endfunction
+
+  function automatic int sched_cycles(input int pixels, input int det_bands,
+                                      input int lanes);
+    int sc;
+    sc = slot_cycles(det_bands, lanes);
+    return (slots_per_line(pixels, lanes) + 2) * sc
+           + scatter_offset(det_bands, lanes) + 8;
+  endfunction
+
+  // Record tap cycle of pixel 0, counted from the line's last beat
+  function automatic int rec_base(input int det_bands, input int lanes);
+    return INGEST_LAT + 2 * slot_cycles(det_bands, lanes) + LANE_BASE
+           + lane_d_cycle(det_bands) + RECF_LAT;
+  endfunction
+
+  // Summary record cycle, counted from the line's last beat
+  function automatic int summary_cycle(input int pixels, input int det_bands,
+                                       input int lanes);
+    return rec_base(det_bands, lanes)
+           + slot_cycles(det_bands, lanes) * (slots_per_line(pixels, lanes) - 1)
+           + lanes + SUM_GAP;
+  endfunction
+
+  // Factorization budget, one run including one restart
+  function automatic int factor_cycles(input int det_bands);
+    return det_bands * det_bands * det_bands / 3
+           + 16 * tri_entries(det_bands) + 4096;
+  endfunction
+
+  function automatic int line_min(input int pixels, input int det_bands,
+                                  input int lanes);
+    return max2(sched_cycles(pixels, det_bands, lanes), factor_cycles(det_bands));
+  endfunction
+
+  function automatic int beats_per_line(input int pixels, input int in_bands);
+    return in_bands * pixels / BEAT_SAMPLES;
+  endfunction
+
+  // ==========================================================================
+  // Memory identifiers for the error log
+  // ==========================================================================
+  typedef enum logic [3:0] {
+    MEM_ROWACC  = 4'd0,
+    MEM_TRANSP  = 4'd1,
+    MEM_RING    = 4'd2,
+    MEM_WBANK   = 4'd3,
+    MEM_MUBANK  = 4'd4,
+    MEM_WORK    = 4'd5,
+    MEM_FIFO    = 4'd6,
+    MEM_BANDMAP = 4'd7,
+    MEM_MASK    = 4'd8
+  } mem_id_e;
+
+  localparam int MEM_KINDS = 9;
+  localparam int EVT_ADDR_W = 16;
+  localparam int EVT_SYN_W  = 10;
+
+  typedef struct packed {
+    logic                  valid;
+    logic                  dbl;       // uncorrectable
+    logic                  lost;      // corrected, not written back
+    logic                  sweep;     // found by the walker
+    mem_id_e               mem;
+    logic [3:0]            inst;
+    logic [EVT_ADDR_W-1:0] addr;
+    logic [EVT_SYN_W-1:0]  syndrome;
+  } edac_evt_t;
+
+  // ==========================================================================
+  // Pixel status
+  // ==========================================================================
+  typedef struct packed {
+    logic masked;
+    logic uncorr;
+    logic sat;
+  } pix_status_t;
+
+  // ==========================================================================
+  // Band map entry
+  // ==========================================================================
+  typedef struct packed {
+    logic [1:0] width_m1;   // bin width minus one
+    logic [7:0] first;      // first input band
+  } bandmap_entry_t;
+
+  localparam int BANDMAP_W = 10;
+
+  // ==========================================================================
+  // Line context, sampled at the first beat and carried with the line
+  // ==========================================================================
+  typedef struct packed {
+    logic [TIME_W-1:0] time_tag;
+    logic [D_W-1:0]    flag_thr;
+    logic [D_W-1:0]    excl_thr;
+    logic              restart;    // first line under a new configuration
+  } line_ctx_t;
+
+  // Sequencer view of the scheduled line
+  typedef struct packed {
+    line_ctx_t            line;
+    logic [LINE_W-1:0]    line_num;
+    logic [BLOCK_W-1:0]   block_num;
+    logic [3:0]           line_in_block;
+    logic                 block_first;
+    logic                 block_last;
+    logic [EPOCH_W-1:0]   epoch;
+  } seq_ctx_t;
+
+  // Schedule position, broadcast by the sequencer
+  localparam int SLOT_W = 12;
+  localparam int CYC_W  = 10;
+
+  typedef struct packed {
+    logic              run;         // inside a line schedule
+    logic              line_start;  // schedule cycle 0
+    logic              slot_start;  // cyc == 0
+    logic [SLOT_W-1:0] slot;        // schedule slot q
+    logic [CYC_W-1:0]  cyc;         // cycle within the slot
+  } sched_t;
+
+  // ==========================================================================
+  // Records
+  // ==========================================================================
+  typedef enum logic [1:0] {
+    REC_VOID    = 2'd0,
+    REC_PIXEL   = 2'd1,
+    REC_SUMMARY = 2'd2
+  } rec_type_e;
+
+  typedef struct packed {
+    logic sat;
+    logic uncorr;
+    logic no_stats;
+    logic stale;
+    logic host;
+  } rec_status_t;
+
+  typedef struct packed {
+    rec_type_e         rtype;      // 127:126
+    logic [13:0]       line_low;   // 125:112
+    rec_status_t       status;     // 111:107
+    logic [PIX_W-1:0]  pixel;      // 106:96
+    logic [31:0]       score;      // 95:64, binary32
+    logic [TIME_W-1:0] time_tag;   // 63:0
+  } rec_pixel_t;
+
+  typedef struct packed {
+    logic no_stats;
+    logic stale;
+    logic host;
+  } sum_status_t;
+
+  typedef struct packed {
+    rec_type_e         rtype;      // 127:126
+    logic [6:0]        line_low;   // 125:119
+    sum_status_t       status;     // 118:116
+    logic [7:0]        dropped;    // 115:108, saturating
+    logic [7:0]        window;     // 107:100
+    logic [11:0]       saturated;  // 99:88
+    logic [11:0]       excluded;   // 87:76
+    logic [11:0]       flagged;    // 75:64
+    logic [TIME_W-1:0] time_tag;   // 63:0
+  } rec_summary_t;
+
+  // ==========================================================================
+  // Internal register bus from the register file to a unit window
+  // ==========================================================================
+  typedef struct packed {
+    logic                   req;    // one-cycle request
+    logic                   we;
+    logic [AXIL_ADDR_W-1:0] addr;   // byte offset inside the window
+    logic [AXIL_DATA_W-1:0] wdata;
+  } host_req_t;
+
+  typedef struct packed {
+    logic                   ack;    // one-cycle completion
+    logic                   err;    // refused
+    logic [AXIL_DATA_W-1:0] rdata;
+  } host_rsp_t;
+
+endpackage
