@@ -1,0 +1,3 @@
+fakeram7_models.sv
+../../../rtl/prim/ino_ram_macro.sv
+-F edac_ram.f

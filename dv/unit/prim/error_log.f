@@ -1,0 +1,2 @@
+../../../rtl/pkg/ino_pkg.sv
+../../../rtl/prim/ino_error_log.sv

@@ -1,0 +1,1 @@
+../../../rtl/prim/ino_mul.sv

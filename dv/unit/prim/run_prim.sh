@@ -1,0 +1,63 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run_prim.sh : every primitive regression, one line per configuration
+# ============================================================================
+# Usage: run_prim.sh [BUILD_DIR]   (default build/prim under the repository)
+set -uo pipefail
+
+here="$(cd "$(dirname "$0")" && pwd)"
+root="$(cd "$here/../../.." && pwd)"
+build="${1:-$root/build/prim}"
+runner="$root/tools/run-cocotb.sh"
+passed=0
+failed=0
+
+# run NAME TOP FILELIST MODULE [runner options]
+run() {
+  local name="$1" top="$2" flist="$3" module="$4"
+  shift 4
+  local log="$build/$name.log"
+  mkdir -p "$build"
+  "$runner" -b "$build/$name" -t "$top" -f "$here/$flist" -m "$module" -p "$here" "$@" \
+    > "$log" 2>&1
+  local line
+  line="$(grep -E '^run-cocotb: [0-9]+ passed' "$log" | tail -n 1)"
+  local p f
+  p="$(sed -E 's/^run-cocotb: ([0-9]+) passed, ([0-9]+) failed/\1/' <<< "$line")"
+  f="$(sed -E 's/^run-cocotb: ([0-9]+) passed, ([0-9]+) failed/\2/' <<< "$line")"
+  if [[ -z "$line" ]]; then
+    p=0
+    f=1
+  fi
+  passed=$((passed + p))
+  failed=$((failed + f))
+  printf '%-24s %3d passed, %3d failed\n' "$name" "$p" "$f"
+}
+
+# SECDED codec
+for width in 4 10 32 68 76 96 128 192 256; do
+  run "secded_$width" tb_secded secded.f test_secded -G DATA_W="$width"
+done
+
+# SECDED RAM wrapper
+run edac_sweep ino_edac_ram edac_ram.f test_edac_ram \
+  -G WORDS=64 -G DATA_W=32 -G WRITE_BACK=1 -G SWEEP=1 -G INST=5
+run edac_no_writeback ino_edac_ram edac_ram.f test_edac_ram \
+  -G WORDS=64 -G DATA_W=32 -G WRITE_BACK=0 -G SWEEP=0 -G INST=2
+run edac_split ino_edac_ram edac_ram.f test_edac_ram \
+  -G WORDS=32 -G DATA_W=256 -G WRITE_BACK=1 -G SWEEP=1 -G SPLIT=2
+run edac_ring_word ino_edac_ram edac_ram.f test_edac_ram \
+  -G WORDS=40 -G DATA_W=192 -G WRITE_BACK=1 -G SWEEP=1
+run edac_macros ino_edac_ram edac_ram_macros.f test_edac_ram \
+  -D SYNTHESIS -G WORDS=536 -G DATA_W=192 -G SWEEP=0 -e clean_latency
+
+# TMR register, multiplier, error log
+run tmr_reg tb_tmr_reg tmr_reg.f test_tmr_reg
+for shape in "25 25 1" "25 25 0" "16 16 1" "16 16 0" "16 25 1"; do
+  read -r a b s <<< "$shape"
+  run "mul_${a}x${b}_s$s" ino_mul mul.f test_mul -G A_W="$a" -G B_W="$b" -G SIGNED="$s"
+done
+run error_log ino_error_log error_log.f test_error_log -G N_SRC=12
+
+echo "$passed passed, $failed failed"
+[[ $failed -eq 0 && $passed -gt 0 ]]

@@ -1,0 +1,301 @@
+# ============================================================================
+# test_edac_ram.py : SECDED RAM wrapper, latency, write-back and sweep
+# ============================================================================
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
+
+from secded_model import Code
+
+EVT_W = 38
+LATENCY_TICKS = 1
+
+
+# ============================================================================
+# Harness
+# ============================================================================
+def decode_event(word):
+    return {
+        "valid": (word >> 37) & 1,
+        "dbl": (word >> 36) & 1,
+        "lost": (word >> 35) & 1,
+        "sweep": (word >> 34) & 1,
+        "mem": (word >> 30) & 0xF,
+        "inst": (word >> 26) & 0xF,
+        "addr": (word >> 10) & 0xFFFF,
+        "syndrome": word & 0x3FF,
+    }
+
+
+def resolved(value):
+    return int(value) if value.is_resolvable else None
+
+
+class EdacRam:
+    def __init__(self, dut):
+        self.dut = dut
+        self.words = int(dut.WORDS.value)
+        self.data_w = int(dut.DATA_W.value)
+        self.split = int(dut.SPLIT.value)
+        self.write_back = int(dut.WRITE_BACK.value)
+        self.sweep = int(dut.SWEEP.value)
+        self.part_w = self.data_w // self.split
+        self.code = Code(self.part_w)
+        self.rng = random.Random(cocotb.RANDOM_SEED)
+        self.model = {}
+
+    async def start(self):
+        cocotb.start_soon(Clock(self.dut.i_clk, 2, "ns").start())
+        self.dut.i_rst_n.value = 0
+        self.idle_inputs()
+        for _ in range(3):
+            await RisingEdge(self.dut.i_clk)
+        await FallingEdge(self.dut.i_clk)
+        self.dut.i_rst_n.value = 1
+
+    def idle_inputs(self, free=0, sweep_en=1):
+        self.dut.i_req.value = 0
+        self.dut.i_we.value = 0
+        self.dut.i_addr.value = 0
+        self.dut.i_wdata.value = 0
+        self.dut.i_free.value = free
+        self.dut.i_sweep_en.value = sweep_en
+
+    async def tick(self, req=0, we=0, addr=0, wdata=0, free=0, sweep_en=1):
+        """Apply inputs for one rising edge and return the outputs after it."""
+        self.dut.i_req.value = req
+        self.dut.i_we.value = we
+        self.dut.i_addr.value = addr
+        self.dut.i_wdata.value = wdata
+        self.dut.i_free.value = free
+        self.dut.i_sweep_en.value = sweep_en
+        if req and we:
+            self.model[addr] = wdata
+        await FallingEdge(self.dut.i_clk)
+        evt = int(self.dut.o_evt.value)
+        return {
+            "rvalid": int(self.dut.o_rvalid.value),
+            "rdata": resolved(self.dut.o_rdata.value),
+            "rerr": int(self.dut.o_rerr.value),
+            "evt": [decode_event(evt >> (EVT_W * p)) for p in range(self.split)],
+            "sweep_dbl": int(self.dut.o_sweep_dbl.value),
+        }
+
+    # Stored word {check bits of each part, data}
+    def encode(self, data):
+        mask = (1 << self.part_w) - 1
+        checks = 0
+        for p in range(self.split):
+            checks |= self.code.check((data >> (p * self.part_w)) & mask) << (p * self.code.check_w)
+        return (checks << self.data_w) | data
+
+    def data_bit(self, part, bit):
+        return part * self.part_w + bit
+
+    def stored(self, addr):
+        return int(self.dut.u_ram.mem[addr].value)
+
+    async def flip(self, addr, *bits):
+        """Upset stored bits; the write lands before the next edge."""
+        word = self.stored(addr)
+        for bit in bits:
+            word ^= 1 << bit
+        self.dut.u_ram.mem[addr].value = word
+        await Timer(1, "ps")
+
+    async def fill(self):
+        for addr in range(self.words):
+            await self.tick(req=1, we=1, addr=addr, wdata=self.rng.getrandbits(self.data_w))
+        await self.tick()
+
+    async def read(self, addr, free_after=0):
+        """One owner read, then idle ticks, returning the output tick list."""
+        outs = [await self.tick(req=1, addr=addr)]
+        for _ in range(LATENCY_TICKS):
+            outs.append(await self.tick(free=free_after))
+        return outs
+
+
+async def setup(dut):
+    ram = EdacRam(dut)
+    await ram.start()
+    await ram.fill()
+    return ram
+
+
+def expect_read(ram, outs, addr, data, rerr=0):
+    assert outs[0]["rvalid"] == 0, "read data one cycle early"
+    last = outs[LATENCY_TICKS]
+    assert last["rvalid"] == 1, "read data not at request + 2"
+    assert last["rdata"] == data, f"addr {addr}: {last['rdata']:x} != {data:x}"
+    assert last["rerr"] == rerr
+
+
+# ============================================================================
+# Tests
+# ============================================================================
+@cocotb.test()
+async def clean_latency(dut):
+    ram = await setup(dut)
+    addrs = [ram.rng.randrange(ram.words) for _ in range(200)]
+    pending = []
+    for cycle, addr in enumerate(addrs + [None] * (LATENCY_TICKS + 1)):
+        out = await ram.tick(req=int(addr is not None), addr=addr or 0)
+        pending.append(addr)
+        due = pending[-1 - LATENCY_TICKS] if len(pending) > LATENCY_TICKS else None
+        assert out["rvalid"] == int(due is not None), f"cycle {cycle}"
+        if due is not None:
+            assert out["rdata"] == ram.model[due]
+            assert out["rerr"] == 0
+            assert not any(e["valid"] for e in out["evt"])
+
+
+@cocotb.test()
+async def single_and_double_latency(dut):
+    ram = await setup(dut)
+    for _ in range(40):
+        addr = ram.rng.randrange(ram.words)
+        part = ram.rng.randrange(ram.split)
+        bit = ram.rng.randrange(ram.code.code_w)
+        cell = ram.data_bit(part, bit) if bit < ram.part_w else \
+            ram.data_w + part * ram.code.check_w + bit - ram.part_w
+        await ram.flip(addr, cell)
+        outs = await ram.read(addr)
+        expect_read(ram, outs, addr, ram.model[addr])
+        evt = outs[LATENCY_TICKS]["evt"][part]
+        assert evt["valid"] and not evt["dbl"] and not evt["sweep"]
+        assert evt["addr"] == addr and evt["mem"] == int(dut.MEM.value)
+        assert evt["inst"] == int(dut.INST.value)
+        assert evt["syndrome"] == ram.code.bit_column(bit)
+        await ram.flip(addr, cell)
+    for _ in range(20):
+        addr = ram.rng.randrange(ram.words)
+        part = ram.rng.randrange(ram.split)
+        a, b = ram.rng.sample(range(ram.part_w), 2)
+        await ram.flip(addr, ram.data_bit(part, a), ram.data_bit(part, b))
+        outs = await ram.read(addr)
+        assert outs[LATENCY_TICKS]["rvalid"] == 1 and outs[0]["rvalid"] == 0
+        assert outs[LATENCY_TICKS]["rerr"] == 1 << part
+        evt = outs[LATENCY_TICKS]["evt"][part]
+        assert evt["valid"] and evt["dbl"] and not evt["lost"]
+        await ram.flip(addr, ram.data_bit(part, a), ram.data_bit(part, b))
+
+
+@cocotb.test()
+async def writeback_in_next_free_cycle(dut):
+    ram = await setup(dut)
+    addr, other = 5, 9
+    await ram.flip(addr, 3)
+    await ram.tick(req=1, addr=addr)
+    for _ in range(6):
+        out = await ram.tick(req=1, addr=other)
+        assert ram.stored(addr) != ram.encode(ram.model[addr]), "written back while busy"
+    assert out["evt"][0]["lost"] == 0
+    await ram.tick(free=1)
+    if ram.write_back:
+        assert ram.stored(addr) == ram.encode(ram.model[addr]), "not written back"
+    else:
+        for _ in range(4):
+            await ram.tick(free=1)
+        assert ram.stored(addr) != ram.encode(ram.model[addr]), "written back with WRITE_BACK 0"
+
+
+@cocotb.test()
+async def owner_write_cancels_writeback(dut):
+    ram = await setup(dut)
+    addr = 7
+    await ram.flip(addr, 1)
+    await ram.tick(req=1, addr=addr)
+    await ram.tick(req=1, addr=0)
+    await ram.tick(req=1, addr=0)
+    await ram.tick(req=1, we=1, addr=addr, wdata=0x5A5A5A5A & ((1 << ram.data_w) - 1))
+    for _ in range(4):
+        await ram.tick(free=1)
+    assert ram.stored(addr) == ram.encode(ram.model[addr]), "stale write-back"
+    # write in the decode cycle of the read
+    await ram.flip(addr, 2)
+    await ram.tick(req=1, addr=addr)
+    await ram.tick(req=1, we=1, addr=addr, wdata=0x0F0F & ((1 << ram.data_w) - 1))
+    for _ in range(4):
+        await ram.tick(free=1)
+    assert ram.stored(addr) == ram.encode(ram.model[addr]), "stale write-back"
+
+
+@cocotb.test()
+async def second_correction_lost(dut):
+    ram = await setup(dut)
+    first, second = 3, 4
+    await ram.flip(first, 0)
+    await ram.flip(second, 0)
+    outs = [await ram.tick(req=1, addr=first), await ram.tick(req=1, addr=second)]
+    outs += [await ram.tick(req=1, addr=0), await ram.tick(req=1, addr=0)]
+    assert outs[1]["evt"][0]["valid"] and outs[1]["evt"][0]["addr"] == first
+    assert outs[2]["evt"][0]["valid"] and outs[2]["evt"][0]["addr"] == second
+    assert outs[1]["evt"][0]["lost"] == 0
+    assert outs[2]["evt"][0]["lost"] == ram.write_back
+    await ram.tick(free=1)
+    await ram.tick(free=1)
+    assert (ram.stored(first) == ram.encode(ram.model[first])) == bool(ram.write_back)
+    assert ram.stored(second) != ram.encode(ram.model[second])
+
+
+@cocotb.test()
+async def sweep_corrects_in_free_cycles(dut):
+    ram = await setup(dut)
+    if not ram.sweep:
+        for _ in range(2 * ram.words):
+            out = await ram.tick(free=1)
+            assert not any(e["valid"] for e in out["evt"])
+        return
+    flipped = ram.rng.sample(range(ram.words), 6)
+    for addr in flipped:
+        await ram.flip(addr, ram.rng.randrange(ram.data_w))
+    bad = ram.rng.choice([a for a in range(ram.words) if a not in flipped])
+    await ram.flip(bad, 0, 1)
+    events = []
+    dbl_pulses = 0
+    # sweep disabled: nothing happens
+    for _ in range(ram.words):
+        out = await ram.tick(free=1, sweep_en=0)
+        assert not any(e["valid"] for e in out["evt"])
+    # owner busy every other cycle
+    for cycle in range(4 * ram.words):
+        busy = cycle % 2 == 0
+        out = await ram.tick(req=int(busy), addr=flipped[0] if busy else 0, free=int(not busy))
+        events += [e for e in out["evt"] if e["valid"] and e["sweep"]]
+        dbl_pulses += out["sweep_dbl"]
+    for addr in flipped:
+        assert ram.stored(addr) == ram.encode(ram.model[addr]), f"addr {addr} not scrubbed"
+    sweep_singles = {e["addr"] for e in events if not e["dbl"]}
+    assert set(flipped[1:]) <= sweep_singles
+    assert dbl_pulses >= 1 and all(e["addr"] == bad for e in events if e["dbl"])
+    assert not any(e["lost"] for e in events)
+
+
+@cocotb.test()
+async def split_reports_each_part(dut):
+    ram = await setup(dut)
+    if ram.split != 2:
+        return
+    addr = 11
+    await ram.flip(addr, ram.data_bit(0, 4))
+    await ram.flip(addr, ram.data_bit(1, 0), ram.data_bit(1, 9))
+    outs = await ram.read(addr, free_after=1)
+    last = outs[LATENCY_TICKS]
+    assert last["rerr"] == 0b10
+    low_mask = (1 << ram.part_w) - 1
+    assert last["rdata"] & low_mask == ram.model[addr] & low_mask
+    assert last["evt"][0]["valid"] and not last["evt"][0]["dbl"]
+    assert last["evt"][0]["lost"] == ram.write_back
+    assert last["evt"][1]["valid"] and last["evt"][1]["dbl"]
+    addr = 12
+    await ram.flip(addr, ram.data_bit(1, 5))
+    outs = await ram.read(addr)
+    expect_read(ram, outs, addr, ram.model[addr])
+    last = outs[LATENCY_TICKS]
+    assert not last["evt"][0]["valid"]
+    assert last["evt"][1]["valid"] and not last["evt"][1]["dbl"]
+    assert last["evt"][1]["syndrome"] == ram.code.bit_column(5)

@@ -1,0 +1,2 @@
+../../../rtl/prim/ino_tmr_copy.sv
+../../../rtl/prim/ino_tmr_reg.sv

@@ -1,0 +1,278 @@
+// ============================================================================
+// ino_edac_ram.sv : SECDED-protected single-port RAM with scrubbing
+// ============================================================================
+
+module ino_edac_ram
+  import ino_pkg::*;
+  import ino_secded_pkg::*;
+#(
+  parameter int      WORDS      = 256,
+  parameter int      DATA_W     = 32,
+  parameter mem_id_e MEM        = MEM_WORK,
+  parameter int      INST       = 0,
+  parameter int      WRITE_BACK = 1,
+  parameter int      SWEEP      = 0,
+  parameter int      SPLIT      = 1,
+  parameter int      ADDR_W     = (WORDS > 1) ? $clog2(WORDS) : 1
+) (
+  input  logic                  i_clk,
+  input  logic                  i_rst_n,
+  input  logic                  i_req,
+  input  logic                  i_we,
+  input  logic [ADDR_W-1:0]     i_addr,
+  input  logic [DATA_W-1:0]     i_wdata,
+  input  logic                  i_free,
+  input  logic                  i_sweep_en,
+  output logic                  o_rvalid,
+  output logic [DATA_W-1:0]     o_rdata,
+  output logic [SPLIT-1:0]      o_rerr,
+  output edac_evt_t [SPLIT-1:0] o_evt,
+  output logic                  o_sweep_dbl
+);
+
+  // ==========================================================================
+  // Word layout
+  // ==========================================================================
+  // Stored word: {check bits of part SPLIT-1 .. part 0, data}
+  localparam int PART_W       = DATA_W / SPLIT;
+  localparam int PART_CHECK_W = secded_check_w(PART_W);
+  localparam int CHECK_W      = SPLIT * PART_CHECK_W;
+  localparam int RAM_W        = DATA_W + CHECK_W;
+
+  // ==========================================================================
+  // Signals
+  // ==========================================================================
+  logic                    owner_write;
+  logic                    writeback_go;
+  logic                    walk_go;
+  logic [ADDR_W-1:0]       walk_addr;
+
+  logic                    ram_en;
+  logic                    ram_we;
+  logic [ADDR_W-1:0]       ram_addr;
+  logic [DATA_W-1:0]       write_data;
+  logic [CHECK_W-1:0]      write_check;
+  logic [RAM_W-1:0]        ram_rdata;
+
+  logic                    owner_read_r;
+  logic                    walk_read_r;
+  logic [ADDR_W-1:0]       read_addr_r;
+
+  logic [DATA_W-1:0]       read_data;
+  logic [SPLIT-1:0]        read_single;
+  logic [SPLIT-1:0]        read_double;
+  logic [PART_CHECK_W-1:0] read_syndrome[SPLIT];
+
+  logic                    read_valid;
+  logic                    superseded;
+  logic                    want_writeback;
+  logic                    capture;
+  logic                    hold_valid_r;
+  logic [ADDR_W-1:0]       hold_addr_r;
+  logic [DATA_W-1:0]       hold_data_r;
+
+  logic                    rvalid_r;
+  logic [DATA_W-1:0]       rdata_r;
+  logic [SPLIT-1:0]        rerr_r;
+  edac_evt_t [SPLIT-1:0]   evt_nxt;
+  edac_evt_t [SPLIT-1:0]   evt_r;
+  logic                    sweep_dbl_r;
+
+  // ==========================================================================
+  // Access select
+  // ==========================================================================
+  // Owner first, then a held write-back, then the walker. The walker waits
+  // while a correction is on its way into the holding register, so its own
+  // findings are not lost to a full register.
+  assign owner_write  = i_req && i_we;
+  assign writeback_go = (WRITE_BACK != 0) && hold_valid_r && i_free && i_sweep_en;
+  assign walk_go      = (SWEEP != 0) && i_free && i_sweep_en && !hold_valid_r && !capture;
+
+  assign ram_en     = i_req || writeback_go || walk_go;
+  assign ram_we     = owner_write || writeback_go;
+  assign ram_addr   = i_req ? i_addr : (writeback_go ? hold_addr_r : walk_addr);
+  assign write_data = i_req ? i_wdata : hold_data_r;
+
+  if (SWEEP != 0) begin : g_walker
+    ino_scrub_walker #(
+      .WORDS  (WORDS),
+      .ADDR_W (ADDR_W)
+    ) u_walker (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_step  (walk_go),
+      .o_addr  (walk_addr)
+    );
+  end else begin : g_no_walker
+    assign walk_addr = '0;
+  end
+
+  // ==========================================================================
+  // Encode and store
+  // ==========================================================================
+  for (genvar p = 0; p < SPLIT; p++) begin : g_encode
+    ino_secded_enc #(
+      .DATA_W (PART_W)
+    ) u_enc (
+      .i_data  (write_data[p*PART_W+:PART_W]),
+      .o_check (write_check[p*PART_CHECK_W+:PART_CHECK_W]),
+      .o_code  ()
+    );
+  end
+
+  ino_ram_sp #(
+    .WORDS  (WORDS),
+    .WIDTH  (RAM_W),
+    .ADDR_W (ADDR_W)
+  ) u_ram (
+    .i_clk   (i_clk),
+    .i_en    (ram_en),
+    .i_we    (ram_we),
+    .i_addr  (ram_addr),
+    .i_wdata ({write_check, write_data}),
+    .o_rdata (ram_rdata)
+  );
+
+  // ==========================================================================
+  // Read in flight
+  // ==========================================================================
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owner_read_r <= 1'b0;
+      walk_read_r  <= 1'b0;
+    end else begin
+      owner_read_r <= i_req && !i_we;
+      walk_read_r  <= walk_go;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    read_addr_r <= ram_addr;
+  end
+
+  // ==========================================================================
+  // Decode
+  // ==========================================================================
+  for (genvar p = 0; p < SPLIT; p++) begin : g_decode
+    ino_secded_dec #(
+      .DATA_W (PART_W)
+    ) u_dec (
+      .i_code     ({ram_rdata[DATA_W+p*PART_CHECK_W+:PART_CHECK_W],
+                    ram_rdata[p*PART_W+:PART_W]}),
+      .o_data     (read_data[p*PART_W+:PART_W]),
+      .o_single   (read_single[p]),
+      .o_double   (read_double[p]),
+      .o_syndrome (read_syndrome[p])
+    );
+  end
+
+  // ==========================================================================
+  // Holding register
+  // ==========================================================================
+  // An owner write to the word now being decoded supersedes the correction.
+  // A word with an uncorrectable part is never written back, since that
+  // would store a valid code over bad data.
+  assign read_valid     = owner_read_r || walk_read_r;
+  assign superseded     = owner_write && (i_addr == read_addr_r);
+  assign want_writeback = (WRITE_BACK != 0) && read_valid && i_sweep_en && !superseded
+                          && (|read_single) && !(|read_double);
+  assign capture        = want_writeback
+                          && (!hold_valid_r || writeback_go || (hold_addr_r == read_addr_r));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_valid_r <= 1'b0;
+    end else if (capture) begin
+      hold_valid_r <= 1'b1;
+    end else if (writeback_go || (owner_write && (i_addr == hold_addr_r))) begin
+      hold_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (capture) begin
+      hold_addr_r <= read_addr_r;
+      hold_data_r <= read_data;
+    end
+  end
+
+  // ==========================================================================
+  // Events
+  // ==========================================================================
+  // A correction that wanted a write-back and did not get one is lost, both
+  // for a full holding register and for a word with an uncorrectable part.
+  always_comb begin
+    for (int p = 0; p < SPLIT; p++) begin
+      evt_nxt[p]          = '0;
+      evt_nxt[p].valid    = read_valid && (read_single[p] || read_double[p]);
+      evt_nxt[p].dbl      = read_double[p];
+      evt_nxt[p].lost     = (WRITE_BACK != 0) && read_valid && i_sweep_en && !superseded
+                            && read_single[p] && !capture;
+      evt_nxt[p].sweep    = walk_read_r;
+      evt_nxt[p].mem      = MEM;
+      evt_nxt[p].inst     = 4'(INST);
+      evt_nxt[p].addr     = EVT_ADDR_W'(read_addr_r);
+      evt_nxt[p].syndrome = EVT_SYN_W'(read_syndrome[p]);
+      if (!evt_nxt[p].valid) begin
+        evt_nxt[p] = '0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rvalid_r    <= 1'b0;
+      rerr_r      <= '0;
+      evt_r       <= '0;
+      sweep_dbl_r <= 1'b0;
+    end else begin
+      rvalid_r    <= owner_read_r;
+      rerr_r      <= owner_read_r ? read_double : '0;
+      evt_r       <= evt_nxt;
+      sweep_dbl_r <= walk_read_r && (|read_double);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (owner_read_r) begin
+      rdata_r <= read_data;
+    end
+  end
+
+  assign o_rvalid    = rvalid_r;
+  assign o_rdata     = rdata_r;
+  assign o_rerr      = rerr_r;
+  assign o_evt       = evt_r;
+  assign o_sweep_dbl = sweep_dbl_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  initial begin
+    assert (SPLIT inside {1, 2} && (DATA_W % SPLIT) == 0)
+    else $fatal(1, "ino_edac_ram: SPLIT %0d does not divide DATA_W %0d", SPLIT, DATA_W);
+    assert (ADDR_W <= EVT_ADDR_W && INST >= 0 && INST < 16)
+    else $fatal(1, "ino_edac_ram: address or instance does not fit the event");
+  end
+
+  a_free_without_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_req && i_free));
+
+  a_one_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   $onehot0({i_req, writeback_go, walk_go}));
+
+  if (WRITE_BACK == 0) begin : g_no_hold
+    a_no_hold :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !hold_valid_r);
+  end
+
+  a_owner_address_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req |-> (int'(i_addr) < WORDS));
+`endif
+
+endmodule

@@ -1,0 +1,116 @@
+// ============================================================================
+// ino_ram_sp.sv : single-port RAM, flops or ASAP7 macros
+// ============================================================================
+
+module ino_ram_sp
+  import ino_ram_pkg::*;
+#(
+  parameter int WORDS  = 256,
+  parameter int WIDTH  = 32,
+  parameter int ADDR_W = (WORDS > 1) ? $clog2(WORDS) : 1
+) (
+  input  logic              i_clk,
+  input  logic              i_en,
+  input  logic              i_we,
+  input  logic [ADDR_W-1:0] i_addr,
+  input  logic [WIDTH-1:0]  i_wdata,
+  output logic [WIDTH-1:0]  o_rdata
+);
+
+  // ==========================================================================
+  // Mapping
+  // ==========================================================================
+  localparam int BITS = WORDS * WIDTH;
+`ifdef SYNTHESIS
+  localparam bit USE_MACROS = (BITS > RAM_FLOP_MAX_BITS);
+`else
+  localparam bit USE_MACROS = 1'b0;
+`endif
+
+  // Behavioural storage, the target of upset injection in simulation
+  logic [WIDTH-1:0] mem[0:WORDS-1];
+
+  if (!USE_MACROS) begin : g_flops
+
+    // ========================================================================
+    // Flop array
+    // ========================================================================
+    logic [WIDTH-1:0] rdata_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_en) begin
+        if (i_we) begin
+          mem[i_addr] <= i_wdata;
+        end else begin
+          rdata_r <= mem[i_addr];
+        end
+      end
+    end
+
+    assign o_rdata = rdata_r;
+
+  end else begin : g_macros
+
+    // ========================================================================
+    // Macro tiling
+    // ========================================================================
+    localparam int MACRO        = ram_macro_choice(WORDS, WIDTH);
+    localparam int MACRO_WORDS  = MACROS[MACRO].words;
+    localparam int MACRO_WIDTH  = MACROS[MACRO].width;
+    localparam int MACRO_ADDR_W = $clog2(MACRO_WORDS);
+    localparam int COLUMNS      = ram_ceil_div(WIDTH, MACRO_WIDTH);
+    localparam int ROWS         = ram_ceil_div(WORDS, MACRO_WORDS);
+    localparam int ROW_W        = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int TILED_W      = COLUMNS * MACRO_WIDTH;
+    localparam int FULL_ADDR_W  = MACRO_ADDR_W + ROW_W;
+
+    logic [FULL_ADDR_W-1:0]  addr;
+    logic [ROW_W-1:0]        row;
+    logic [TILED_W-1:0]      wdata;
+    logic [TILED_W-1:0]      row_rdata[ROWS];
+    logic                    read_r;
+    logic [ROW_W-1:0]        read_row_r;
+    logic [WIDTH-1:0]        hold_r;
+
+    assign addr  = FULL_ADDR_W'(i_addr);
+    assign row   = (ROWS > 1) ? addr[FULL_ADDR_W-1:MACRO_ADDR_W] : '0;
+    assign wdata = TILED_W'(i_wdata);
+
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      for (genvar c = 0; c < COLUMNS; c++) begin : g_column
+        ino_ram_macro #(
+          .MACRO (MACRO)
+        ) u_macro (
+          .i_clk   (i_clk),
+          .i_ce    (i_en && (row == ROW_W'(r))),
+          .i_we    (i_we),
+          .i_addr  (addr[MACRO_ADDR_W-1:0]),
+          .i_wdata (wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
+          .o_rdata (row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+        );
+      end
+    end
+
+    // Output select and hold
+    // The macro output is undefined after a write or an idle cycle, so the
+    // last read word is held in flops to keep the behaviour of the model.
+    always_ff @(posedge i_clk) begin
+      read_r     <= i_en && !i_we;
+      read_row_r <= row;
+      hold_r     <= o_rdata;
+    end
+
+    assign o_rdata = read_r ? row_rdata[read_row_r][WIDTH-1:0] : hold_r;
+
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  a_addr_range :
+  assert property (@(posedge i_clk) i_en |-> (int'(i_addr) < WORDS))
+  else $error("ino_ram_sp: address %0d past %0d words", i_addr, WORDS);
+`endif
+
+endmodule
