@@ -1,0 +1,466 @@
+# ============================================================================
+# test_ingest.py : ino_ingest unit tests
+# ============================================================================
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+import ingest_ref as ref
+
+# Packed layouts of the package structs
+HOST_REQ_BIT = 49
+HOST_WE_BIT = 48
+HOST_ADDR_LSB = 32
+RSP_ACK_BIT = 33
+RSP_ERR_BIT = 32
+CTX_TIME_LSB = 97
+CTX_FLAG_LSB = 49
+CTX_EXCL_LSB = 1
+
+ACC_LAT = 2
+INGEST_LAT = 10
+DEFAULT_SAT = 0x3FFF
+
+
+class Env:
+    """Drives the stream and host windows and checks every transposer write."""
+
+    def __init__(self, dut, seed=1):
+        self.dut = dut
+        self.rng = random.Random(seed * 1000003 + cocotb.RANDOM_SEED)
+        self.pixels = int(dut.PIXELS.value)
+        self.in_bands = int(dut.IN_BANDS.value)
+        self.det_bands = int(dut.DET_BANDS.value)
+        self.per_band = self.pixels // 4
+        self.cycle = 0
+        self.ready_seen = False
+        self.shadow = [dict(), dict()]
+        self.expected = []
+        self.accepted = []
+        self.last_beat_cycles = []
+        self.drops = {"short": 0, "long": 0, "overrun": 0, "table": 0}
+        self.errors = []
+        self.time_tag = 0
+        self.runs = ref.identity_map(self.det_bands)
+        self.mask_bits = [0] * self.pixels
+        self.sat_level = DEFAULT_SAT
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start())
+        dut.i_rst_n.value = 0
+        dut.i_s_axis_tdata.value = 0
+        dut.i_s_axis_tvalid.value = 0
+        dut.i_s_axis_tlast.value = 0
+        dut.i_s_axis_tuser.value = 0
+        dut.i_time_tag.value = 0
+        dut.i_enable.value = 1
+        dut.i_sat_level.value = DEFAULT_SAT
+        dut.i_flag_thr.value = 0
+        dut.i_excl_thr.value = 0
+        dut.i_stats_restart.value = 0
+        dut.i_bandmap_commit.value = 0
+        dut.i_mask_commit.value = 0
+        dut.i_bandmap_host.value = 0
+        dut.i_mask_host.value = 0
+        dut.i_gap_ok.value = 1
+        for _ in range(4):
+            await RisingEdge(dut.i_clk)
+        dut.i_rst_n.value = 1
+        cocotb.start_soon(self.monitor())
+
+    # ------------------------------------------------------------------
+    # Monitor
+    # ------------------------------------------------------------------
+    async def monitor(self):
+        dut = self.dut
+        checks = []
+        while True:
+            await FallingEdge(dut.i_clk)
+            self.cycle += 1
+            ready = int(dut.o_s_axis_tready.value)
+            if self.ready_seen and not ready:
+                self.errors.append(f"tready dropped at cycle {self.cycle}")
+            self.ready_seen |= bool(ready)
+            if ready and int(dut.i_s_axis_tvalid.value) and int(dut.i_s_axis_tlast.value):
+                self.last_beat_cycles.append(self.cycle)
+            if int(dut.o_tp_wr.value):
+                bank = int(dut.o_tp_wr_bank.value)
+                self.shadow[bank][int(dut.o_tp_wr_addr.value)] = int(dut.o_tp_wr_data.value)
+            for name in self.drops:
+                if int(getattr(dut, f"o_drop_{name}").value):
+                    self.drops[name] += 1
+            if int(dut.o_line_acc.value):
+                if self.cycle - ACC_LAT not in self.last_beat_cycles:
+                    self.errors.append(f"line_acc at {self.cycle} not {ACC_LAT} after a last beat")
+                ctx = int(dut.o_line_ctx.value)
+                checks.append((self.cycle + INGEST_LAT - ACC_LAT, int(dut.o_line_bank.value), ctx))
+            while checks and checks[0][0] <= self.cycle:
+                _, bank, ctx = checks.pop(0)
+                self.check_line(bank, ctx)
+
+    def check_line(self, bank, ctx):
+        if not self.expected:
+            self.errors.append("accepted line that should have been dropped")
+            return
+        exp = self.expected.pop(0)
+        got = self.shadow[bank]
+        bad = 0
+        loose = exp.get("loose", {})
+        for addr, word in exp["words"].items():
+            have = got.get(addr)
+            if addr in loose and have is not None:
+                have &= loose[addr]
+                word &= loose[addr]
+            if have != word:
+                if bad < 4:
+                    have = got.get(addr)
+                    have_text = "none" if have is None else f"{have:019x}"
+                    self.errors.append(
+                        f"line {exp['tag']} addr {addr}: got {have_text} want {word:019x}")
+                bad += 1
+        if bad:
+            self.errors.append(f"line {exp['tag']}: {bad} wrong transposer words")
+        self.shadow[bank] = dict()
+        time_tag = (ctx >> CTX_TIME_LSB) & ((1 << 64) - 1)
+        flag = (ctx >> CTX_FLAG_LSB) & ((1 << 48) - 1)
+        excl = (ctx >> CTX_EXCL_LSB) & ((1 << 48) - 1)
+        restart = ctx & 1
+        if (time_tag, flag, excl) != (exp["time"], exp["flag"], exp["excl"]):
+            self.errors.append(f"line {exp['tag']}: context mismatch")
+        if restart != exp["restart"]:
+            self.errors.append(f"line {exp['tag']}: restart {restart} want {exp['restart']}")
+        self.accepted.append(exp["tag"])
+
+    # ------------------------------------------------------------------
+    # Stream driver
+    # ------------------------------------------------------------------
+    async def idle(self, cycles):
+        for _ in range(cycles):
+            await RisingEdge(self.dut.i_clk)
+
+    async def send(self, beats, first=True, last_index=None, gap=0.0,
+                   gap_ok_at_last=1, flag=0, excl=0):
+        """Send beats; tlast on last_index (default the final beat)."""
+        dut = self.dut
+        if last_index is None:
+            last_index = len(beats) - 1
+        start_time = None
+        for i, beat in enumerate(beats):
+            while gap and self.rng.random() < gap:
+                dut.i_s_axis_tvalid.value = 0
+                dut.i_s_axis_tuser.value = 0
+                dut.i_s_axis_tlast.value = 0
+                await RisingEdge(dut.i_clk)
+            self.time_tag += 1
+            if i == 0 and first:
+                start_time = self.time_tag
+            dut.i_time_tag.value = self.time_tag
+            dut.i_flag_thr.value = flag
+            dut.i_excl_thr.value = excl
+            dut.i_s_axis_tdata.value = beat
+            dut.i_s_axis_tvalid.value = 1
+            dut.i_s_axis_tuser.value = int(i == 0 and first)
+            dut.i_s_axis_tlast.value = int(i == last_index)
+            dut.i_gap_ok.value = gap_ok_at_last if i == last_index else 1
+            await RisingEdge(dut.i_clk)
+        dut.i_s_axis_tvalid.value = 0
+        dut.i_s_axis_tuser.value = 0
+        dut.i_s_axis_tlast.value = 0
+        dut.i_gap_ok.value = 1
+        return start_time
+
+    async def good_line(self, tag, gap=0.0, restart=0, flag=0, excl=0):
+        samples = ref.random_line(self.rng, self.pixels, self.in_bands, self.sat_level)
+        words = ref.transposer_words(samples, self.runs, self.mask_bits,
+                                     self.sat_level, self.pixels)
+        entry = {"tag": tag, "words": words, "restart": restart, "flag": flag,
+                 "excl": excl, "time": None}
+        self.expected.append(entry)
+        entry["time"] = await self.send(ref.line_beats(samples, self.pixels), gap=gap,
+                                        flag=flag, excl=excl)
+
+    def random_beats(self, count):
+        return [self.rng.getrandbits(64) & 0x3FFF3FFF3FFF3FFF for _ in range(count)]
+
+    # ------------------------------------------------------------------
+    # Host windows
+    # ------------------------------------------------------------------
+    async def host(self, window, addr, write=False, data=0):
+        dut = self.dut
+        req = getattr(dut, f"i_{window}_host")
+        rsp = getattr(dut, f"o_{window}_rsp")
+        await RisingEdge(dut.i_clk)
+        req.value = (1 << HOST_REQ_BIT) | (int(write) << HOST_WE_BIT) \
+            | (addr << HOST_ADDR_LSB) | data
+        await RisingEdge(dut.i_clk)
+        req.value = 0
+        for _ in range(20):
+            await FallingEdge(dut.i_clk)
+            value = int(rsp.value)
+            if (value >> RSP_ACK_BIT) & 1:
+                return (value >> RSP_ERR_BIT) & 1, value & 0xFFFFFFFF
+        raise AssertionError("host window gave no ack within 20 cycles")
+
+    async def pulse(self, name):
+        sig = getattr(self.dut, name)
+        await RisingEdge(self.dut.i_clk)
+        sig.value = 1
+        await RisingEdge(self.dut.i_clk)
+        sig.value = 0
+
+    async def wait_ready(self):
+        for _ in range(1000):
+            await RisingEdge(self.dut.i_clk)
+            if int(self.dut.o_s_axis_tready.value):
+                return
+        raise AssertionError("tready never rose")
+
+    async def load_bandmap(self, runs):
+        for b, (first, width) in enumerate(runs):
+            err, _ = await self.host("bandmap", 4 * b, True, ref.encode_entry(first, width))
+            assert not err, f"band map write {b} refused"
+        await self.pulse("i_bandmap_commit")
+
+    async def load_mask(self, bits):
+        for w, value in enumerate(ref.mask_table(bits)):
+            err, _ = await self.host("mask", 4 * w, True, value)
+            assert not err, f"mask write {w} refused"
+        await self.pulse("i_mask_commit")
+
+    async def wait_not_busy(self, name, limit=400):
+        for _ in range(limit):
+            await RisingEdge(self.dut.i_clk)
+            if not int(getattr(self.dut, f"o_{name}_busy").value):
+                return
+        raise AssertionError(f"{name} stayed busy")
+
+    async def finish(self):
+        await self.idle(INGEST_LAT + 6)
+        assert not self.errors, "\n".join(self.errors[:12])
+        assert not self.expected, f"lines not accepted: {[e['tag'] for e in self.expected]}"
+
+
+# ============================================================================
+# Tests
+# ============================================================================
+@cocotb.test()
+async def test_sweep_then_ready(dut):
+    """tready stays low through the table sweep, and the reset tables read back."""
+    env = Env(dut)
+    await env.start()
+    low = 0
+    while not int(dut.o_s_axis_tready.value):
+        await RisingEdge(dut.i_clk)
+        low += 1
+        assert low < 500, "sweep never ended"
+    assert low >= env.det_bands, f"tready rose after {low} cycles, before the sweep"
+    assert not int(dut.o_bandmap_busy.value)
+    assert not int(dut.o_mask_busy.value)
+    for b in range(env.det_bands):
+        err, value = await env.host("bandmap", 4 * b)
+        assert not err and value == b, f"band map {b} reads {value:#x}"
+    for w in range((env.pixels + 31) // 32):
+        err, value = await env.host("mask", 4 * w)
+        assert not err and value == 0, f"mask {w} reads {value:#x}"
+    err, _ = await env.host("bandmap", 4 * env.det_bands)
+    assert err, "read past the band map was not refused"
+    await env.good_line("identity", restart=0)
+    await env.finish()
+
+
+@cocotb.test()
+async def test_random_binning(dut):
+    """Random band maps and masks, back-to-back beats and random gaps."""
+    env = Env(dut, seed=7)
+    await env.start()
+    await env.wait_ready()
+    small = env.pixels * env.in_bands <= 4096
+    rounds = 3 if small else 1
+    for r in range(rounds):
+        env.runs = ref.random_map(env.rng, env.det_bands, env.in_bands)
+        env.mask_bits = ref.random_mask(env.rng, env.pixels)
+        env.sat_level = env.rng.choice([DEFAULT_SAT, 0x2000, 0x3000])
+        dut.i_sat_level.value = env.sat_level
+        await env.load_bandmap(env.runs)
+        await env.load_mask(env.mask_bits)
+        await env.idle(env.det_bands + 8)
+        assert not int(dut.o_bandmap_refused.value), "valid band map refused"
+        assert int(dut.o_bandmap_busy.value), "band map not pending after commit"
+        err, _ = await env.host("bandmap", 0, True, 0)
+        assert err, "write to a busy band map was not refused"
+        await env.good_line(f"r{r}a", gap=0.0, restart=1, flag=r + 1, excl=2 * r + 1)
+        await env.good_line(f"r{r}b", gap=0.3, restart=0)
+        if small:
+            await env.good_line(f"r{r}c", gap=0.05, restart=0)
+        await env.wait_not_busy("bandmap")
+        await env.wait_not_busy("mask")
+    await env.finish()
+    assert env.drops == {"short": 0, "long": 0, "overrun": 0, "table": 0}, env.drops
+
+
+@cocotb.test()
+async def test_framing_drops(dut):
+    """Short, cut, long and overrun lines are dropped, counted and resynced."""
+    env = Env(dut, seed=3)
+    await env.start()
+    await env.wait_ready()
+    nbeats = env.per_band * env.in_bands
+
+    # tlast early, then a good line
+    await env.send(env.random_beats(nbeats), last_index=nbeats // 2)
+    await env.good_line("after_short")
+
+    # a new first beat inside a line
+    await env.send(env.random_beats(nbeats // 3), last_index=-1)
+    await env.good_line("after_cut")
+
+    # count passed without tlast, stray beats, then a good line
+    await env.send(env.random_beats(nbeats + 5), last_index=-1)
+    await env.send(env.random_beats(7), first=False)
+    await env.good_line("after_long", gap=0.1)
+
+    # overrun, then a good line
+    await env.send(env.random_beats(nbeats), gap_ok_at_last=0)
+    await env.good_line("after_overrun")
+
+    # disabled lines are discarded without counts
+    dut.i_enable.value = 0
+    await env.send(env.random_beats(nbeats), last_index=3)
+    await env.send(env.random_beats(nbeats))
+    dut.i_enable.value = 1
+    await env.good_line("after_disabled")
+
+    await env.finish()
+    assert env.drops == {"short": 2, "long": 1, "overrun": 1, "table": 0}, env.drops
+    assert env.accepted == ["after_short", "after_cut", "after_long",
+                            "after_overrun", "after_disabled"], env.accepted
+
+
+@cocotb.test()
+async def test_bandmap_refused(dut):
+    """Invalid maps are refused at commit and the previous map stays."""
+    env = Env(dut, seed=11)
+    await env.start()
+    await env.wait_ready()
+    d = env.det_bands
+    good = ref.random_map(env.rng, d, env.in_bands)
+    env.runs = good
+    await env.load_bandmap(good)
+    await env.idle(d + 8)
+    await env.good_line("good", restart=1)
+    await env.wait_not_busy("bandmap")
+
+    overlap = list(good)
+    first, width = overlap[1]
+    overlap[1] = (overlap[0][0] + overlap[0][1] - 1, width)
+    beyond = list(good)
+    beyond[-1] = (env.in_bands - 1, 2)
+    backward = list(good)
+    backward[0], backward[1] = backward[1], backward[0]
+    for name, runs in (("overlap", overlap), ("beyond", beyond), ("backward", backward)):
+        assert not ref.map_is_valid(runs, env.in_bands), name
+        await env.load_bandmap(runs)
+        await env.wait_not_busy("bandmap", limit=d + 20)
+        assert int(dut.o_bandmap_refused.value), f"{name} map accepted"
+        await env.good_line(f"kept_{name}", restart=0)
+        # restore the shadow so the next invalid map differs in one place only
+        for b, (f, w) in enumerate(good):
+            await env.host("bandmap", 4 * b, True, ref.encode_entry(f, w))
+
+    env.runs = ref.identity_map(d)
+    await env.load_bandmap(env.runs)
+    await env.idle(d + 8)
+    assert not int(dut.o_bandmap_refused.value), "valid map refused"
+    await env.good_line("identity_again", restart=1)
+    await env.finish()
+
+
+@cocotb.test()
+async def test_restart_pending(dut):
+    """A statistics restart survives a dropped line and marks one line."""
+    env = Env(dut, seed=5)
+    await env.start()
+    await env.wait_ready()
+    nbeats = env.per_band * env.in_bands
+    await env.good_line("plain", restart=0)
+    await env.pulse("i_stats_restart")
+    await env.send(env.random_beats(nbeats), gap_ok_at_last=0)
+    await env.good_line("restarted", restart=1)
+    await env.good_line("next", restart=0)
+    await env.finish()
+    assert env.drops["overrun"] == 1, env.drops
+
+
+@cocotb.test()
+async def test_busy_mask(dut):
+    """A mask commit holds the table busy until the swap and copy end."""
+    env = Env(dut, seed=9)
+    await env.start()
+    await env.wait_ready()
+    env.mask_bits = ref.random_mask(env.rng, env.pixels, density=0.5)
+    await env.load_mask(env.mask_bits)
+    await env.idle(4)
+    assert int(dut.o_mask_busy.value), "mask not busy after commit"
+    err, _ = await env.host("mask", 0, True, 0)
+    assert err, "write to a busy mask was not refused"
+    await env.pulse("i_mask_commit")
+    await env.good_line("masked", restart=0, gap=0.2)
+    await env.wait_not_busy("mask")
+    for w, value in enumerate(ref.mask_table(env.mask_bits)):
+        err, got = await env.host("mask", 4 * w)
+        assert not err and got == value, f"shadow mask word {w} not refreshed"
+    await env.good_line("masked_again", restart=0)
+    await env.finish()
+
+
+def flip_two_bits(handle, index):
+    """Turn a stored word uncorrectable by flipping data bits 0 and 1."""
+    word = handle.u_edac.u_ram.mem[index]
+    word.value = int(word.value) ^ 0b11
+
+
+STATUS_ONLY = ((1 << 8) - 1) << ref.TP_UNC_LSB
+
+
+@cocotb.test()
+async def test_upsets(dut):
+    """Uncorrectable row accumulator and mask words mark or drop the line."""
+    env = Env(dut, seed=13)
+    await env.start()
+    await env.wait_ready()
+    d = env.det_bands
+    assert env.in_bands > d, "the test needs one two-band bin"
+    runs = [(0, 2)] + [(2 + b, 1) for b in range(d - 1)]
+    env.runs = runs
+    await env.load_bandmap(runs)
+    await env.idle(d + 8)
+
+    # Row accumulator word 0 of band 0, hit between its write and its read
+    samples = ref.random_line(env.rng, env.pixels, env.in_bands, env.sat_level)
+    words = ref.transposer_words(samples, runs, env.mask_bits, env.sat_level, env.pixels)
+    words[0] |= 0xF << ref.TP_UNC_LSB
+    beats = ref.line_beats(samples, env.pixels)
+    entry = {"tag": "row_upset", "words": words, "restart": 1, "flag": 0, "excl": 0,
+             "time": None, "loose": {0: STATUS_ONLY}}
+    env.expected.append(entry)
+    entry["time"] = await env.send(beats[:env.per_band], last_index=-1)
+    await env.idle(12)
+    flip_two_bits(dut.u_row_accum.g_ram[0], 0)
+    await env.send(beats[env.per_band:], first=False)
+    await env.idle(INGEST_LAT + 4)
+    assert not env.errors, "\n".join(env.errors[:12])
+    assert env.accepted == ["row_upset"], env.accepted
+
+    # Mask word 0 of the active copy
+    flip_two_bits(dut.u_mask.g_copy[0], 0)
+    await env.send(env.random_beats(env.per_band * env.in_bands))
+    await env.idle(INGEST_LAT)
+    assert env.drops["table"] == 1, env.drops
+    assert int(dut.o_table_err.value), "table error not raised"
+    await env.load_mask(env.mask_bits)
+    await env.good_line("after_mask_commit", restart=0)
+    await env.finish()

@@ -1,0 +1,515 @@
+// ============================================================================
+// ino_table_ram.sv : double-copy ingest table with commit and copy
+// ============================================================================
+
+module ino_table_ram
+  import ino_pkg::*;
+#(
+    parameter  int      ENTRIES   = 64,
+    parameter  int      DATA_W    = BANDMAP_W,
+    parameter  mem_id_e MEM       = MEM_BANDMAP,
+    parameter  bit      IDENTITY  = 1'b0,
+    parameter  bit      CHECK     = 1'b0,
+    parameter  int      IN_BANDS  = 256,
+    localparam int      RAM_WORDS = ENTRIES,
+    localparam int      AW        = (RAM_WORDS > 1) ? $clog2(RAM_WORDS) : 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Owner reads of the active copy
+    input  logic              i_rd,
+    input  logic [    AW-1:0] i_rd_addr,
+    output logic              o_rd_valid,
+    output logic [DATA_W-1:0] o_rd_data,
+    output logic              o_rd_err,
+
+    // Copy swap point and commit
+    input  logic i_line_start,
+    output logic o_swap,
+    input  logic i_commit,
+
+    // Host window on the shadow copy
+    input  host_req_t i_host,
+    output host_rsp_t o_host,
+
+    // Status
+    output logic            o_ready,
+    output logic            o_busy,
+    output logic            o_refused,
+    output logic            o_err,
+    output edac_evt_t [1:0] o_evt
+);
+
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+  localparam int CNT_W = AW + 1;
+  localparam int END_W = 10;
+
+  typedef enum logic [2:0] {
+    ST_SWEEP   = 3'd0,
+    ST_IDLE    = 3'd1,
+    ST_CHECK   = 3'd2,
+    ST_PENDING = 3'd3,
+    ST_COPY    = 3'd4
+  } state_e;
+
+  // ==========================================================================
+  // Declarations
+  // ==========================================================================
+  state_e                      state_r;
+  state_e                      state_nxt;
+
+  logic                        active_q;
+  logic                        active_now;
+  logic                        swap_now;
+
+  logic      [         AW-1:0] sweep_addr_r;
+  logic                        sweep_last;
+
+  logic                        own_go;
+  logic      [            1:0] own_v_r;
+  logic      [            1:0] own_ram_r;
+
+  logic                        chk_go;
+  logic      [         AW-1:0] chk_addr_r;
+  logic                        chk_issued_r;
+  logic      [            1:0] chk_v_r;
+  logic      [            1:0] chk_ram_r;
+  logic      [      CNT_W-1:0] chk_count_r;
+  logic      [      END_W-1:0] chk_prev_end_r;
+  logic                        chk_fail_r;
+  logic                        chk_done;
+  logic                        chk_fail_final;
+  logic                        chk_entry_ok;
+  logic                        chk_entry_err;
+  logic      [  BANDMAP_W-1:0] chk_data;
+  logic      [      END_W-1:0] chk_end;
+
+  logic                        cp_go;
+  logic      [         AW-1:0] cp_addr_r;
+  logic                        cp_issued_r;
+  logic      [            1:0] cp_v_r;
+  logic      [         AW-1:0] cp_addr_p1_r;
+  logic      [         AW-1:0] cp_addr_p2_r;
+  logic                        cp_wr_v_r;
+  logic      [         AW-1:0] cp_wr_addr_r;
+  logic      [     DATA_W-1:0] cp_wr_data_r;
+  logic      [      CNT_W-1:0] cp_wr_count_r;
+  logic                        cp_done;
+
+  logic      [AXIL_ADDR_W-3:0] host_word;
+  logic                        host_in_range;
+  logic                        host_refuse;
+  logic                        hst_pend_r;
+  logic                        hst_we_r;
+  logic      [         AW-1:0] hst_addr_r;
+  logic      [     DATA_W-1:0] hst_wdata_r;
+  logic                        hst_go;
+  logic      [            1:0] hst_v_r;
+  logic      [            1:0] hst_we_p_r;
+  logic      [            1:0] hst_ram_r;
+  logic                        rej_r;
+  host_rsp_t                   rsp_r;
+
+  logic                        refused_r;
+  logic                        err_r;
+  logic                        err_set;
+
+  logic      [            1:0] ram_req;
+  logic      [            1:0] ram_we;
+  logic      [         AW-1:0] ram_addr       [2];
+  logic      [     DATA_W-1:0] ram_wdata      [2];
+  logic      [            1:0] ram_rvalid;
+  logic      [     DATA_W-1:0] ram_rdata      [2];
+  logic      [            1:0] ram_rerr;
+  logic      [            1:0] ram_sweep_dbl;
+  logic      [            2:0] ram_users      [2];
+
+  // ==========================================================================
+  // Active copy select
+  // ==========================================================================
+  // Kept triplicated, so an upset never swaps the tables.
+  assign swap_now   = (state_r == ST_PENDING) && i_line_start;
+  assign active_now = active_q ^ swap_now;
+
+  ino_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_active (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (swap_now),
+      .i_d    (~active_q),
+      .o_q    (active_q)
+  );
+
+  // ==========================================================================
+  // Reset sweep
+  // ==========================================================================
+  assign sweep_last = (sweep_addr_r == AW'(RAM_WORDS - 1));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_addr_r <= '0;
+    end else if (state_r == ST_SWEEP) begin
+      sweep_addr_r <= sweep_addr_r + AW'(1);
+    end
+  end
+
+  // ==========================================================================
+  // Access selection
+  // ==========================================================================
+  assign own_go = i_rd && (state_r != ST_SWEEP);
+  assign hst_go = hst_pend_r && !cp_wr_v_r;
+  assign chk_go = (state_r == ST_CHECK) && !chk_issued_r && !hst_pend_r;
+  assign cp_go  = (state_r == ST_COPY) && !cp_issued_r && !i_rd && !hst_pend_r;
+
+  always_comb begin
+    for (int j = 0; j < 2; j++) begin
+      ram_req[j]   = 1'b0;
+      ram_we[j]    = 1'b0;
+      ram_addr[j]  = '0;
+      ram_wdata[j] = '0;
+      ram_users[j] = '0;
+    end
+
+    for (int j = 0; j < 2; j++) begin
+      if (state_r == ST_SWEEP) begin
+        ram_req[j]   = 1'b1;
+        ram_we[j]    = 1'b1;
+        ram_addr[j]  = sweep_addr_r;
+        ram_wdata[j] = IDENTITY ? DATA_W'(sweep_addr_r) : '0;
+        ram_users[j] = ram_users[j] + 3'd1;
+      end
+
+      // active copy
+      if (j == int'(active_now)) begin
+        if (own_go) begin
+          ram_req[j]   = 1'b1;
+          ram_addr[j]  = i_rd_addr;
+          ram_users[j] = ram_users[j] + 3'd1;
+        end
+        if (cp_go) begin
+          ram_req[j]   = 1'b1;
+          ram_addr[j]  = cp_addr_r;
+          ram_users[j] = ram_users[j] + 3'd1;
+        end
+      end
+
+      // shadow copy
+      if (j != int'(active_now)) begin
+        if (cp_wr_v_r) begin
+          ram_req[j]   = 1'b1;
+          ram_we[j]    = 1'b1;
+          ram_addr[j]  = cp_wr_addr_r;
+          ram_wdata[j] = cp_wr_data_r;
+          ram_users[j] = ram_users[j] + 3'd1;
+        end
+        if (hst_go) begin
+          ram_req[j]   = 1'b1;
+          ram_we[j]    = hst_we_r;
+          ram_addr[j]  = hst_addr_r;
+          ram_wdata[j] = hst_wdata_r;
+          ram_users[j] = ram_users[j] + 3'd1;
+        end
+        if (chk_go) begin
+          ram_req[j]   = 1'b1;
+          ram_addr[j]  = chk_addr_r;
+          ram_users[j] = ram_users[j] + 3'd1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Copies
+  // ==========================================================================
+  for (genvar j = 0; j < 2; j++) begin : g_copy
+    edac_evt_t [0:0] evt;
+
+    ino_edac_ram #(
+        .WORDS     (RAM_WORDS),
+        .DATA_W    (DATA_W),
+        .MEM       (MEM),
+        .INST      (j),
+        .WRITE_BACK(1'b1),
+        .SWEEP     (1'b1),
+        .SPLIT     (1)
+    ) u_edac (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_req      (ram_req[j]),
+        .i_we       (ram_we[j]),
+        .i_addr     (ram_addr[j]),
+        .i_wdata    (ram_wdata[j]),
+        .i_free     (!ram_req[j]),
+        .i_sweep_en (state_r != ST_SWEEP),
+        .o_rvalid   (ram_rvalid[j]),
+        .o_rdata    (ram_rdata[j]),
+        .o_rerr     (ram_rerr[j]),
+        .o_evt      (evt),
+        .o_sweep_dbl(ram_sweep_dbl[j])
+    );
+
+    assign o_evt[j] = evt[0];
+  end
+
+  // ==========================================================================
+  // Read tags
+  // ==========================================================================
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      own_v_r <= '0;
+      chk_v_r <= '0;
+      cp_v_r  <= '0;
+      hst_v_r <= '0;
+    end else begin
+      own_v_r <= {own_v_r[0], own_go};
+      chk_v_r <= {chk_v_r[0], chk_go};
+      cp_v_r  <= {cp_v_r[0], cp_go};
+      hst_v_r <= {hst_v_r[0], hst_go};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    own_ram_r    <= {own_ram_r[0], active_now};
+    chk_ram_r    <= {chk_ram_r[0], ~active_now};
+    hst_ram_r    <= {hst_ram_r[0], ~active_now};
+    hst_we_p_r   <= {hst_we_p_r[0], hst_we_r};
+    cp_addr_p1_r <= cp_addr_r;
+    cp_addr_p2_r <= cp_addr_p1_r;
+  end
+
+  // ==========================================================================
+  // Owner read data
+  // ==========================================================================
+  assign o_rd_valid = own_v_r[1];
+  assign o_rd_data = ram_rdata[own_ram_r[1]];
+  assign o_rd_err = own_v_r[1] && ram_rerr[own_ram_r[1]];
+
+  // ==========================================================================
+  // Commit check
+  // ==========================================================================
+  // Runs are checked in order: each must start at or after the end of the
+  // previous one and end inside the input bands.
+  assign chk_data = ram_rdata[chk_ram_r[1]][BANDMAP_W-1:0];
+  assign chk_end = END_W'(chk_data[7:0]) + END_W'(chk_data[9:8]) + END_W'(1);
+  assign chk_entry_err = ram_rerr[chk_ram_r[1]];
+  assign chk_entry_ok   = !chk_entry_err
+                       && (chk_end <= END_W'(IN_BANDS))
+                       && ((chk_count_r == '0) || (END_W'(chk_data[7:0]) >= chk_prev_end_r));
+  assign chk_done = chk_v_r[1] && (chk_count_r == CNT_W'(ENTRIES - 1));
+  assign chk_fail_final = chk_fail_r || !chk_entry_ok;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chk_addr_r     <= '0;
+      chk_issued_r   <= 1'b0;
+      chk_count_r    <= '0;
+      chk_prev_end_r <= '0;
+      chk_fail_r     <= 1'b0;
+    end else if (state_r != ST_CHECK) begin
+      chk_addr_r     <= '0;
+      chk_issued_r   <= 1'b0;
+      chk_count_r    <= '0;
+      chk_prev_end_r <= '0;
+      chk_fail_r     <= 1'b0;
+    end else begin
+      if (chk_go) begin
+        chk_addr_r   <= chk_addr_r + AW'(1);
+        chk_issued_r <= (chk_addr_r == AW'(ENTRIES - 1));
+      end
+      if (chk_v_r[1]) begin
+        chk_count_r    <= chk_count_r + CNT_W'(1);
+        chk_prev_end_r <= chk_end;
+        chk_fail_r     <= chk_fail_final;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Background copy
+  // ==========================================================================
+  assign cp_done = cp_wr_v_r && (cp_wr_count_r == CNT_W'(ENTRIES - 1));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cp_addr_r     <= '0;
+      cp_issued_r   <= 1'b0;
+      cp_wr_v_r     <= 1'b0;
+      cp_wr_count_r <= '0;
+    end else begin
+      cp_wr_v_r <= cp_v_r[1];
+      if (state_r != ST_COPY) begin
+        cp_addr_r     <= '0;
+        cp_issued_r   <= 1'b0;
+        cp_wr_count_r <= '0;
+      end else begin
+        if (cp_go) begin
+          cp_addr_r   <= cp_addr_r + AW'(1);
+          cp_issued_r <= (cp_addr_r == AW'(ENTRIES - 1));
+        end
+        if (cp_wr_v_r) begin
+          cp_wr_count_r <= cp_wr_count_r + CNT_W'(1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    cp_wr_addr_r <= cp_addr_p2_r;
+    cp_wr_data_r <= ram_rdata[active_q];
+  end
+
+  // ==========================================================================
+  // Host window
+  // ==========================================================================
+  assign host_word = i_host.addr[AXIL_ADDR_W-1:2];
+  assign host_in_range = (host_word < (AXIL_ADDR_W - 2)'(ENTRIES)) && (i_host.addr[1:0] == 2'b00);
+  assign host_refuse   = !host_in_range
+                      || (state_r == ST_SWEEP)
+                      || (i_host.we && (state_r != ST_IDLE))
+                      || (i_host.we && i_commit);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hst_pend_r <= 1'b0;
+      rej_r      <= 1'b0;
+    end else begin
+      rej_r <= i_host.req && host_refuse;
+      if (i_host.req && !host_refuse) begin
+        hst_pend_r <= 1'b1;
+      end else if (hst_go) begin
+        hst_pend_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_host.req) begin
+      hst_we_r    <= i_host.we;
+      hst_addr_r  <= AW'(host_word);
+      hst_wdata_r <= i_host.wdata[DATA_W-1:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_r <= '0;
+    end else begin
+      rsp_r <= '0;
+      if (rej_r) begin
+        rsp_r.ack <= 1'b1;
+        rsp_r.err <= 1'b1;
+      end else if (hst_v_r[1]) begin
+        rsp_r.ack <= 1'b1;
+        if (!hst_we_p_r[1]) begin
+          rsp_r.err   <= ram_rerr[hst_ram_r[1]];
+          rsp_r.rdata <= AXIL_DATA_W'(ram_rdata[hst_ram_r[1]]);
+        end
+      end
+    end
+  end
+
+  assign o_host = rsp_r;
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+  always_comb begin
+    state_nxt = state_r;
+    unique case (state_r)
+      ST_SWEEP: begin
+        if (sweep_last) state_nxt = ST_IDLE;
+      end
+      ST_IDLE: begin
+        if (i_commit) state_nxt = CHECK ? ST_CHECK : ST_PENDING;
+      end
+      ST_CHECK: begin
+        if (chk_done) state_nxt = chk_fail_final ? ST_IDLE : ST_PENDING;
+      end
+      ST_PENDING: begin
+        if (swap_now) state_nxt = ST_COPY;
+      end
+      ST_COPY: begin
+        if (cp_done) state_nxt = ST_IDLE;
+      end
+      default: state_nxt = ST_SWEEP;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= ST_SWEEP;
+    end else begin
+      state_r <= state_nxt;
+    end
+  end
+
+  // ==========================================================================
+  // Status
+  // ==========================================================================
+  assign err_set = o_rd_err
+                || (cp_v_r[1] && ram_rerr[active_q])
+                || (chk_v_r[1] && chk_entry_err)
+                || (hst_v_r[1] && !hst_we_p_r[1] && ram_rerr[hst_ram_r[1]])
+                || (|ram_sweep_dbl);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      refused_r <= 1'b0;
+      err_r     <= 1'b0;
+    end else begin
+      if (err_set) begin
+        err_r <= 1'b1;
+      end else if (i_commit && (state_r == ST_IDLE)) begin
+        err_r <= 1'b0;
+      end
+
+      if (CHECK) begin
+        if (i_commit && (state_r != ST_IDLE)) begin
+          refused_r <= 1'b1;
+        end else if (chk_done) begin
+          refused_r <= chk_fail_final;
+        end
+      end
+    end
+  end
+
+  assign o_ready   = (state_r != ST_SWEEP);
+  assign o_busy    = (state_r != ST_IDLE);
+  assign o_refused = refused_r;
+  assign o_err     = err_r;
+  assign o_swap    = swap_now;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  for (genvar j = 0; j < 2; j++) begin : g_chk_port
+    a_one_access :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_users[j] <= 3'd1)
+    else $error("table copy %0d: two accesses in one cycle", j);
+  end
+
+  a_rd_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd |-> o_ready)
+  else $error("owner read before the reset sweep ended");
+
+  a_rd_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_valid |-> ram_rvalid[own_ram_r[1]])
+  else $error("owner read data missing");
+
+  a_host_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_host.req |-> !hst_pend_r && !hst_v_r[0] && !hst_v_r[1])
+  else $error("host request while one is in flight");
+
+  a_rd_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd |-> (int'(i_rd_addr) < ENTRIES))
+  else $error("owner read out of range");
+`endif
+
+endmodule
