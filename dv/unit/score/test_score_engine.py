@@ -1,0 +1,446 @@
+# ============================================================================
+# test_score_engine.py : score engine against the reference model
+# ============================================================================
+"""The bench plays the sequencer's schedule, the transposer feed and the
+coefficient bank (read data two cycles after each request). Every cycle it
+checks the W reads and the d_valid pattern, and at each d it checks d, the
+status, no_stats, the pixel-exists bit and the x vector against the model.
+"""
+
+import os
+import random
+import zlib
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+import score_model as sm
+
+MASK48 = (1 << 48) - 1
+
+
+# ============================================================================
+# Build and schedule
+# ============================================================================
+class Build:
+    def __init__(self, dut):
+        self.pixels = self._param(dut, "PIXELS")
+        self.bands = self._param(dut, "DET_BANDS")
+        self.lanes = self._param(dut, "LANES")
+        self.slots = sm.ceil_div(self.pixels, self.lanes)
+        self.w_words = sm.w_words(self.bands)
+        self.wpb = sm.words_per_band(self.lanes)
+        self.sc = sm.slot_cycles(self.bands, self.lanes)
+        self.sched = sm.sched_cycles(self.pixels, self.bands, self.lanes)
+        self.d_cycle = sm.lane_d_cycle(self.bands)
+
+    @staticmethod
+    def _param(dut, name):
+        env = os.environ.get(f"SCORE_{name}")
+        try:
+            value = int(getattr(dut, name).value)
+        except (AttributeError, TypeError, ValueError):
+            value = None
+        if env is not None:
+            assert value is None or value == int(env), f"{name} mismatch"
+            return int(env)
+        assert value is not None, f"{name} unknown"
+        return value
+
+
+def sched_word(run, line_start, slot_start, slot, cyc):
+    return (run << 24) | (line_start << 23) | (slot_start << 22) | (slot << 10) | cyc
+
+
+# ============================================================================
+# Stimulus
+# ============================================================================
+class Line:
+    """One line: coefficients, mean, pixels and injected bank faults.
+
+    With w_exp "aim" the exponent in -40..10 that leaves the most pixels
+    between zero and saturation is taken.
+    """
+
+    def __init__(self, build, rng, w_exp="aim", w_bits=None, x_kind="mixed",
+                 w_bad=(), mu_bad=(), w_rows=None, mu=None, x_fixed=None):
+        self.build = build
+        bands = build.bands
+        bits = rng.choice([24, 24, 20, 16, 12, 8, 3]) if w_bits is None else w_bits
+        if w_rows is None:
+            w_rows = [[self._mant(rng, bits) for _ in range(i + 1)] for i in range(bands)]
+        self.w_rows = w_rows
+        self.words = sm.pack_triangle(self.w_rows)
+        self.mu = [self._mu(rng) for _ in range(bands)] if mu is None else mu
+        self.w_bad = set(w_bad)
+        self.mu_bad = set(mu_bad)
+        self.x = []
+        self.stat = []
+        for p in range(build.slots * build.lanes):
+            if x_fixed is not None and p in x_fixed:
+                self.x.append(list(x_fixed[p]))
+            else:
+                kind = rng.choice(["equal", "tiny", "huge", "random", "near"]) \
+                    if x_kind == "mixed" else x_kind
+                self.x.append([self._x(rng, kind, self.mu[b]) for b in range(bands)])
+            self.stat.append(rng.randrange(8))
+        self.parts = [sm.transform(self.x[p], self.mu, self.w_rows)
+                      for p in range(build.pixels)]
+        if w_exp == "aim":
+            w_exp = max(range(-40, 11), key=self._mid_count)
+        elif w_exp is None:
+            w_exp = rng.randint(-40, 10)
+        self.w_exp = w_exp
+
+    def _mid_count(self, w_exp):
+        return sum(0 < sm.norm(shift, rows, w_exp) < sm.D_MAX for shift, rows in self.parts)
+
+    @staticmethod
+    def _mant(rng, bits):
+        pick = rng.random()
+        if pick < 0.03:
+            return sm.WM_MIN
+        if pick < 0.06:
+            return sm.WM_MAX
+        if pick < 0.10:
+            return 0
+        return rng.randint(-(1 << (bits - 1)), (1 << (bits - 1)) - 1)
+
+    @staticmethod
+    def _mu(rng):
+        pick = rng.random()
+        if pick < 0.2:
+            return rng.randrange(1 << 16) << 16
+        if pick < 0.3:
+            return rng.choice([0, (1 << 32) - 1])
+        return rng.randrange(1 << 32)
+
+    @staticmethod
+    def _x(rng, kind, mu):
+        base = mu >> 16
+        if kind == "equal":
+            return base
+        if kind == "tiny":
+            return min(0xFFFF, max(0, base + rng.randint(-1, 1)))
+        if kind == "near":
+            return min(0xFFFF, max(0, base + rng.randint(-300, 300)))
+        if kind == "huge":
+            return rng.choice([0, 0xFFFF, 0x8000, 0xFFFE])
+        return rng.randrange(1 << 16)
+
+    def pixel_exists(self, p):
+        return p < self.build.pixels
+
+    def slot_bad(self, q):
+        """Pixel-slot q used a bad W word (read in slot q+1) or a bad mu."""
+        if any(b[0] == q for b in self.mu_bad):
+            return True
+        return any(w[0] == q + 1 for w in self.w_bad)
+
+    def expected(self, p):
+        q = p // self.build.lanes
+        exists = self.pixel_exists(p)
+        bad = self.slot_bad(q)
+        if exists and not bad:
+            d = sm.norm(*self.parts[p], self.w_exp)
+        else:
+            d = 0
+        return d, self.stat[p], int(bad), int(exists), self.x[p]
+
+
+# ============================================================================
+# Bench
+# ============================================================================
+class Bench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.build = Build(dut)
+        self.rng = random.Random(seed)
+        self.errors = []
+        self.checked = 0
+        self.saturated = 0
+        self.zero = 0
+        self.mid = 0
+
+    async def reset(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start())
+        dut.i_rst_n.value = 0
+        dut.i_sched.value = 0
+        dut.i_w_rdata.value = 0
+        dut.i_w_ok.value = 0
+        dut.i_w_exp.value = 0
+        self._feed_idle()
+        for _ in range(4):
+            await RisingEdge(dut.i_clk)
+        await FallingEdge(dut.i_clk)
+        dut.i_rst_n.value = 1
+
+    def _feed_idle(self):
+        dut = self.dut
+        lanes = self.build.lanes
+        dut.i_feed_valid.value = 0
+        dut.i_feed_band.value = self.rng.randrange(64)
+        dut.i_feed_first.value = self.rng.randrange(2)
+        dut.i_feed_last.value = self.rng.randrange(2)
+        dut.i_feed_x.value = self.rng.randrange(1 << (16 * lanes))
+        dut.i_feed_mu.value = self.rng.randrange(1 << 32)
+        dut.i_feed_mu_ok.value = self.rng.randrange(2)
+        dut.i_feed_stat.value = self.rng.randrange(1 << (3 * lanes))
+        dut.i_feed_pix.value = self.rng.randrange(1 << lanes)
+
+    def _plan(self, lines, gap):
+        """Per-cycle schedule, feed beats, reads and expected outputs."""
+        b = self.build
+        sched = []
+        feed = {}
+        reads = {}
+        expect = {}
+        origin = 0
+        for line in lines:
+            for c in range(b.sched):
+                q, cyc = divmod(c, b.sc)
+                sched.append((sched_word(1, int(c == 0), int(cyc == 0), q, cyc), line))
+            for q in range(b.slots):
+                for band in range(b.bands):
+                    feed[origin + q * b.sc + band * b.wpb + sm.FEED_OUT_LAT] = (line, q, band)
+            for q in range(1, b.slots + 1):
+                for w in range(b.w_words):
+                    reads[origin + q * b.sc + w] = (line, q, w)
+            for q in range(2, b.slots + 2):
+                for k in range(b.lanes):
+                    cycle = origin + q * b.sc + sm.LANE_BASE + k + b.d_cycle
+                    expect.setdefault(cycle, {})[k] = (line, (q - 2) * b.lanes + k)
+            for _ in range(gap):
+                sched.append((0, None))
+            origin += b.sched + gap
+        for _ in range(b.sc + b.d_cycle + 16):
+            sched.append((0, None))
+        return sched, feed, reads, expect
+
+    def _drive_feed(self, line, q, band):
+        b = self.build
+        dut = self.dut
+        lanes = b.lanes
+        last = band == b.bands - 1
+        x_word = 0
+        stat_word = 0
+        pix_word = 0
+        for n in range(lanes):
+            p = q * lanes + n
+            x_word |= line.x[p][band] << (16 * n)
+            stat_word |= line.stat[p] << (3 * n)
+            pix_word |= int(line.pixel_exists(p)) << n
+        if not last:
+            # status and pixel bits only count with the last band
+            stat_word = self.rng.randrange(1 << (3 * lanes))
+            pix_word = self.rng.randrange(1 << lanes)
+        dut.i_feed_valid.value = 1
+        dut.i_feed_band.value = band
+        dut.i_feed_first.value = int(band == 0)
+        dut.i_feed_last.value = int(last)
+        dut.i_feed_x.value = x_word
+        dut.i_feed_mu.value = line.mu[band]
+        dut.i_feed_mu_ok.value = int((q, band) not in line.mu_bad)
+        dut.i_feed_stat.value = stat_word
+        dut.i_feed_pix.value = pix_word
+
+    def _error(self, text):
+        if len(self.errors) < 20:
+            self.dut._log.error(text)
+        self.errors.append(text)
+
+    def _check_outputs(self, cycle, valid, expect):
+        b = self.build
+        dut = self.dut
+        want = expect.get(cycle, {})
+        want_mask = sum(1 << k for k in want)
+        if valid != want_mask:
+            self._error(f"cycle {cycle}: d_valid {valid:#x}, expected {want_mask:#x}")
+            return
+        if not want:
+            return
+        d_all = int(dut.o_lane_d.value)
+        stat_all = int(dut.o_lane_stat.value)
+        ns_all = int(dut.o_lane_no_stats.value)
+        pix_all = int(dut.o_lane_pix.value)
+        x_bits = str(dut.o_lane_x.value)
+        width = len(x_bits)
+        for k, (line, p) in want.items():
+            d_want, stat_want, ns_want, pix_want, x_want = line.expected(p)
+            got = (d_all >> (48 * k)) & MASK48
+            stat = (stat_all >> (3 * k)) & 7
+            ns = (ns_all >> k) & 1
+            pix = (pix_all >> k) & 1
+            tag = f"cycle {cycle} lane {k} pixel {p}"
+            if pix != pix_want:
+                self._error(f"{tag}: pix {pix}, expected {pix_want}")
+            if got != d_want:
+                self._error(f"{tag}: d {got:#x}, expected {d_want:#x}")
+            if not pix_want:
+                continue
+            if stat != stat_want:
+                self._error(f"{tag}: stat {stat}, expected {stat_want}")
+            if ns != ns_want:
+                self._error(f"{tag}: no_stats {ns}, expected {ns_want}")
+            for band in range(b.bands):
+                lsb = (k * b.bands + band) * 16
+                field = x_bits[width - lsb - 16:width - lsb]
+                if field != format(x_want[band], "016b"):
+                    self._error(f"{tag}: x[{band}] {field}, expected {x_want[band]:#06x}")
+                    break
+            self.checked += 1
+            self.saturated += int(d_want == sm.D_MAX)
+            self.zero += int(d_want == 0)
+            self.mid += int(0 < d_want < sm.D_MAX)
+
+    async def run(self, lines, gap=3):
+        b = self.build
+        dut = self.dut
+        sched, feed, reads, expect = self._plan(lines, gap)
+        returns = {}
+        exp_line = None
+        for cycle, (word, line) in enumerate(sched):
+            await FallingEdge(dut.i_clk)
+            dut.i_sched.value = word
+            if line is not None and line is not exp_line:
+                dut.i_w_exp.value = line.w_exp & 0xFF
+                exp_line = line
+            beat = feed.get(cycle)
+            if beat is not None:
+                self._drive_feed(*beat)
+            elif cycle - 1 in feed:
+                self._feed_idle()
+            ret = returns.pop(cycle, None)
+            if ret is not None:
+                dut.i_w_rdata.value = ret[0]
+                dut.i_w_ok.value = ret[1]
+            else:
+                dut.i_w_rdata.value = self.rng.randrange(1 << 96)
+                dut.i_w_ok.value = self.rng.randrange(2)
+            rd = int(dut.o_w_rd.value)
+            planned = reads.get(cycle)
+            if rd != int(planned is not None):
+                self._error(f"cycle {cycle}: w_rd {rd}, expected {int(planned is not None)}")
+            if rd:
+                addr = int(dut.o_w_addr.value)
+                if planned is not None:
+                    r_line, q, w = planned
+                    if addr != w:
+                        self._error(f"cycle {cycle}: w_addr {addr}, expected {w}")
+                    ok = int((q, addr) not in r_line.w_bad)
+                    data = r_line.words[addr] if addr < len(r_line.words) else 0
+                    if not ok:
+                        data = self.rng.randrange(1 << 96)
+                    returns[cycle + sm.EDAC_RD_LAT] = (data, ok)
+            self._check_outputs(cycle, int(dut.o_lane_d_valid.value), expect)
+
+    def finish(self, min_checked):
+        self.dut._log.info(f"{self.checked} pixels checked, {self.saturated} saturated, "
+                           f"{self.zero} zero, {self.mid} between")
+        assert not self.errors, f"{len(self.errors)} mismatches, first: {self.errors[0]}"
+        assert self.checked >= min_checked, f"only {self.checked} pixels checked"
+
+
+def seed_of(name):
+    return zlib.crc32(f"{name}:{os.environ.get('COCOTB_RANDOM_SEED', '1')}".encode())
+
+
+# ============================================================================
+# Tests
+# ============================================================================
+@cocotb.test()
+async def test_random_lines(dut):
+    """Random W, mu and x, three lines back to back."""
+    bench = Bench(dut, seed_of("random"))
+    await bench.reset()
+    lines = [Line(bench.build, bench.rng),
+             Line(bench.build, bench.rng, w_exp=None),
+             Line(bench.build, bench.rng)]
+    await bench.run(lines)
+    bench.finish(bench.build.pixels * 3)
+    assert bench.mid > bench.build.pixels, "too few d between zero and saturation"
+
+
+@cocotb.test()
+async def test_exponent_range(dut):
+    """Bank exponent from -40 to +10 with tiny and huge z."""
+    bench = Bench(dut, seed_of("exponent"))
+    await bench.reset()
+    b = bench.build
+    rng = bench.rng
+    lines = [
+        Line(b, rng, w_exp=-40, w_bits=24, x_kind="huge"),
+        Line(b, rng, w_exp=-17, x_kind="tiny"),
+        Line(b, rng, w_exp=0, w_bits=8, x_kind="near"),
+        Line(b, rng, w_exp=10, w_bits=3, x_kind="tiny"),
+        Line(b, rng, w_exp=-28, w_bits=20, x_kind="random"),
+    ]
+    await bench.run(lines, gap=0)
+    bench.finish(b.pixels * len(lines))
+
+
+@cocotb.test()
+async def test_corners(dut):
+    """Largest accumulator, ym = -2^24 and the largest pixel shift."""
+    bench = Bench(dut, seed_of("corners"))
+    await bench.reset()
+    b = bench.build
+    rng = bench.rng
+    bands = b.bands
+    # |acc_i| = (i + 1) * 2^47, so row D-1 at D = 64 has t = 30
+    w_min = [[sm.WM_MIN] * (i + 1) for i in range(bands)]
+    mu_max = [(1 << 32) - 1] * bands
+    # -31 * 1082401 = 1 - 2^25 gives t = 1 and ym = -2^24
+    w_diag = [[-31 if j == i else 0 for j in range(i + 1)] for i in range(bands)]
+    mu_diag = [100 * 65536 - 1082401] * bands
+    lines = [
+        Line(b, rng, w_exp=-40, w_rows=w_min, mu=mu_max, x_kind="equal",
+             x_fixed={0: [0] * bands, 1: [0xFFFF] * bands}),
+        Line(b, rng, w_exp=-10, w_rows=w_diag, mu=mu_diag,
+             x_fixed={p: [100] * bands for p in range(0, b.pixels, 3)}),
+        Line(b, rng, w_exp=7, w_rows=w_diag, mu=mu_diag,
+             x_fixed={p: [100] * bands for p in range(0, b.pixels, 2)}),
+    ]
+    big = sm.transform([0] * bands, mu_max, w_min)[1][-1]
+    assert big[1] == sm.bitlen(bands << 47) - sm.MANT_BITS, big
+    low = sm.transform([100] * bands, mu_diag, w_diag)[1][0]
+    assert low == (-(1 << 24), 1), low
+    await bench.run(lines)
+    bench.finish(b.pixels * len(lines))
+
+
+@cocotb.test()
+async def test_bank_errors(dut):
+    """One W word and one mu read come back bad, in different slots."""
+    bench = Bench(dut, seed_of("errors"))
+    await bench.reset()
+    b = bench.build
+    rng = bench.rng
+    w_slot = rng.randrange(1, b.slots + 1)
+    w_word = rng.randrange(b.w_words)
+    mu_slot = rng.randrange(b.slots)
+    mu_band = rng.randrange(b.bands)
+    lines = [
+        Line(b, rng, w_bad=[(w_slot, w_word)], mu_bad=[(mu_slot, mu_band)]),
+        Line(b, rng, w_bad=[(b.slots, b.w_words - 1)], mu_bad=[(0, b.bands - 1)]),
+        Line(b, rng),
+    ]
+    await bench.run(lines)
+    bench.finish(b.pixels * 3)
+    assert bench.zero >= 2 * b.lanes, "bad-bank pixels not seen"
+
+
+@cocotb.test()
+async def test_saturation(dut):
+    """Large exponents saturate d at 2^48 - 1."""
+    bench = Bench(dut, seed_of("saturation"))
+    await bench.reset()
+    lines = [
+        Line(bench.build, bench.rng, w_exp=10, w_bits=24, x_kind="huge"),
+        Line(bench.build, bench.rng, w_exp=-6, w_bits=24, x_kind="random"),
+    ]
+    await bench.run(lines)
+    bench.finish(bench.build.pixels * 2)
+    assert bench.saturated > 0, "no saturated d"

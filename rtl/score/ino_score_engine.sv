@@ -1,0 +1,296 @@
+// ============================================================================
+// ino_score_engine.sv : score lanes with their W, control and feed chains
+// ============================================================================
+
+module ino_score_engine
+  import ino_pkg::*;
+  import ino_score_pkg::*;
+#(
+  parameter  int PIXELS    = 1024,
+  parameter  int DET_BANDS = 64,
+  parameter  int LANES     = 4,
+  localparam int W_WORDS   = w_words(DET_BANDS),
+  localparam int W_ADDR_W  = $clog2(W_WORDS)
+) (
+  input  logic                                               i_clk,
+  input  logic                                               i_rst_n,
+  input  sched_t                                             i_sched,
+  // Coefficient bank
+  output logic                                               o_w_rd,
+  output logic        [W_ADDR_W-1:0]                         o_w_addr,
+  input  logic        [W_WORD_W-1:0]                         i_w_rdata,
+  input  logic                                               i_w_ok,
+  input  logic signed [    WE_W-1:0]                         i_w_exp,
+  // Feed from the transposer
+  input  logic                                               i_feed_valid,
+  input  logic        [         5:0]                         i_feed_band,
+  input  logic                                               i_feed_first,
+  input  logic                                               i_feed_last,
+  input  logic        [   LANES-1:0][      X_W-1:0]          i_feed_x,
+  input  logic        [    MU_W-1:0]                         i_feed_mu,
+  input  logic                                               i_feed_mu_ok,
+  input  pix_status_t [   LANES-1:0]                         i_feed_stat,
+  input  logic        [   LANES-1:0]                         i_feed_pix,
+  // Scores
+  output logic        [   LANES-1:0]                         o_lane_d_valid,
+  output logic        [   LANES-1:0][      D_W-1:0]          o_lane_d,
+  output pix_status_t [   LANES-1:0]                         o_lane_stat,
+  output logic        [   LANES-1:0]                         o_lane_no_stats,
+  output logic        [   LANES-1:0]                         o_lane_pix,
+  output logic        [   LANES-1:0][DET_BANDS-1:0][X_W-1:0] o_lane_x
+);
+
+  // ==========================================================================
+  // Schedule constants
+  // ==========================================================================
+  localparam int SLOT_CYCLES = slot_cycles(DET_BANDS, LANES);
+  localparam int SLOTS       = slots_per_line(PIXELS, LANES);
+  localparam int NORM_CYCLES = DET_BANDS / WORD_ENTRIES;
+
+  // Lane-local cycle u of lane 0 is schedule cycle u + LANE_BASE. A control
+  // field decoded at cyc reaches lane 0 one cycle later, so decode(u) is
+  // u + LANE_BASE - 1.
+  localparam int START_U   = -2;
+  localparam int HAND_U    = 4;
+  localparam int NORM_U    = W_WORDS;
+  localparam int START_CYC = START_U + LANE_BASE - 1;
+  localparam int HAND_CYC  = HAND_U + LANE_BASE - 1;
+  localparam int NORM_CYC  = NORM_U + LANE_BASE - 1;
+  // Row ends of word u are decoded with its columns and used at u + 3
+  localparam int ACC_DELAY = 3;
+
+  localparam logic [SLOT_W-1:0] SLOT_LAST  = SLOT_W'(SLOTS);
+  localparam logic [SLOT_W-1:0] SLOT_FINAL = SLOT_W'(SLOTS + 1);
+
+  // ==========================================================================
+  // W reads, slots 1 to SLOTS, cycles 0 to W_WORDS-1
+  // ==========================================================================
+  logic                rd_nxt;
+  logic [W_ADDR_W-1:0] addr_nxt;
+  logic                rd_first_r;
+  logic                rd_d1_r;
+  logic                rd_first_d1_r;
+  logic                rd_d2_r;
+  logic                rd_first_d2_r;
+
+  always_comb begin
+    rd_nxt   = 1'b0;
+    addr_nxt = '0;
+    if (i_sched.run) begin
+      if (i_sched.cyc == CYC_W'(SLOT_CYCLES - 1)) begin
+        rd_nxt = (i_sched.slot < SLOT_LAST);
+      end else if (i_sched.cyc < CYC_W'(W_WORDS - 1)) begin
+        rd_nxt   = (i_sched.slot != '0) && (i_sched.slot <= SLOT_LAST);
+        addr_nxt = W_ADDR_W'(i_sched.cyc + 1'b1);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_w_rd        <= 1'b0;
+      o_w_addr      <= '0;
+      rd_first_r    <= 1'b0;
+      rd_d1_r       <= 1'b0;
+      rd_first_d1_r <= 1'b0;
+      rd_d2_r       <= 1'b0;
+      rd_first_d2_r <= 1'b0;
+    end else begin
+      o_w_rd        <= rd_nxt;
+      o_w_addr      <= addr_nxt;
+      rd_first_r    <= rd_nxt && (addr_nxt == '0);
+      rd_d1_r       <= o_w_rd;
+      rd_first_d1_r <= rd_first_r;
+      rd_d2_r       <= rd_d1_r;
+      rd_first_d2_r <= rd_first_d1_r;
+    end
+  end
+
+  // ==========================================================================
+  // Triangle tracking, row and column of each entry of a word
+  // ==========================================================================
+  logic [       ROW_W-1:0]            track_row_r;
+  logic [       COL_W-1:0]            track_col_r;
+  logic [       ROW_W-1:0]            track_row_nxt;
+  logic [       COL_W-1:0]            track_col_nxt;
+  logic [WORD_ENTRIES-1:0][COL_W-1:0] track_cols;
+  logic [WORD_ENTRIES-1:0]            track_end;
+  logic [WORD_ENTRIES-1:0]            track_live;
+
+  always_comb begin
+    logic [ROW_W-1:0] row;
+    logic [COL_W-1:0] col;
+    row = rd_first_d2_r ? '0 : track_row_r;
+    col = rd_first_d2_r ? '0 : track_col_r;
+    for (int n = 0; n < WORD_ENTRIES; n++) begin
+      track_live[n] = (row < ROW_W'(DET_BANDS));
+      track_cols[n] = track_live[n] ? col : '0;
+      track_end[n]  = track_live[n] && (ROW_W'(col) == row);
+      if (ROW_W'(col) == row) begin
+        row = row + 1'b1;
+        col = '0;
+      end else begin
+        col = col + 1'b1;
+      end
+    end
+    track_row_nxt = row;
+    track_col_nxt = col;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      track_row_r <= '0;
+      track_col_r <= '0;
+    end else if (rd_d2_r) begin
+      track_row_r <= track_row_nxt;
+      track_col_r <= track_col_nxt;
+    end
+  end
+
+  typedef struct packed {
+    logic                    valid;
+    logic                    first;
+    logic [WORD_ENTRIES-1:0] ends;
+    logic [WORD_ENTRIES-1:0] live;
+  } acc_info_t;
+
+  acc_info_t acc_pipe_r[ACC_DELAY];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int i = 0; i < ACC_DELAY; i++) begin
+        acc_pipe_r[i] <= '0;
+      end
+    end else begin
+      acc_pipe_r[0].valid <= rd_d2_r;
+      acc_pipe_r[0].first <= rd_first_d2_r;
+      acc_pipe_r[0].ends  <= track_end;
+      acc_pipe_r[0].live  <= track_live;
+      for (int i = 1; i < ACC_DELAY; i++) begin
+        acc_pipe_r[i] <= acc_pipe_r[i-1];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Lane 0 control
+  // ==========================================================================
+  score_ctl_t ctl_nxt;
+  logic       slot_scored;
+  logic       slot_normed;
+
+  assign slot_scored = (i_sched.slot != '0) && (i_sched.slot <= SLOT_FINAL);
+  assign slot_normed = (i_sched.slot > SLOT_W'(1)) && (i_sched.slot <= SLOT_FINAL);
+
+  always_comb begin
+    ctl_nxt = '0;
+    ctl_nxt.start = i_sched.run && slot_scored && (i_sched.cyc == CYC_W'(START_CYC));
+    ctl_nxt.hand_over = i_sched.run && slot_scored && (i_sched.cyc == CYC_W'(HAND_CYC));
+    ctl_nxt.norm       = i_sched.run && slot_normed
+                      && (i_sched.cyc >= CYC_W'(NORM_CYC))
+                      && (i_sched.cyc < CYC_W'(NORM_CYC + NORM_CYCLES));
+    ctl_nxt.norm_first = ctl_nxt.norm && (i_sched.cyc == CYC_W'(NORM_CYC));
+    ctl_nxt.sel_valid = rd_d2_r;
+    ctl_nxt.sel_col = track_cols;
+    ctl_nxt.acc_valid = acc_pipe_r[ACC_DELAY-1].valid;
+    ctl_nxt.acc_first = acc_pipe_r[ACC_DELAY-1].first;
+    ctl_nxt.acc_end = acc_pipe_r[ACC_DELAY-1].ends;
+    ctl_nxt.acc_live = acc_pipe_r[ACC_DELAY-1].live;
+  end
+
+  // ==========================================================================
+  // Lane chains, one register per lane
+  // ==========================================================================
+  score_ctl_t         ctl_r [LANES];
+  score_w_t           w_r   [LANES];
+  score_feed_common_t feed_r[LANES];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int k = 0; k < LANES; k++) begin
+        ctl_r[k]  <= '0;
+        w_r[k]    <= '0;
+        feed_r[k] <= '0;
+      end
+    end else begin
+      ctl_r[0]        <= ctl_nxt;
+      w_r[0].valid    <= rd_d2_r;
+      w_r[0].first    <= rd_first_d2_r;
+      w_r[0].ok       <= i_w_ok;
+      w_r[0].mant     <= (rd_d2_r && i_w_ok) ? i_w_rdata : '0;
+      feed_r[0].valid <= i_feed_valid;
+      feed_r[0].band  <= i_feed_band;
+      feed_r[0].first <= i_feed_first;
+      feed_r[0].last  <= i_feed_last;
+      feed_r[0].mu    <= i_feed_mu;
+      feed_r[0].mu_ok <= i_feed_mu_ok;
+      for (int k = 1; k < LANES; k++) begin
+        ctl_r[k]  <= ctl_r[k-1];
+        w_r[k]    <= w_r[k-1];
+        feed_r[k] <= feed_r[k-1];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Lanes
+  // ==========================================================================
+  for (genvar k = 0; k < LANES; k++) begin : g_lane
+    // Sample k rides k + 1 registers, alongside the shared feed fields
+    score_sample_t sample_r[k+1];
+
+    always_ff @(posedge i_clk) begin
+      sample_r[0].x    <= i_feed_x[k];
+      sample_r[0].stat <= i_feed_stat[k];
+      sample_r[0].pix  <= i_feed_pix[k];
+      for (int i = 1; i <= k; i++) begin
+        sample_r[i] <= sample_r[i-1];
+      end
+    end
+
+    ino_score_lane #(
+      .DET_BANDS(DET_BANDS)
+    ) u_lane (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_ctl     (ctl_r[k]),
+      .i_w       (w_r[k]),
+      .i_w_exp   (i_w_exp),
+      .i_feed    (feed_r[k]),
+      .i_sample  (sample_r[k]),
+      .o_d_valid (o_lane_d_valid[k]),
+      .o_d       (o_lane_d[k]),
+      .o_stat    (o_lane_stat[k]),
+      .o_no_stats(o_lane_no_stats[k]),
+      .o_pix     (o_lane_pix[k]),
+      .o_x       (o_lane_x[k])
+    );
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  // W word 0 is in lane 0 at LANE_BASE after the start of a scored slot
+  a_w_chain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_sched.run && i_sched.slot_start && (i_sched.slot != '0) && (i_sched.slot <= SLOT_LAST)
+    |-> ##LANE_BASE (w_r[0].valid && w_r[0].first));
+
+  // Reads stay on their schedule cycle
+  a_w_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_w_rd |-> i_sched.run && (i_sched.cyc == CYC_W'(o_w_addr)));
+
+  // Line start is slot 0, cycle 0
+  a_line_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_sched.line_start |-> i_sched.run && i_sched.slot_start && (i_sched.slot == '0));
+
+  // Feed bands stay inside the vector
+  a_feed_band :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_feed_valid |-> {1'b0, i_feed_band} < 7'(DET_BANDS));
+`endif
+
+endmodule
