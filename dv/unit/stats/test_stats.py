@@ -1,0 +1,437 @@
+# ============================================================================
+# test_stats.py : scatter accumulator and statistics ring tests
+# ============================================================================
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+
+from stats_model import (LANE_BASE, EXCL_LAT, STAT_W, WIN_W, BlockStats, Build,
+                         pack_word, unpack_word)
+
+STATE_FREE = 0
+STATE_ACCUM = 1
+STATE_COMPLETE = 2
+STATE_DEAD = 3
+
+ADDR_COUNT = 0x040
+ADDR_DIAG_SEL = 0x100
+ADDR_DIAG_STATUS = 0x104
+ADDR_DIAG_DATA = 0x108
+
+
+# ----------------------------------------------------------------------------
+# Bench
+# ----------------------------------------------------------------------------
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.build = Build()
+        self.rng = random.Random(cocotb.RANDOM_SEED)
+        self.epoch_line = 0
+        self.blocks = {}
+        self.dead_blocks = set()
+        self.evt_dbl = [0] * self.build.entries
+        self.evt_single = [0] * self.build.entries
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.i_clk, 1876, unit="ps").start())
+        for name in ("i_line_go", "i_block_num", "i_block_first", "i_block_last",
+                     "i_restart", "i_lane_d_valid", "i_lane_pix", "i_lane_x",
+                     "i_incl_valid", "i_incl", "i_win_start", "i_win_rd",
+                     "i_win_addr", "i_host_req", "i_host_we", "i_host_addr",
+                     "i_host_wdata"):
+            getattr(dut, name).value = 0
+        dut.i_rst_n.value = 0
+        await ClockCycles(dut.i_clk, 4)
+        dut.i_rst_n.value = 1
+        await RisingEdge(dut.i_clk)
+        cocotb.start_soon(self.watch_events())
+
+    async def watch_events(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.i_clk)
+            await ReadOnly()
+            valid = int(dut.o_evt_valid.value)
+            if valid:
+                dbl = int(dut.o_evt_dbl.value)
+                for e in range(self.build.entries):
+                    if valid >> e & 1:
+                        if dbl >> e & 1:
+                            self.evt_dbl[e] += 1
+                        else:
+                            self.evt_single[e] += 1
+
+    # ------------------------------------------------------------------------
+    # Host window
+    # ------------------------------------------------------------------------
+    async def host(self, addr, we=0, wdata=0):
+        dut = self.dut
+        dut.i_host_req.value = 1
+        dut.i_host_we.value = we
+        dut.i_host_addr.value = addr
+        dut.i_host_wdata.value = wdata
+        await RisingEdge(dut.i_clk)
+        dut.i_host_req.value = 0
+        for _ in range(16):
+            await ReadOnly()
+            if int(dut.o_host_ack.value):
+                err = int(dut.o_host_err.value)
+                rdata = int(dut.o_host_rdata.value)
+                await RisingEdge(dut.i_clk)
+                return err, rdata
+            await RisingEdge(dut.i_clk)
+        raise AssertionError(f"no host ack at 0x{addr:03x}")
+
+    async def table(self):
+        rows = []
+        for e in range(self.build.entries):
+            err, word = await self.host(4 * e)
+            assert err == 0
+            err, count = await self.host(ADDR_COUNT + 4 * e)
+            assert err == 0
+            rows.append({"state": word >> 30, "epoch": (word >> 26) & 0xF,
+                         "block": word & 0xFFFF, "count": count})
+        return rows
+
+    async def diag_read(self, entry, word):
+        err, _ = await self.host(ADDR_DIAG_SEL, 1, (word << 16) | entry)
+        assert err == 0
+        for _ in range(64):
+            err, status = await self.host(ADDR_DIAG_STATUS)
+            if status & 1:
+                break
+        else:
+            raise AssertionError("diagnostic read never done")
+        value = 0
+        for piece in range(6):
+            err, data = await self.host(ADDR_DIAG_DATA + 4 * piece)
+            assert err == 0
+            value |= data << (32 * piece)
+        return (status >> 1) & 1, value
+
+    # ------------------------------------------------------------------------
+    # Lines
+    # ------------------------------------------------------------------------
+    def line_ctx(self, restart=False):
+        if restart:
+            self.epoch_line = 0
+            self.blocks = {}
+            self.dead_blocks = set()
+        bl = self.build.block_lines
+        n = self.epoch_line
+        return {"block": n // bl, "first": n % bl == 0, "last": n % bl == bl - 1,
+                "restart": restart}
+
+    def random_pixels(self, exclude_rate=0.25, big=False):
+        b = self.build
+        xs, incl = [], []
+        for _ in range(b.slots * b.lanes):
+            if big:
+                xs.append([self.rng.choice((0xFFFF, self.rng.randrange(1 << 16)))
+                           for _ in range(b.bands)])
+            else:
+                xs.append([self.rng.randrange(1 << 16) for _ in range(b.bands)])
+            incl.append(self.rng.random() >= exclude_rate)
+        return xs, incl
+
+    async def run_line(self, xs, incl, restart=False, window=None):
+        """Drive one line schedule; window is a list that gets the read-out."""
+        dut = self.dut
+        b = self.build
+        ctx = self.line_ctx(restart)
+        dut.i_block_num.value = ctx["block"]
+        dut.i_block_first.value = int(ctx["first"])
+        dut.i_block_last.value = int(ctx["last"])
+        dut.i_restart.value = int(ctx["restart"])
+        dut.i_line_go.value = 1
+        await RisingEdge(dut.i_clk)
+        dut.i_line_go.value = 0
+
+        if ctx["first"]:
+            self.blocks[ctx["block"]] = BlockStats(b)
+        stats = self.blocks[ctx["block"]]
+        for p in range(b.pixels):
+            if incl[p]:
+                stats.add(xs[p])
+
+        reader = None
+        if window is not None:
+            reader = cocotb.start_soon(self.window_run(window))
+
+        events = {}
+        for q in range(2, b.slots + 2):
+            for k in range(b.lanes):
+                p = (q - 2) * b.lanes + k
+                c = q * b.sc + LANE_BASE + k + b.lane_d_cycle
+                events.setdefault(c, []).append(("d", k, p))
+                events.setdefault(c + EXCL_LAT, []).append(("i", k, p))
+        cycles = sorted(set(events) | {c + 1 for c in events})
+        lane_bits = b.bands * 16
+        xbus = 0
+        now = 0
+        for c in cycles:
+            await ClockCycles(dut.i_clk, c - now)
+            now = c
+            d_valid = pix = incl_valid = incl_bits = 0
+            for kind, k, p in events.get(c, []):
+                exists = p < b.pixels
+                if kind == "d":
+                    d_valid |= 1 << k
+                    pix |= int(exists) << k
+                    vec = xs[p] if exists else [self.rng.randrange(1 << 16)
+                                                for _ in range(b.bands)]
+                    word = 0
+                    for j, v in enumerate(vec):
+                        word |= v << (16 * j)
+                    mask = ((1 << lane_bits) - 1) << (lane_bits * k)
+                    xbus = (xbus & ~mask) | (word << (lane_bits * k))
+                else:
+                    incl_valid |= 1 << k
+                    bit = incl[p] if exists else self.rng.random() < 0.5
+                    incl_bits |= int(bit) << k
+            dut.i_lane_d_valid.value = d_valid
+            dut.i_lane_pix.value = pix
+            dut.i_lane_x.value = xbus
+            dut.i_incl_valid.value = incl_valid
+            dut.i_incl.value = incl_bits
+        while True:
+            await RisingEdge(dut.i_clk)
+            await ReadOnly()
+            if not int(dut.o_run.value):
+                break
+        await RisingEdge(dut.i_clk)
+        if reader is not None:
+            await reader
+        await ClockCycles(dut.i_clk, 4)
+        self.epoch_line += 1
+        return ctx
+
+    async def run_block(self, window=None, restart=False, big=False):
+        ctx = None
+        for line in range(self.build.block_lines):
+            xs, incl = self.random_pixels(big=big)
+            ctx = await self.run_line(xs, incl, restart=restart and line == 0,
+                                      window=window if line == 0 else None)
+        return ctx
+
+    # ------------------------------------------------------------------------
+    # Window
+    # ------------------------------------------------------------------------
+    async def window_run(self, result, start=True):
+        """Snapshot at the current cycle, then read every word once."""
+        dut = self.dut
+        b = self.build
+        if start:
+            dut.i_win_start.value = 1
+            await RisingEdge(dut.i_clk)
+            dut.i_win_start.value = 0
+        words = []
+        flags = {"err": 0}
+
+        async def collect():
+            while len(words) < b.ring_words:
+                await RisingEdge(dut.i_clk)
+                await ReadOnly()
+                if int(dut.o_win_valid.value):
+                    words.append(unpack_word(int(dut.o_win_data.value), WIN_W))
+                    flags["err"] |= int(dut.o_win_err.value)
+
+        collector = cocotb.start_soon(collect())
+        for w in range(b.ring_words):
+            dut.i_win_rd.value = 1
+            dut.i_win_addr.value = w
+            await RisingEdge(dut.i_clk)
+        dut.i_win_rd.value = 0
+        await ReadOnly()
+        summary = (int(dut.o_win_count.value), int(dut.o_win_mask.value),
+                   int(dut.o_win_blocks.value))
+        await RisingEdge(dut.i_clk)
+        await collector
+        await RisingEdge(dut.i_clk)
+        result.append({"words": words, "count": summary[0], "mask": summary[1],
+                       "blocks": summary[2], "err": flags["err"]})
+
+    def expect_window(self, k):
+        b = self.build
+        sums = [[0] * 4 for _ in range(b.ring_words)]
+        count = mask = blocks = 0
+        for i in range(b.window):
+            blk = k - b.window + i
+            if blk < 0 or blk not in self.blocks or blk in self.dead_blocks:
+                continue
+            stats = self.blocks[blk]
+            mask |= 1 << i
+            blocks += 1
+            count += stats.count
+            for w, vals in enumerate(stats.words()):
+                for n in range(4):
+                    sums[w][n] += vals[n]
+        return sums, count, mask, blocks
+
+    def check_window(self, got, k):
+        sums, count, mask, blocks = self.expect_window(k)
+        assert got["err"] == 0, "unexpected window error"
+        assert got["mask"] == mask, f"mask {got['mask']:#x} != {mask:#x}"
+        assert got["blocks"] == blocks, f"blocks {got['blocks']} != {blocks}"
+        assert got["count"] == count, f"count {got['count']} != {count}"
+        for w in range(self.build.ring_words):
+            assert got["words"][w] == sums[w], f"window word {w}: {got['words'][w]} != {sums[w]}"
+        return blocks
+
+    async def check_entry(self, entry, block, words=None):
+        stats = self.blocks[block]
+        expect = stats.words()
+        if words is None:
+            words = range(self.build.ring_words)
+        for w in words:
+            err, value = await self.diag_read(entry, w)
+            assert err == 0
+            assert unpack_word(value, STAT_W) == expect[w], \
+                f"entry {entry} block {block} word {w}"
+
+    def sample_words(self):
+        b = self.build
+        if b.ring_words <= 64:
+            return list(range(b.ring_words))
+        words = set(self.rng.sample(range(b.ring_words), 40))
+        words |= {0, b.w_words - 1} | set(range(b.w_words, b.ring_words))
+        return sorted(words)
+
+    async def check_table(self):
+        rows = await self.table()
+        complete = {}
+        for e, row in enumerate(rows):
+            if row["state"] == STATE_COMPLETE:
+                assert row["block"] not in complete, "block held twice"
+                complete[row["block"]] = e
+                assert row["count"] == self.blocks[row["block"]].count, \
+                    f"entry {e} count {row['count']}"
+        return rows, complete
+
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def test_blocks_and_window(dut):
+    """Random blocks with exclusions; entries and windows against exact sums."""
+    bench = Bench(dut)
+    await bench.start()
+    b = bench.build
+    for blk in range(b.window + 3):
+        window = []
+        ctx = await bench.run_block(window=window, big=(blk == 1))
+        assert ctx["block"] == blk
+        bench.check_window(window[0], blk)
+        rows, complete = await bench.check_table()
+        assert blk in complete, f"block {blk} not complete"
+        await bench.check_entry(complete[blk], blk, bench.sample_words())
+        held = sorted(complete)
+        assert held == list(range(max(0, blk - b.window), blk + 1)), held
+    nxt = bench.epoch_line // b.block_lines
+    window = []
+    dut.i_block_num.value = nxt
+    await RisingEdge(dut.i_clk)
+    await bench.window_run(window)
+    assert bench.check_window(window[0], nxt) == b.window
+
+
+@cocotb.test()
+async def test_restart_discards_block(dut):
+    """A restart mid-block discards the open block and empties the ring."""
+    bench = Bench(dut)
+    await bench.start()
+    b = bench.build
+    for _ in range(2):
+        await bench.run_block()
+    xs, incl = bench.random_pixels()
+    await bench.run_line(xs, incl)
+    rows = await bench.table()
+    old_epoch = rows[0]["epoch"]
+    assert sum(r["state"] == STATE_ACCUM for r in rows) == 2
+
+    xs, incl = bench.random_pixels()
+    ctx = await bench.run_line(xs, incl, restart=True)
+    assert ctx["block"] == 0 and ctx["first"]
+    rows = await bench.table()
+    assert sum(r["state"] == STATE_COMPLETE for r in rows) == 0
+    accum = [r for r in rows if r["state"] == STATE_ACCUM]
+    assert len(accum) == 2 and all(r["block"] == 0 for r in accum)
+    assert all(r["epoch"] == (old_epoch + 1) % 16 for r in accum)
+    for line in range(1, b.block_lines):
+        xs, incl = bench.random_pixels()
+        await bench.run_line(xs, incl)
+    for blk in range(1, b.window + 1):
+        window = []
+        await bench.run_block(window=window)
+        bench.check_window(window[0], blk)
+    rows, complete = await bench.check_table()
+    assert sorted(complete) == list(range(0, b.window + 1))
+    for blk, e in complete.items():
+        await bench.check_entry(e, blk, bench.sample_words()[:8])
+
+
+@cocotb.test()
+async def test_double_flip_drops_entry(dut):
+    """An uncorrectable word in a complete entry drops it from the window."""
+    bench = Bench(dut)
+    await bench.start()
+    b = bench.build
+    for _ in range(b.window):
+        await bench.run_block()
+    rows, complete = await bench.check_table()
+    victim_block = 0
+    victim = complete[victim_block]
+    word = bench.rng.randrange(b.ring_words)
+    mem = dut.u_ring.g_entry[victim].u_entry_ram.u_ram.mem[word]
+    bit_a, bit_b = bench.rng.sample(range(192), 2)
+    mem.value = int(mem.value) ^ (1 << bit_a) ^ (1 << bit_b)
+    await RisingEdge(dut.i_clk)
+
+    k = bench.epoch_line // b.block_lines
+    dut.i_block_num.value = k
+    first = []
+    await bench.window_run(first)
+    second = []
+    await bench.window_run(second)
+    bench.dead_blocks.add(victim_block)
+    bench.check_window(second[0], k)
+    rows = await bench.table()
+    assert rows[victim]["state"] == STATE_DEAD
+    assert bench.evt_dbl[victim] >= 1
+
+    window = []
+    await bench.run_block(window=window)
+    bench.check_window(window[0], k)
+
+
+@cocotb.test()
+async def test_single_flip_in_pair(dut):
+    """A corrected word in the accumulating pair leaves the block exact."""
+    bench = Bench(dut)
+    await bench.start()
+    b = bench.build
+    xs, incl = bench.random_pixels()
+    await bench.run_line(xs, incl)
+    rows = await bench.table()
+    pair = [e for e, r in enumerate(rows) if r["state"] == STATE_ACCUM]
+    assert len(pair) == 2
+
+    for e in pair:
+        word = bench.rng.randrange(b.ring_words)
+        mem = dut.u_ring.g_entry[e].u_entry_ram.u_ram.mem[word]
+        mem.value = int(mem.value) ^ (1 << bench.rng.randrange(192))
+    await RisingEdge(dut.i_clk)
+
+    for line in range(1, b.block_lines):
+        xs, incl = bench.random_pixels()
+        await bench.run_line(xs, incl)
+    assert sum(bench.evt_dbl) == 0
+    assert sum(bench.evt_single[e] for e in pair) >= 1
+    rows, complete = await bench.check_table()
+    await bench.check_entry(complete[0], 0)

@@ -1,0 +1,350 @@
+// ============================================================================
+// ino_scatter_accum.sv : block scatter into the accumulating ring pair
+// ============================================================================
+
+module ino_scatter_accum
+  import ino_pkg::*;
+#(
+    parameter  int PIXELS        = 1024,
+    parameter  int DET_BANDS     = 64,
+    parameter  int LANES         = 4,
+    parameter  int BLOCK_LINES   = 8,
+    parameter  int WINDOW_BLOCKS = 8,
+    localparam int RING_WORDS    = ring_words(DET_BANDS),
+    localparam int RING_AW       = $clog2(RING_WORDS),
+    localparam int COUNT_W       = $clog2(MAX_BLOCK_LINES * MAX_PIXELS + 1)
+) (
+    input  logic                                               i_clk,
+    input  logic                                               i_rst_n,
+    input  sched_t                                             i_sched,
+    input  seq_ctx_t                                           i_ctx,
+    input  logic     [      LANES-1:0]                         i_lane_d_valid,
+    input  logic     [      LANES-1:0]                         i_lane_pix,
+    input  logic     [      LANES-1:0][DET_BANDS-1:0][X_W-1:0] i_lane_x,
+    input  logic     [      LANES-1:0]                         i_incl_valid,
+    input  logic     [      LANES-1:0]                         i_incl,
+    // ring pair access
+    output logic                                               o_scat_rd,
+    output logic                                               o_scat_rd_sel,
+    output logic     [    RING_AW-1:0]                         o_scat_rd_addr,
+    input  logic     [RING_WORD_W-1:0]                         i_scat_rdata,
+    output logic                                               o_scat_wr,
+    output logic                                               o_scat_wr_sel,
+    output logic     [    RING_AW-1:0]                         o_scat_wr_addr,
+    output logic     [RING_WORD_W-1:0]                         o_scat_wr_data,
+    output logic                                               o_block_done,
+    output logic                                               o_block_sel,
+    output logic     [    COUNT_W-1:0]                         o_block_count
+);
+
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+  localparam int W_WORDS = w_words(DET_BANDS);
+  localparam int SC = slot_cycles(DET_BANDS, LANES);
+  localparam int SLOTS = slots_per_line(PIXELS, LANES);
+  localparam int SCAT_OFFSET = scatter_offset(DET_BANDS, LANES);
+  localparam int START_SLOT = SCAT_OFFSET / SC;
+  localparam int START_CYC = SCAT_OFFSET % SC;
+  localparam int FIRST_Q = 2 + START_SLOT;
+  localparam int LAST_Q = SLOTS + 1 + START_SLOT;
+  localparam int BAND_IDX_W = $clog2(MAX_DET_BANDS);
+  localparam int IDX_W = BAND_IDX_W + 1;
+  localparam int PROD_W = 2 * X_W;
+  localparam int TREE_STAGES = $clog2(LANES);
+  localparam int TREE_LEAVES = 1 << TREE_STAGES;
+  localparam int SUM_W = PROD_W + TREE_STAGES;
+  localparam int LANE_CNT_W = $clog2(LANES + 1);
+
+  // Pipeline taps, counted from the word counter stage. The word counter is
+  // followed by the index register, the operand register and two multiplier
+  // stages, then the adder tree. Read data is registered once on arrival.
+  localparam int READ_DELAY = 1 + TREE_STAGES;
+  localparam int ADD_DELAY = READ_DELAY + EDAC_RD_LAT + 1;
+  localparam int WRITE_DELAY = ADD_DELAY + 1;
+
+  // ==========================================================================
+  // Slot timing
+  // ==========================================================================
+  logic line_block_first_r;
+  logic line_block_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      line_block_first_r <= 1'b0;
+      line_block_last_r  <= 1'b0;
+    end else if (i_sched.line_start) begin
+      line_block_first_r <= i_ctx.block_first;
+      line_block_last_r  <= i_ctx.block_last;
+    end
+  end
+
+  logic slot_go;
+  logic slot_first;
+  logic slot_last;
+
+  always_comb begin
+    slot_first = int'(i_sched.slot) == FIRST_Q;
+    slot_last = int'(i_sched.slot) == LAST_Q;
+    slot_go    = i_sched.run && !i_sched.line_start
+                 && int'(i_sched.cyc) == START_CYC
+                 && int'(i_sched.slot) >= FIRST_Q
+                 && int'(i_sched.slot) <= LAST_Q;
+  end
+
+  // ==========================================================================
+  // Word counter
+  // ==========================================================================
+  logic                           word_run_r;
+  logic [ RING_AW-1:0]            word_r;
+  logic [   IDX_W-1:0]            row0_r;
+  logic [   IDX_W-1:0]            col0_r;
+  logic [   IDX_W-1:0]            band_r;
+  logic                           slot_fresh_r;
+  logic                           slot_sel_r;
+  logic                           slot_end_r;
+  logic                           last_sel_r;
+
+  logic [STAT_LANES:0][IDX_W-1:0] tri_row;
+  logic [STAT_LANES:0][IDX_W-1:0] tri_col;
+  logic                           in_band_words;
+
+  function automatic logic [2*IDX_W-1:0] tri_step(input logic [IDX_W-1:0] row,
+                                                  input logic [IDX_W-1:0] col);
+    if (col == row) begin
+      return {row + 1'b1, IDX_W'(0)};
+    end
+    return {row, col + 1'b1};
+  endfunction
+
+  assign in_band_words = int'(word_r) >= W_WORDS;
+  assign tri_row[0]    = row0_r;
+  assign tri_col[0]    = col0_r;
+
+  for (genvar n = 1; n <= STAT_LANES; n++) begin : g_step
+    assign {tri_row[n], tri_col[n]} = tri_step(tri_row[n-1], tri_col[n-1]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      word_run_r   <= 1'b0;
+      word_r       <= '0;
+      row0_r       <= '0;
+      col0_r       <= '0;
+      band_r       <= '0;
+      slot_fresh_r <= 1'b0;
+      slot_sel_r   <= 1'b0;
+      slot_end_r   <= 1'b0;
+      last_sel_r   <= 1'b0;
+    end else if (slot_go) begin
+      word_run_r   <= 1'b1;
+      word_r       <= '0;
+      row0_r       <= '0;
+      col0_r       <= '0;
+      band_r       <= '0;
+      slot_fresh_r <= line_block_first_r && slot_first;
+      slot_sel_r   <= (line_block_first_r && slot_first) ? 1'b0 : ~last_sel_r;
+      last_sel_r   <= (line_block_first_r && slot_first) ? 1'b0 : ~last_sel_r;
+      slot_end_r   <= line_block_last_r && slot_last;
+    end else if (word_run_r) begin
+      word_r <= word_r + 1'b1;
+      if (int'(word_r) == RING_WORDS - 1) begin
+        word_run_r <= 1'b0;
+      end
+      if (in_band_words) begin
+        band_r <= band_r + IDX_W'(STAT_LANES);
+      end else begin
+        row0_r <= tri_row[STAT_LANES];
+        col0_r <= tri_col[STAT_LANES];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Entry indices, broadcast to the lanes
+  // ==========================================================================
+  logic [STAT_LANES-1:0][BAND_IDX_W-1:0] idx_row_r;
+  logic [STAT_LANES-1:0][BAND_IDX_W-1:0] idx_col_r;
+  logic [STAT_LANES-1:0]                 idx_col_one_r;
+  logic [STAT_LANES-1:0]                 idx_en_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int n = 0; n < STAT_LANES; n++) begin
+      if (in_band_words) begin
+        idx_row_r[n]     <= BAND_IDX_W'(band_r + IDX_W'(n));
+        idx_col_r[n]     <= '0;
+        idx_col_one_r[n] <= 1'b1;
+        idx_en_r[n]      <= word_run_r;
+      end else begin
+        idx_row_r[n]     <= (int'(tri_row[n]) < DET_BANDS) ? BAND_IDX_W'(tri_row[n]) : '0;
+        idx_col_r[n]     <= (int'(tri_row[n]) < DET_BANDS) ? BAND_IDX_W'(tri_col[n]) : '0;
+        idx_col_one_r[n] <= 1'b0;
+        idx_en_r[n]      <= word_run_r && int'(tri_row[n]) < DET_BANDS;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Lanes
+  // ==========================================================================
+  logic [LANES-1:0]                             lane_incl;
+  logic [LANES-1:0][STAT_LANES-1:0][PROD_W-1:0] lane_prod;
+
+  for (genvar k = 0; k < LANES; k++) begin : g_lane
+    ino_scatter_lane #(
+        .DET_BANDS(DET_BANDS)
+    ) u_lane (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_d_valid   (i_lane_d_valid[k]),
+        .i_pix       (i_lane_pix[k]),
+        .i_x         (i_lane_x[k]),
+        .i_incl_valid(i_incl_valid[k]),
+        .i_incl      (i_incl[k]),
+        .i_load      (slot_go),
+        .i_row       (idx_row_r),
+        .i_col       (idx_col_r),
+        .i_col_one   (idx_col_one_r),
+        .i_entry_en  (idx_en_r),
+        .o_incl      (lane_incl[k]),
+        .o_prod      (lane_prod[k])
+    );
+  end
+
+  // ==========================================================================
+  // Adder tree over lanes
+  // ==========================================================================
+  logic [STAT_LANES-1:0][SUM_W-1:0] tree[TREE_STAGES+1][TREE_LEAVES];
+
+  for (genvar k = 0; k < TREE_LEAVES; k++) begin : g_leaf
+    for (genvar n = 0; n < STAT_LANES; n++) begin : g_value
+      if (k < LANES) begin : g_used
+        assign tree[0][k][n] = SUM_W'(lane_prod[k][n]);
+      end else begin : g_pad
+        assign tree[0][k][n] = '0;
+      end
+    end
+  end
+
+  for (genvar s = 0; s < TREE_STAGES; s++) begin : g_tree
+    for (genvar k = 0; k < (TREE_LEAVES >> (s + 1)); k++) begin : g_node
+      always_ff @(posedge i_clk) begin
+        for (int n = 0; n < STAT_LANES; n++) begin
+          tree[s+1][k][n] <= tree[s][2*k][n] + tree[s][2*k+1][n];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Block count
+  // ==========================================================================
+  logic [LANE_CNT_W-1:0] slot_count;
+  logic [COUNT_W-1:0]    count_r;
+
+  always_comb begin
+    slot_count = '0;
+    for (int k = 0; k < LANES; k++) begin
+      slot_count = slot_count + LANE_CNT_W'(lane_incl[k]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+    end else if (word_run_r && word_r == '0) begin
+      count_r <= (slot_fresh_r ? '0 : count_r) + COUNT_W'(slot_count);
+    end
+  end
+
+  // ==========================================================================
+  // Read-modify-write pipeline
+  // ==========================================================================
+  typedef struct packed {
+    logic               valid;
+    logic               fresh;
+    logic               sel;
+    logic               block_end;
+    logic [RING_AW-1:0] addr;
+  } word_ctl_t;
+
+  word_ctl_t                 ctl_head;
+  word_ctl_t [WRITE_DELAY:1] ctl_r;
+
+  always_comb begin
+    ctl_head.valid     = word_run_r;
+    ctl_head.fresh     = slot_fresh_r;
+    ctl_head.sel       = slot_sel_r;
+    ctl_head.block_end = slot_end_r && int'(word_r) == RING_WORDS - 1;
+    ctl_head.addr      = word_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctl_r <= '0;
+    end else begin
+      ctl_r <= {ctl_r[WRITE_DELAY-1:1], ctl_head};
+    end
+  end
+
+  logic [STAT_LANES-1:0][STAT_W-1:0] rdata_r;
+  logic [STAT_LANES-1:0][STAT_W-1:0] wdata_r;
+
+  always_ff @(posedge i_clk) begin
+    rdata_r <= i_scat_rdata;
+    for (int n = 0; n < STAT_LANES; n++) begin
+      wdata_r[n] <= (ctl_r[ADD_DELAY].fresh ? STAT_W'(0) : rdata_r[n])
+                    + STAT_W'(tree[TREE_STAGES][0][n]);
+    end
+  end
+
+  assign o_scat_rd      = ctl_r[READ_DELAY].valid && !ctl_r[READ_DELAY].fresh;
+  assign o_scat_rd_sel  = ~ctl_r[READ_DELAY].sel;
+  assign o_scat_rd_addr = ctl_r[READ_DELAY].addr;
+  assign o_scat_wr      = ctl_r[WRITE_DELAY].valid;
+  assign o_scat_wr_sel  = ctl_r[WRITE_DELAY].sel;
+  assign o_scat_wr_addr = ctl_r[WRITE_DELAY].addr;
+  assign o_scat_wr_data = wdata_r;
+
+  // ==========================================================================
+  // Block end
+  // ==========================================================================
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_block_done <= 1'b0;
+      o_block_sel  <= 1'b0;
+    end else begin
+      o_block_done <= ctl_r[WRITE_DELAY].valid && ctl_r[WRITE_DELAY].block_end;
+      o_block_sel  <= ctl_r[WRITE_DELAY].sel;
+    end
+  end
+
+  assign o_block_count = count_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+  if (SC < RING_WORDS + SCAT_RMW_LAT) begin : g_slot_too_short
+    $error(
+        "slot of %0d cycles is shorter than %0d ring words plus the RMW latency", SC, RING_WORDS
+    );
+  end
+
+  if (WRITE_DELAY - READ_DELAY != SCAT_RMW_LAT - 1) begin : g_rmw_mismatch
+    $error("scatter read-to-write distance differs from SCAT_RMW_LAT - 1");
+  end
+
+`ifndef SYNTHESIS
+  a_pair_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(o_scat_rd && o_scat_wr && (o_scat_rd_sel == o_scat_wr_sel)));
+
+  a_slot_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_go |-> !word_run_r);
+
+  a_fresh_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_scat_rd && ctl_r[READ_DELAY].addr == '0) |-> !ctl_r[READ_DELAY].fresh);
+`endif
+
+endmodule
