@@ -1,0 +1,232 @@
+// ============================================================================
+// ino_event_fifo.sv : EDAC-protected record FIFO
+// ============================================================================
+
+module ino_event_fifo
+  import ino_pkg::*;
+#(
+    parameter  int FIFO_WORDS = 256,
+    localparam int RAM_SPLIT  = 2
+) (
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_push,
+    input  logic      [    REC_W-1:0] i_push_data,
+    output logic                      o_push_drop,
+    input  logic                      i_pop,
+    output logic                      o_pop_valid,
+    output logic      [    REC_W-1:0] o_pop_data,
+    output logic                      o_pop_bad,
+    output edac_evt_t [RAM_SPLIT-1:0] o_evt
+);
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+  localparam int RAM_W = REC_W * RAM_SPLIT;
+  localparam int RAM_AW = $clog2(FIFO_WORDS);
+  localparam int COUNT_W = RAM_AW + 1;
+  localparam int OUT_RECORDS = 6;
+  localparam int OUT_AW = 3;
+  localparam int OUT_CNT_W = 3;
+  localparam int FLIGHT_W = 2;
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+  logic                   lo_valid_r;
+  logic                   lo_valid_nxt;
+  logic [      REC_W-1:0] lo_data_r;
+
+  logic [     RAM_AW-1:0] wr_ptr_r;
+  logic [     RAM_AW-1:0] rd_ptr_r;
+  logic [    COUNT_W-1:0] ram_words_r;
+  logic [    COUNT_W-1:0] ram_words_nxt;
+  logic [   FLIGHT_W-1:0] flight_r;
+  logic [   FLIGHT_W-1:0] flight_nxt;
+
+  logic [      REC_W-1:0] out_data_r    [OUT_RECORDS];
+  logic [OUT_RECORDS-1:0] out_bad_r;
+  logic [     OUT_AW-1:0] out_wr_r;
+  logic [     OUT_AW-1:0] out_rd_r;
+  logic [  OUT_CNT_W-1:0] out_count_r;
+  logic [  OUT_CNT_W-1:0] out_count_nxt;
+
+  logic                   pair;
+  logic                   ram_full;
+  logic                   ram_empty;
+  logic                   ram_wr;
+  logic                   ram_rd;
+  logic                   bypass;
+  logic                   read_room;
+  logic                   bypass_room;
+  logic [  OUT_CNT_W+1:0] out_committed;
+
+  logic                   ram_rvalid;
+  logic [      RAM_W-1:0] ram_rdata;
+  logic [  RAM_SPLIT-1:0] ram_rerr;
+  logic                   ram_sweep_dbl;
+
+  // ==========================================================================
+  // Push side
+  // ==========================================================================
+  // A record waits in the low staging register for its partner. A lone
+  // record leaves through the bypass once every older record has left the RAM.
+  assign pair          = i_push & lo_valid_r;
+  assign ram_full      = (ram_words_r == COUNT_W'(FIFO_WORDS));
+  assign ram_empty     = (ram_words_r == '0);
+  assign ram_wr        = pair & ~ram_full;
+  assign o_push_drop   = pair & ram_full;
+
+  assign out_committed = (OUT_CNT_W + 2)'(out_count_r) + (OUT_CNT_W + 2)'({flight_r, 1'b0});
+  assign read_room     = (out_committed <= (OUT_CNT_W + 2)'(OUT_RECORDS - RAM_SPLIT));
+  assign bypass_room   = (out_count_r < OUT_CNT_W'(OUT_RECORDS));
+
+  assign bypass        = lo_valid_r & ~i_push & ram_empty & (flight_r == '0) & bypass_room;
+  assign ram_rd        = ~ram_wr & ~ram_empty & read_room;
+
+  always_comb begin
+    lo_valid_nxt = lo_valid_r;
+    if (i_push && !lo_valid_r) begin
+      lo_valid_nxt = 1'b1;
+    end else if (ram_wr || bypass) begin
+      lo_valid_nxt = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_push && !lo_valid_r) begin
+      lo_data_r <= i_push_data;
+    end
+  end
+
+  // ==========================================================================
+  // Storage
+  // ==========================================================================
+  ino_edac_ram #(
+      .WORDS     (FIFO_WORDS),
+      .DATA_W    (RAM_W),
+      .MEM       (MEM_FIFO),
+      .INST      (0),
+      .WRITE_BACK(0),
+      .SWEEP     (0),
+      .SPLIT     (RAM_SPLIT)
+  ) u_edac_ram (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (ram_wr | ram_rd),
+      .i_we       (ram_wr),
+      .i_addr     (ram_wr ? wr_ptr_r : rd_ptr_r),
+      .i_wdata    ({i_push_data, lo_data_r}),
+      .i_free     (~(ram_wr | ram_rd)),
+      .i_sweep_en (1'b0),
+      .o_rvalid   (ram_rvalid),
+      .o_rdata    (ram_rdata),
+      .o_rerr     (ram_rerr),
+      .o_evt      (o_evt),
+      .o_sweep_dbl(ram_sweep_dbl)
+  );
+
+  assign ram_words_nxt = ram_words_r + COUNT_W'(ram_wr) - COUNT_W'(ram_rd);
+  assign flight_nxt    = flight_r + FLIGHT_W'(ram_rd) - FLIGHT_W'(ram_rvalid);
+
+  // ==========================================================================
+  // Output queue
+  // ==========================================================================
+  function automatic logic [OUT_AW-1:0] out_next(input logic [OUT_AW-1:0] index);
+    return (index == OUT_AW'(OUT_RECORDS - 1)) ? '0 : index + 1'b1;
+  endfunction
+
+  always_comb begin
+    out_count_nxt = out_count_r - OUT_CNT_W'(i_pop);
+    if (ram_rvalid) begin
+      out_count_nxt = out_count_nxt + OUT_CNT_W'(RAM_SPLIT);
+    end else if (bypass) begin
+      out_count_nxt = out_count_nxt + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ram_rvalid) begin
+      out_data_r[out_wr_r]           <= ram_rdata[REC_W-1:0];
+      out_data_r[out_next(out_wr_r)] <= ram_rdata[RAM_W-1:REC_W];
+    end else if (bypass) begin
+      out_data_r[out_wr_r] <= lo_data_r;
+    end
+  end
+
+  assign o_pop_valid = (out_count_r != '0);
+  assign o_pop_data  = out_data_r[out_rd_r];
+  assign o_pop_bad   = out_bad_r[out_rd_r];
+
+  // ==========================================================================
+  // Control registers
+  // ==========================================================================
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lo_valid_r  <= 1'b0;
+      wr_ptr_r    <= '0;
+      rd_ptr_r    <= '0;
+      ram_words_r <= '0;
+      flight_r    <= '0;
+      out_bad_r   <= '0;
+      out_wr_r    <= '0;
+      out_rd_r    <= '0;
+      out_count_r <= '0;
+    end else begin
+      lo_valid_r  <= lo_valid_nxt;
+      ram_words_r <= ram_words_nxt;
+      flight_r    <= flight_nxt;
+      out_count_r <= out_count_nxt;
+      if (ram_wr) begin
+        wr_ptr_r <= wr_ptr_r + 1'b1;
+      end
+      if (ram_rd) begin
+        rd_ptr_r <= rd_ptr_r + 1'b1;
+      end
+      if (ram_rvalid) begin
+        out_bad_r[out_wr_r]           <= ram_rerr[0];
+        out_bad_r[out_next(out_wr_r)] <= ram_rerr[1];
+        out_wr_r                      <= out_next(out_next(out_wr_r));
+      end else if (bypass) begin
+        out_bad_r[out_wr_r] <= 1'b0;
+        out_wr_r            <= out_next(out_wr_r);
+      end
+      if (i_pop) begin
+        out_rd_r <= out_next(out_rd_r);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  initial begin
+    assert ((FIFO_WORDS & (FIFO_WORDS - 1)) == 0 && FIFO_WORDS >= 2)
+    else $error("FIFO_WORDS must be a power of two");
+  end
+
+  default clocking cb @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n); a_ram_no_overflow :
+  assert property (ram_wr |-> !ram_full);
+  a_ram_no_underflow :
+  assert property (ram_rd |-> !ram_empty);
+  a_ram_count_range :
+  assert property (ram_words_r <= COUNT_W'(FIFO_WORDS));
+  a_out_no_underflow :
+  assert property (i_pop |-> o_pop_valid);
+  a_out_no_overflow :
+  assert property (out_count_r <= OUT_CNT_W'(OUT_RECORDS));
+  a_out_committed :
+  assert property (out_committed <= (OUT_CNT_W + 2)'(OUT_RECORDS));
+  a_read_latency :
+  assert property (ram_rd |-> ##EDAC_RD_LAT ram_rvalid);
+  a_no_bypass_and_read :
+  assert property (!(bypass && ram_rvalid));
+  a_no_sweep :
+  assert property (!ram_sweep_dbl);
+`endif
+
+endmodule

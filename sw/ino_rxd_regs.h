@@ -1,0 +1,235 @@
+/* ============================================================================
+ * ino_rxd_regs.h : Inowroclaw-RXD register map and record layout
+ * ============================================================================
+ */
+
+#ifndef INO_RXD_REGS_H
+#define INO_RXD_REGS_H
+
+#include <stdint.h>
+
+/* ============================================================================
+ * Register offsets (bytes)
+ * ============================================================================
+ */
+#define INO_ID                  0x0000u
+#define INO_BUILD0              0x0004u
+#define INO_BUILD1              0x0008u
+#define INO_SLOT_CYCLES         0x000Cu
+#define INO_REC_BASE            0x0010u
+#define INO_LINE_MIN            0x0014u
+#define INO_CTRL                0x0020u
+#define INO_CMD                 0x0024u
+#define INO_STATUS              0x0028u
+#define INO_SAT_LEVEL           0x0030u
+#define INO_FLAG_THR_LO         0x0034u
+#define INO_FLAG_THR_HI         0x0038u
+#define INO_EXCL_THR_LO         0x003Cu
+#define INO_EXCL_THR_HI         0x0040u
+#define INO_LOAD_SHIFT          0x0044u
+#define INO_MIN_COUNT           0x0048u
+#define INO_RING_BASE           0x0050u
+#define INO_RING_SIZE           0x0054u
+#define INO_RING_HEAD           0x0058u
+#define INO_RING_TAIL           0x005Cu
+#define INO_IRQ_STATUS          0x0060u
+#define INO_IRQ_ENABLE          0x0064u
+
+/* Counters */
+#define INO_LINES_ACCEPTED      0x0070u
+#define INO_LINES_SHORT         0x0074u
+#define INO_LINES_LONG          0x0078u
+#define INO_LINES_OVERRUN       0x007Cu
+#define INO_LINES_TABLE_ERR     0x0080u
+#define INO_REC_DROP_FULL       0x0084u
+#define INO_REC_DROP_UNCORR     0x0088u
+#define INO_RECORDS             0x008Cu
+#define INO_PIVOT_FAILS         0x0090u
+#define INO_BUSY_CYCLES         0x0094u
+#define INO_LINE_PERIOD         0x0098u
+
+/* Error log */
+#define INO_ERR(m)              (0x0100u + 16u * (uint32_t)(m))
+#define INO_ERR_CORRECTED       0x0u
+#define INO_ERR_UNCORR          0x4u
+#define INO_ERR_NOT_WRITTEN     0x8u
+#define INO_LOG_STATUS          0x0200u
+#define INO_LOG(i)              (0x0240u + 8u * (uint32_t)(i))
+#define INO_LOG_ENTRY           0x0u
+#define INO_LOG_ADDR            0x4u
+#define INO_LOG_ENTRIES         16u
+
+/* Windows */
+#define INO_W_EXP               0x0400u
+#define INO_BANDMAP(b)          (0x1000u + 4u * (uint32_t)(b))
+#define INO_MASK(w)             (0x1400u + 4u * (uint32_t)(w))
+#define INO_RING_DIAG(e)        (0x2000u + 4u * (uint32_t)(e))
+#define INO_MU(b)               (0x4000u + 4u * (uint32_t)(b))
+#define INO_W(e)                (0x8000u + 4u * (uint32_t)(e))
+
+#define INO_ID_VALUE            0x494E5244u
+
+/* ============================================================================
+ * Register fields (mask, shift)
+ * ============================================================================
+ */
+#define INO_FIELD(value, name)  (((uint32_t)(value) & name##_MASK) >> name##_SHIFT)
+
+/* BUILD0 */
+#define INO_BUILD0_DET_BANDS_MASK      0x000000FFu
+#define INO_BUILD0_DET_BANDS_SHIFT     0u
+#define INO_BUILD0_LANES_MASK          0x00000F00u
+#define INO_BUILD0_LANES_SHIFT         8u
+#define INO_BUILD0_BLOCK_LINES_MASK    0x0001F000u
+#define INO_BUILD0_BLOCK_LINES_SHIFT   12u
+#define INO_BUILD0_WINDOW_BLOCKS_MASK  0x001E0000u
+#define INO_BUILD0_WINDOW_BLOCKS_SHIFT 17u
+
+/* BUILD1 */
+#define INO_BUILD1_PIXELS_MASK         0x00000FFFu
+#define INO_BUILD1_PIXELS_SHIFT        0u
+#define INO_BUILD1_IN_BANDS_MASK       0x01FF0000u
+#define INO_BUILD1_IN_BANDS_SHIFT      16u
+
+/* CTRL */
+#define INO_CTRL_ENABLE                (1u << 0)
+#define INO_CTRL_HOST_MODE             (1u << 1)
+
+/* CMD, write 1 to pulse */
+#define INO_CMD_STATS_RESTART          (1u << 0)
+#define INO_CMD_BANDMAP_COMMIT         (1u << 1)
+#define INO_CMD_MASK_COMMIT            (1u << 2)
+#define INO_CMD_UPLOAD_DONE            (1u << 3)
+#define INO_CMD_WRITER_CLEAR           (1u << 4)
+#define INO_CMD_LOG_CLEAR              (1u << 5)
+
+/* STATUS */
+#define INO_STATUS_READY               (1u << 0)
+#define INO_STATUS_BANDMAP_BUSY        (1u << 1)
+#define INO_STATUS_MASK_BUSY           (1u << 2)
+#define INO_STATUS_BANDMAP_REFUSED     (1u << 3)
+#define INO_STATUS_TABLE_ERR           (1u << 4)
+#define INO_STATUS_WRITER_ERR          (1u << 5)
+#define INO_STATUS_WRITER_WAIT         (1u << 6)
+#define INO_STATUS_ACTIVE_VALID        (1u << 7)
+#define INO_STATUS_ACTIVE_HOST         (1u << 8)
+#define INO_STATUS_ACTIVE_BANK         (1u << 9)
+#define INO_STATUS_PENDING             (1u << 10)
+#define INO_STATUS_STALE               (1u << 11)
+#define INO_STATUS_UPLOAD_OPEN         (1u << 12)
+
+/* Value registers */
+#define INO_SAT_LEVEL_MASK             0x0000FFFFu
+#define INO_SAT_LEVEL_SHIFT            0u
+#define INO_THR_HI_MASK                0x0000FFFFu
+#define INO_THR_HI_SHIFT               0u
+#define INO_LOAD_SHIFT_MASK            0x0000003Fu
+#define INO_LOAD_SHIFT_SHIFT           0u
+#define INO_RING_BASE_MASK             0xFFFFFFF0u
+#define INO_RING_BASE_SHIFT            0u
+#define INO_W_EXP_MASK                 0x000000FFu
+#define INO_W_EXP_SHIFT                0u
+
+/* IRQ_STATUS (write 1 to clear) and IRQ_ENABLE */
+#define INO_IRQ_LINE_DONE              (1u << 0)
+#define INO_IRQ_LINE_DROP              (1u << 1)
+#define INO_IRQ_UNCORR                 (1u << 2)
+#define INO_IRQ_WRITER_ERR             (1u << 3)
+#define INO_IRQ_PIVOT                  (1u << 4)
+#define INO_IRQ_REC_DROP               (1u << 5)
+#define INO_IRQ_BANDMAP_REFUSED        (1u << 6)
+#define INO_IRQ_TABLE_ERR              (1u << 7)
+#define INO_IRQ_ALL                    0x000000FFu
+
+/* LOG_STATUS */
+#define INO_LOG_STATUS_ENTRIES_MASK    0x0000001Fu
+#define INO_LOG_STATUS_ENTRIES_SHIFT   0u
+#define INO_LOG_STATUS_OVERFLOW        (1u << 8)
+
+/* LOG_i entry word */
+#define INO_LOG_DBL                    (1u << 31)
+#define INO_LOG_LOST                   (1u << 30)
+#define INO_LOG_SWEEP                  (1u << 29)
+#define INO_LOG_MEM_MASK               0x0F000000u
+#define INO_LOG_MEM_SHIFT              24u
+#define INO_LOG_INST_MASK              0x00F00000u
+#define INO_LOG_INST_SHIFT             20u
+#define INO_LOG_SYNDROME_MASK          0x000003FFu
+#define INO_LOG_SYNDROME_SHIFT         0u
+
+/* BANDMAP_b */
+#define INO_BANDMAP_FIRST_MASK         0x000000FFu
+#define INO_BANDMAP_FIRST_SHIFT        0u
+#define INO_BANDMAP_WIDTH_M1_MASK      0x00000300u
+#define INO_BANDMAP_WIDTH_M1_SHIFT     8u
+
+/* W_e entry */
+#define INO_W_MANTISSA_MASK            0x00FFFFFFu
+#define INO_W_MANTISSA_SHIFT           0u
+
+/* Memory identifiers of ERR_m and LOG_i */
+#define INO_MEM_ROWACC                 0u
+#define INO_MEM_TRANSP                 1u
+#define INO_MEM_RING                   2u
+#define INO_MEM_WBANK                  3u
+#define INO_MEM_MUBANK                 4u
+#define INO_MEM_WORK                   5u
+#define INO_MEM_FIFO                   6u
+#define INO_MEM_BANDMAP                7u
+#define INO_MEM_MASK                   8u
+#define INO_MEM_KINDS                  9u
+
+/* ============================================================================
+ * Records in the memory ring
+ * ============================================================================
+ * A record is 16 bytes, stored little-endian as four 32-bit words. Word 3
+ * holds bits 127:96 and word 0 bits 31:0. The time tag fills words 0 and 1.
+ */
+#define INO_REC_BYTES                  16u
+#define INO_REC_WORDS                  4u
+
+#define INO_REC_TYPE_MASK              0xC0000000u /* word 3 */
+#define INO_REC_TYPE_SHIFT             30u
+#define INO_REC_VOID                   0u
+#define INO_REC_PIXEL                  1u
+#define INO_REC_SUMMARY                2u
+
+/* Pixel record, word 3 */
+#define INO_PIX_LINE_MASK              0x3FFF0000u
+#define INO_PIX_LINE_SHIFT             16u
+#define INO_PIX_SAT                    (1u << 15)
+#define INO_PIX_UNCORR                 (1u << 14)
+#define INO_PIX_NO_STATS               (1u << 13)
+#define INO_PIX_STALE                  (1u << 12)
+#define INO_PIX_HOST                   (1u << 11)
+#define INO_PIX_PIXEL_MASK             0x000007FFu
+#define INO_PIX_PIXEL_SHIFT            0u
+/* Pixel record, word 2: score as IEEE-754 binary32 */
+#define INO_PIX_SCORE_WORD             2u
+
+/* Summary record, word 3 */
+#define INO_SUM_LINE_MASK              0x3F800000u
+#define INO_SUM_LINE_SHIFT             23u
+#define INO_SUM_NO_STATS               (1u << 22)
+#define INO_SUM_STALE                  (1u << 21)
+#define INO_SUM_HOST                   (1u << 20)
+#define INO_SUM_DROPPED_MASK           0x000FF000u
+#define INO_SUM_DROPPED_SHIFT          12u
+#define INO_SUM_WINDOW_MASK            0x00000FF0u
+#define INO_SUM_WINDOW_SHIFT           4u
+#define INO_SUM_SATURATED_HI_MASK      0x0000000Fu /* saturated[11:8] */
+#define INO_SUM_SATURATED_HI_SHIFT     0u
+/* Summary record, word 2 */
+#define INO_SUM_SATURATED_LO_MASK      0xFF000000u /* saturated[7:0] */
+#define INO_SUM_SATURATED_LO_SHIFT     24u
+#define INO_SUM_EXCLUDED_MASK          0x00FFF000u
+#define INO_SUM_EXCLUDED_SHIFT         12u
+#define INO_SUM_FLAGGED_MASK           0x00000FFFu
+#define INO_SUM_FLAGGED_SHIFT          0u
+
+#define INO_REC_TYPE(rec)              INO_FIELD((rec)[3], INO_REC_TYPE)
+#define INO_REC_TIME(rec)              (((uint64_t)(rec)[1] << 32) | (rec)[0])
+#define INO_SUM_SATURATED(rec) \
+  ((INO_FIELD((rec)[3], INO_SUM_SATURATED_HI) << 8) | INO_FIELD((rec)[2], INO_SUM_SATURATED_LO))
+
+#endif /* INO_RXD_REGS_H */
