@@ -1,0 +1,33 @@
+pkg/ino_pkg.sv
+prim/ino_secded_pkg.sv
+prim/ino_ram_pkg.sv
+ingest/ino_ingest_pkg.sv
+score/ino_score_pkg.sv
+prim/ino_secded_enc.sv
+prim/ino_secded_dec.sv
+prim/ino_ram_macro.sv
+prim/ino_ram_sp.sv
+prim/ino_scrub_walker.sv
+prim/ino_edac_ram.sv
+prim/ino_tmr_copy.sv
+prim/ino_tmr_reg.sv
+prim/ino_mul.sv
+prim/ino_error_log.sv
+ingest/ino_table_ram.sv
+ingest/ino_row_accum.sv
+ingest/ino_ingest.sv
+transposer/ino_transposer.sv
+seq/ino_sequencer.sv
+coef/ino_coef_bank.sv
+score/ino_score_lane.sv
+score/ino_score_engine.sv
+record/ino_fp32_conv.sv
+record/ino_record_former.sv
+stats/ino_scatter_lane.sv
+stats/ino_scatter_accum.sv
+stats/ino_stat_ring.sv
+writer/ino_event_fifo.sv
+writer/ino_event_writer.sv
+regs/ino_regs_window.sv
+regs/ino_regs.sv
+top/ino_rxd_top.sv
