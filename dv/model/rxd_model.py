@@ -1,0 +1,714 @@
+# ============================================================================
+# rxd_model.py : bit-exact transaction-level model of the flagger
+# ============================================================================
+
+import math
+from dataclasses import dataclass, field
+
+import numpy as np
+
+# ============================================================================
+# Formats and fixed latencies
+# ============================================================================
+SAMPLE_BITS   = 14
+X_MASK        = 0xFFFF
+MU_FRAC       = 16
+ZM_BITS       = 24
+YM_BITS       = 24
+WM_W          = 24
+D_W           = 48
+D_MAX         = (1 << D_W) - 1
+STAT_MASK     = (1 << 48) - 1
+
+EDAC_RD_LAT   = 2
+ACC_LAT       = 2
+INGEST_LAT    = 10
+LANE_BASE     = EDAC_RD_LAT + 1
+LANE_NORM_LAT = 8
+RECF_LAT      = 3
+EXCL_LAT      = 2
+FEED_OUT_LAT  = 6
+SCAT_RMW_LAT  = 5
+SCORE_SLACK   = 4
+SUM_GAP       = 2
+
+REC_VOID      = 0
+REC_PIXEL     = 1
+REC_SUMMARY   = 2
+
+THR_RESET     = 0xFFFF << 32
+SAT_RESET     = 0x3FFF
+
+# Entry states of the ring diagnostic table
+ENTRY_FREE         = 0
+ENTRY_ACCUMULATING = 1
+ENTRY_COMPLETE     = 2
+ENTRY_DEAD         = 3
+
+
+def ceil_div(num, den):
+    return (num + den - 1) // den
+
+
+def bitlen(value):
+    return int(value).bit_length()
+
+
+# ============================================================================
+# Build constants
+# ============================================================================
+@dataclass(frozen=True)
+class Build:
+    pixels: int = 1024
+    in_bands: int = 256
+    det_bands: int = 64
+    lanes: int = 4
+    block_lines: int = 8
+    window_blocks: int = 8
+    fifo_words: int = 256
+
+    @property
+    def tri(self):
+        return self.det_bands * (self.det_bands + 1) // 2
+
+    @property
+    def w_words(self):
+        return ceil_div(self.tri, 4)
+
+    @property
+    def ring_words(self):
+        return self.w_words + self.det_bands // 4
+
+    @property
+    def ring_entries(self):
+        return self.window_blocks + 2
+
+    @property
+    def words_per_band(self):
+        return max(ceil_div((s * self.lanes) % 4 + self.lanes, 4) for s in range(4))
+
+    @property
+    def slots(self):
+        return ceil_div(self.pixels, self.lanes)
+
+    @property
+    def slot_cycles(self):
+        score = self.w_words + self.det_bands // 4 + SCORE_SLACK
+        scatter = self.ring_words + SCAT_RMW_LAT
+        feed = self.det_bands * self.words_per_band + FEED_OUT_LAT + 4
+        return max(score, scatter, feed)
+
+    @property
+    def lane_d_cycle(self):
+        return self.w_words + self.det_bands // 4 + LANE_NORM_LAT
+
+    @property
+    def scatter_offset(self):
+        return LANE_BASE + self.lane_d_cycle + self.lanes + EXCL_LAT + 2
+
+    @property
+    def sched_cycles(self):
+        return (self.slots + 2) * self.slot_cycles + self.scatter_offset + 8
+
+    @property
+    def rec_base(self):
+        return (INGEST_LAT + 2 * self.slot_cycles + LANE_BASE
+                + self.lane_d_cycle + RECF_LAT)
+
+    @property
+    def summary_cycle(self):
+        return (self.rec_base + self.slot_cycles * (self.slots - 1)
+                + self.lanes + SUM_GAP)
+
+    @property
+    def factor_cycles(self):
+        d = self.det_bands
+        return d * d * d // 3 + 16 * self.tri + 4096
+
+    @property
+    def line_min(self):
+        return max(self.sched_cycles, self.factor_cycles)
+
+    @property
+    def beats_per_line(self):
+        return self.in_bands * self.pixels // 4
+
+    def t_rec(self, pixel):
+        return (self.rec_base + self.slot_cycles * (pixel // self.lanes)
+                + pixel % self.lanes)
+
+    def params(self):
+        return {
+            "PIXELS": self.pixels,
+            "IN_BANDS": self.in_bands,
+            "DET_BANDS": self.det_bands,
+            "LANES": self.lanes,
+            "BLOCK_LINES": self.block_lines,
+            "WINDOW_BLOCKS": self.window_blocks,
+            "FIFO_WORDS": self.fifo_words,
+        }
+
+
+# ============================================================================
+# Packed triangle
+# ============================================================================
+def tri_index(i, j):
+    return i * (i + 1) // 2 + j
+
+
+def tri_pairs(det_bands):
+    return [(i, j) for i in range(det_bands) for j in range(i + 1)]
+
+
+def unpack_triangle(packed, det_bands):
+    full = np.zeros((det_bands, det_bands), dtype=np.int64)
+    for e, (i, j) in enumerate(tri_pairs(det_bands)):
+        full[i, j] = packed[e]
+    return full
+
+
+# ============================================================================
+# Band map and binning
+# ============================================================================
+def identity_bandmap(det_bands):
+    return [(b, 1) for b in range(det_bands)]
+
+
+def bandmap_valid(bandmap, in_bands):
+    prev_end = 0
+    for first, width in bandmap:
+        if not 1 <= width <= 4 or first < prev_end or first + width > in_bands:
+            return False
+        prev_end = first + width
+    return True
+
+
+def sample_saturated(raw, sat_level):
+    raw = np.asarray(raw, dtype=np.int64)
+    return (raw >= sat_level) | ((raw >> SAMPLE_BITS) != 0)
+
+
+def bin_line(raw, bandmap, sat_level):
+    """raw is IN_BANDS x PIXELS; returns x (PIXELS x D) and saturated pixels"""
+    raw = np.asarray(raw, dtype=np.int64)
+    pixels = raw.shape[1]
+    x = np.zeros((pixels, len(bandmap)), dtype=np.int64)
+    sat = np.zeros(pixels, dtype=bool)
+    for b, (first, width) in enumerate(bandmap):
+        rows = raw[first:first + width]
+        x[:, b] = rows.sum(axis=0) & X_MASK
+        sat |= sample_saturated(rows, sat_level).any(axis=0)
+    return x, sat
+
+
+# ============================================================================
+# Scoring
+# ============================================================================
+def score_vectors(x, wm_packed, ew, mu):
+    """x: PIXELS x D binned vectors; returns exact 32.16 scores d"""
+    x = np.asarray(x, dtype=np.int64)
+    det_bands = x.shape[1]
+    weights = unpack_triangle(wm_packed, det_bands)
+    z = x * (1 << MU_FRAC) - np.asarray(mu, dtype=np.int64)[None, :]
+    scores = []
+    for row in z:
+        peak = int(np.abs(row).max())
+        shift = max(0, bitlen(peak) - ZM_BITS)
+        zm = row >> shift
+        acc = weights @ zm
+        total = 0
+        for value in acc.tolist():
+            t = max(0, bitlen(abs(value)) - YM_BITS)
+            ym = value >> t
+            e = 2 * (t + ew + shift) - 16
+            square = ym * ym
+            total += square << e if e >= 0 else square >> -e
+        scores.append(min(D_MAX, total))
+    return scores
+
+
+def d_to_binary32(d):
+    """d in 32.16 fixed point to IEEE-754 binary32 bits, round to nearest even"""
+    if d == 0:
+        return 0
+    length = d.bit_length()
+    shift = 0
+    mant = d
+    if length > 24:
+        shift = length - 24
+        mant = d >> shift
+        rem = d & ((1 << shift) - 1)
+        half = 1 << (shift - 1)
+        if rem > half or (rem == half and mant & 1):
+            mant += 1
+        if mant == 1 << 24:
+            mant >>= 1
+            shift += 1
+    top = mant.bit_length()
+    exponent = top - 1 + shift - MU_FRAC
+    frac = (mant << (24 - top)) & ((1 << 23) - 1)
+    return ((exponent + 127) << 23) | frac
+
+
+# ============================================================================
+# Host upload format
+# ============================================================================
+def quantize_coefficients(weights, mean):
+    """float64 W = L^-1 and mu to 24-bit mantissas, shared exponent, 16.16 mu"""
+    weights = np.asarray(weights, dtype=np.float64)
+    det_bands = weights.shape[0]
+    lower = [weights[i, j] for i, j in tri_pairs(det_bands)]
+    peak = max(abs(v) for v in lower)
+    limit = 1 << (WM_W - 1)
+    _, exp2 = math.frexp(peak)
+    ew = exp2 - WM_W
+    while True:
+        wm = [int(np.rint(math.ldexp(v, -ew))) for v in lower]
+        if all(-limit <= v < limit for v in wm):
+            break
+        ew += 1
+    if not -128 <= ew <= 127:
+        raise ValueError(f"W exponent {ew} out of range")
+    mu = [int(min(max(np.rint(m * (1 << MU_FRAC)), 0), (1 << 32) - 1)) for m in mean]
+    return wm, ew, mu
+
+
+def dequantize_weights(wm_packed, ew, det_bands):
+    return unpack_triangle(wm_packed, det_bands).astype(np.float64) * 2.0 ** ew
+
+
+# ============================================================================
+# Records
+# ============================================================================
+def pack_pixel_record(line, pixel, score_bits, time_tag, sat=0, uncorr=0,
+                      no_stats=0, stale=0, host=0):
+    status = (sat << 4) | (uncorr << 3) | (no_stats << 2) | (stale << 1) | host
+    return ((REC_PIXEL << 126) | ((line & 0x3FFF) << 112) | (status << 107)
+            | ((pixel & 0x7FF) << 96) | ((score_bits & 0xFFFFFFFF) << 64)
+            | (time_tag & ((1 << 64) - 1)))
+
+
+def pack_summary_record(line, time_tag, no_stats=0, stale=0, host=0, dropped=0,
+                        window=0, saturated=0, excluded=0, flagged=0):
+    status = (no_stats << 2) | (stale << 1) | host
+    return ((REC_SUMMARY << 126) | ((line & 0x7F) << 119) | (status << 116)
+            | (min(dropped, 255) << 108) | ((window & 0xFF) << 100)
+            | ((saturated & 0xFFF) << 88) | ((excluded & 0xFFF) << 76)
+            | ((flagged & 0xFFF) << 64) | (time_tag & ((1 << 64) - 1)))
+
+
+def record_type(record):
+    return (record >> 126) & 3
+
+
+SUMMARY_DROPPED_MASK = 0xFF << 108
+
+
+def decode_record(record):
+    kind = record_type(record)
+    if kind == REC_PIXEL:
+        return {
+            "type": "pixel", "line_low": (record >> 112) & 0x3FFF,
+            "sat": (record >> 111) & 1, "uncorr": (record >> 110) & 1,
+            "no_stats": (record >> 109) & 1, "stale": (record >> 108) & 1,
+            "host": (record >> 107) & 1, "pixel": (record >> 96) & 0x7FF,
+            "score": f"{(record >> 64) & 0xFFFFFFFF:08x}",
+            "time_tag": f"{record & ((1 << 64) - 1):016x}",
+        }
+    if kind == REC_SUMMARY:
+        return {
+            "type": "summary", "line_low": (record >> 119) & 0x7F,
+            "no_stats": (record >> 118) & 1, "stale": (record >> 117) & 1,
+            "host": (record >> 116) & 1, "dropped": (record >> 108) & 0xFF,
+            "window": (record >> 100) & 0xFF, "saturated": (record >> 88) & 0xFFF,
+            "excluded": (record >> 76) & 0xFFF, "flagged": (record >> 64) & 0xFFF,
+            "time_tag": f"{record & ((1 << 64) - 1):016x}",
+        }
+    return {"type": "void" if record == 0 else "bad", "raw": f"{record:032x}"}
+
+
+# ============================================================================
+# Block statistics
+# ============================================================================
+@dataclass
+class BlockStats:
+    det_bands: int
+    count: int = 0
+    sums: np.ndarray = None
+    outer: np.ndarray = None
+
+    def __post_init__(self):
+        if self.sums is None:
+            self.sums = np.zeros(self.det_bands, dtype=np.int64)
+            self.outer = np.zeros((self.det_bands, self.det_bands), dtype=np.int64)
+
+    def add(self, vectors):
+        vectors = np.asarray(vectors, dtype=np.int64)
+        self.count += vectors.shape[0]
+        self.sums += vectors.sum(axis=0)
+        self.outer += vectors.T @ vectors
+
+    def ring_words(self):
+        """the entry's 192-bit words, as stored in the ring"""
+        values = [int(self.outer[i, j]) & STAT_MASK
+                  for i, j in tri_pairs(self.det_bands)]
+        values += [0] * (-len(values) % 4)
+        values += [int(s) & STAT_MASK for s in self.sums]
+        words = []
+        for w in range(len(values) // 4):
+            word = 0
+            for n in range(4):
+                word |= values[4 * w + n] << (48 * n)
+            words.append(word)
+        return words
+
+
+def window_blocks(block, window):
+    """blocks whose statistics score block k"""
+    return list(range(block - window - 1, block - 1))
+
+
+# ============================================================================
+# Coefficient bank
+# ============================================================================
+@dataclass
+class Bank:
+    det_bands: int
+    valid: bool = False
+    host: bool = False
+    pending: bool = False
+    window: int = 0
+    ew: int = 0
+    wm: list = None
+    mu: list = None
+
+    def __post_init__(self):
+        if self.wm is None:
+            self.wm = [0] * (self.det_bands * (self.det_bands + 1) // 2)
+            self.mu = [0] * self.det_bands
+
+
+# ============================================================================
+# Line outcome
+# ============================================================================
+@dataclass
+class LineResult:
+    line: int
+    block: int
+    last_cycle: int
+    time_tag: int
+    x: np.ndarray
+    sat: np.ndarray
+    masked: np.ndarray
+    scores: list
+    flagged: np.ndarray
+    excluded: np.ndarray
+    no_stats: bool
+    host: bool
+    epoch: int = 0
+    excl_thr: int = THR_RESET
+    records: list = field(default_factory=list)
+    uncorr: np.ndarray = None
+
+
+# ============================================================================
+# Model
+# ============================================================================
+class RxdModel:
+    def __init__(self, build):
+        self.build = build
+        self.reset()
+
+    def reset(self):
+        b = self.build
+        self.enable = False
+        self.host_mode = False
+        self.sat_level = SAT_RESET
+        self.flag_thr = THR_RESET
+        self.excl_thr = THR_RESET
+        self.bandmap_active = identity_bandmap(b.det_bands)
+        self.bandmap_shadow = list(self.bandmap_active)
+        self.mask_active = [0] * b.pixels
+        self.mask_shadow = [0] * b.pixels
+        self.bandmap_commit = False
+        self.mask_commit = False
+        self.restart_request = False
+        self.restart_armed = False
+        self.bandmap_refused = False
+        self.banks = [Bank(b.det_bands), Bank(b.det_bands)]
+        self.active = 0
+        self.upload_ew = 0
+        self.line_num = 0
+        self.block_line = 0
+        self.epoch = 0
+        self.prev_last = None
+        self.period = 0
+        self.counters = {"accepted": 0, "short": 0, "long": 0, "overrun": 0,
+                         "table_err": 0}
+        self.table_bad = set()
+        self.uncorr_next = set()
+        self.dead_blocks = set()
+        self.blocks = {}
+        self.tap = []
+        self.lines = []
+        self.in_line = False
+        self.line_beats = []
+        self.line_ctx = None
+
+    # ------------------------------------------------------------------
+    # Register side
+    # ------------------------------------------------------------------
+    def set_ctrl(self, enable, host_mode):
+        self.enable = bool(enable)
+        self.host_mode = bool(host_mode)
+
+    def set_flag_threshold(self, value):
+        self.flag_thr = value & D_MAX
+
+    def set_excl_threshold(self, value):
+        self.excl_thr = value & D_MAX
+
+    def write_bandmap(self, band, first, width):
+        self.bandmap_shadow[band] = (first, width)
+
+    def commit_bandmap(self):
+        if not bandmap_valid(self.bandmap_shadow, self.build.in_bands):
+            self.bandmap_refused = True
+            return False
+        self.bandmap_commit = True
+        return True
+
+    def write_mask_word(self, word, bits):
+        for k in range(32):
+            pixel = 32 * word + k
+            if pixel < self.build.pixels:
+                self.mask_shadow[pixel] = (bits >> k) & 1
+
+    def commit_mask(self):
+        self.mask_commit = True
+
+    def stats_restart(self):
+        self.restart_request = True
+
+    def host_upload(self, wm, ew, mu):
+        """host writes of a whole bank followed by UPLOAD_DONE"""
+        if not self.host_mode:
+            return False
+        bank = self.banks[1 - self.active]
+        bank.wm = list(wm)
+        bank.mu = list(mu)
+        bank.ew = ew
+        bank.valid = True
+        bank.host = True
+        bank.pending = True
+        bank.window = 0
+        return True
+
+    # ------------------------------------------------------------------
+    # Sensor side
+    # ------------------------------------------------------------------
+    def feed_beat(self, cycle, data, first, last, time_tag):
+        """one accepted beat; returns the LineResult of an accepted line"""
+        if first:
+            if self.in_line:
+                self._drop("short")
+            self._start_line(time_tag)
+        elif not self.in_line:
+            return None
+        self.line_beats.append(data)
+        count = len(self.line_beats)
+        bpl = self.build.beats_per_line
+        if last:
+            self.in_line = False
+            if count == bpl:
+                return self._end_line(cycle)
+            self._drop("short" if count < bpl else "long")
+        elif count >= bpl:
+            self.in_line = False
+            self._drop("long")
+        return None
+
+    def _start_line(self, time_tag):
+        if self.bandmap_commit:
+            self.bandmap_active = list(self.bandmap_shadow)
+            self.bandmap_commit = False
+            self.restart_request = True
+            self.table_bad.discard("band map")
+        if self.mask_commit:
+            self.mask_active = list(self.mask_shadow)
+            self.mask_commit = False
+            self.table_bad.discard("mask")
+        if self.restart_request:
+            self.restart_armed = True
+            self.restart_request = False
+        self.in_line = True
+        self.line_beats = []
+        self.line_ctx = {
+            "time_tag": time_tag,
+            "enable": self.enable,
+            "bandmap": list(self.bandmap_active),
+            "mask": np.array(self.mask_active, dtype=bool),
+            "sat_level": self.sat_level,
+            "flag_thr": self.flag_thr,
+            "excl_thr": self.excl_thr,
+        }
+
+    def _drop(self, kind):
+        self.in_line = False
+        if self.line_ctx["enable"]:
+            self.counters[kind] += 1
+
+    def _end_line(self, cycle):
+        ctx = self.line_ctx
+        if not ctx["enable"]:
+            return None
+        if self.prev_last is not None and cycle - self.prev_last < self.build.line_min:
+            self.counters["overrun"] += 1
+            return None
+        if self.table_bad:
+            self.counters["table_err"] += 1
+            return None
+        if self.prev_last is not None:
+            self.period = cycle - self.prev_last
+        self.prev_last = cycle
+        self.counters["accepted"] += 1
+        raw = beats_to_raw(self.line_beats, self.build)
+        return self.process_line(raw, ctx, cycle)
+
+    def process_line(self, raw, ctx, last_cycle):
+        b = self.build
+        line = self.line_num
+        self.line_num += 1
+
+        # Statistics restart
+        if self.restart_armed:
+            self.restart_armed = False
+            self.epoch = (self.epoch + 1) & 0xF
+            self.block_line = 0
+            self.blocks = {}
+            self.dead_blocks = set()
+            for bank in self.banks:
+                if not bank.host:
+                    bank.valid = False
+                    bank.pending = False
+        block = self.block_line // b.block_lines
+        first_in_block = self.block_line % b.block_lines == 0
+        self.block_line += 1
+
+        # Bank swap
+        if first_in_block and self.banks[1 - self.active].pending:
+            self.active = 1 - self.active
+            self.banks[self.active].pending = False
+        bank = self.banks[self.active]
+
+        # Scores and flags
+        x, sat = bin_line(raw, ctx["bandmap"], ctx["sat_level"])
+        masked = ctx["mask"]
+        uncorr = np.zeros(b.pixels, dtype=bool)
+        for p in self.uncorr_next:
+            uncorr[p] = True
+        self.uncorr_next = set()
+        no_stats = not bank.valid
+        if no_stats:
+            scores = [0] * b.pixels
+        else:
+            scores = score_vectors(x, bank.wm, bank.ew, bank.mu)
+        d = np.array(scores, dtype=np.int64)
+        flagged = (d >= ctx["flag_thr"]) & ~masked
+        excluded = sat | masked | uncorr
+        if not no_stats:
+            excluded |= d >= ctx["excl_thr"]
+
+        # Block statistics
+        stats = self.blocks.setdefault(block, BlockStats(b.det_bands))
+        stats.add(x[~excluded])
+
+        result = LineResult(line, block, last_cycle, ctx["time_tag"], x, sat,
+                            masked, scores, flagged, excluded, no_stats,
+                            bank.host, self.epoch, ctx["excl_thr"], uncorr=uncorr)
+        host = int(result.host)
+        for p in range(b.pixels):
+            if flagged[p]:
+                record = pack_pixel_record(line, p, d_to_binary32(scores[p]),
+                                           ctx["time_tag"], sat=int(sat[p]),
+                                           uncorr=int(uncorr[p]),
+                                           no_stats=int(no_stats), host=host)
+                result.records.append((last_cycle + b.t_rec(p), record))
+        summary = pack_summary_record(
+            line, ctx["time_tag"], no_stats=int(no_stats), host=host,
+            window=0 if no_stats or bank.host else bank.window,
+            saturated=int(sat.sum()), excluded=int(excluded.sum()),
+            flagged=int(flagged.sum()))
+        result.records.append((last_cycle + b.summary_cycle, summary))
+        self.tap.extend(result.records)
+        self.lines.append(result)
+        return result
+
+    # ------------------------------------------------------------------
+    # Ring view
+    # ------------------------------------------------------------------
+    def retained_blocks(self):
+        """blocks held by the ring after the last line's schedule
+
+        Blocks older than k - WINDOW_BLOCKS leave at cycle 0 of the first line
+        of block k, and a block becomes complete at the end of its last line,
+        so WINDOW_BLOCKS + 1 complete blocks are held after a block's last line.
+        """
+        lines_done = self.block_line
+        if lines_done == 0:
+            return []
+        done = lines_done // self.build.block_lines
+        current = (lines_done - 1) // self.build.block_lines
+        first = max(0, current - self.build.window_blocks)
+        return list(range(first, done))
+
+    def complete_blocks(self):
+        return [k for k in self.retained_blocks() if k not in self.dead_blocks]
+
+    def held_dead_blocks(self):
+        return [k for k in self.retained_blocks() if k in self.dead_blocks]
+
+    def kill_block(self, block):
+        """an uncorrectable word in the block's complete entry"""
+        self.dead_blocks.add(block)
+
+    def mark_uncorrectable(self, pixels):
+        """pixels of the next accepted line hit by an uncorrectable word"""
+        self.uncorr_next |= set(pixels)
+
+    def invalidate_active_bank(self):
+        self.banks[self.active].valid = False
+
+    def table_error(self, table):
+        """an uncorrectable word in the active band map or mask"""
+        self.table_bad.add(table)
+
+    def block_stats(self, block):
+        return self.blocks[block]
+
+
+# ============================================================================
+# Sensor beats
+# ============================================================================
+def beats_to_raw(beats, build):
+    words = build.pixels // 4
+    raw = np.zeros((build.in_bands, build.pixels), dtype=np.int64)
+    for k, beat in enumerate(beats):
+        band, word = divmod(k, words)
+        for n in range(4):
+            raw[band, 4 * word + n] = (beat >> (16 * n)) & 0xFFFF
+    return raw
+
+
+def raw_to_beats(raw):
+    raw = np.asarray(raw, dtype=np.int64)
+    in_bands, pixels = raw.shape
+    beats = []
+    for band in range(in_bands):
+        row = raw[band]
+        for word in range(pixels // 4):
+            beat = 0
+            for n in range(4):
+                beat |= int(row[4 * word + n]) << (16 * n)
+            beats.append(beat)
+    return beats

@@ -1,0 +1,405 @@
+# ============================================================================
+# test_model.py : model self-checks against the float64 reference
+# ============================================================================
+
+import struct
+
+import numpy as np
+import pytest
+
+import rx_float
+import rxd_model as rm
+from scene import Scene, bil_beats, target_spectrum
+
+SMALL = rm.Build(pixels=16, in_bands=12, det_bands=8, lanes=2,
+                 block_lines=2, window_blocks=2)
+
+
+# ============================================================================
+# Build constants
+# ============================================================================
+def test_default_build_constants():
+    b = rm.Build()
+    assert b.slot_cycles == 541
+    assert b.rec_base == 1642
+    assert b.sched_cycles == 140141
+    assert b.line_min == 140141
+    assert b.beats_per_line == 65536
+    assert b.w_words == 520 and b.ring_words == 536
+
+
+def test_small_build_constants():
+    b = rm.Build(pixels=16, in_bands=8, det_bands=8, lanes=1,
+                 block_lines=2, window_blocks=2)
+    assert b.line_min == 4842
+    assert b.slot_cycles == 18
+
+
+@pytest.mark.parametrize("lanes, words", [(1, 1), (2, 1), (3, 2), (4, 1),
+                                          (5, 2), (6, 2), (7, 3), (8, 2)])
+def test_words_per_band(lanes, words):
+    assert rm.Build(lanes=lanes).words_per_band == words
+
+
+def test_record_schedule_order():
+    for lanes in range(1, 9):
+        b = rm.Build(pixels=32, in_bands=8, det_bands=8, lanes=lanes)
+        cycles = [b.t_rec(p) for p in range(b.pixels)]
+        assert cycles == sorted(set(cycles))
+        assert b.summary_cycle > cycles[-1]
+        assert b.summary_cycle < b.sched_cycles + rm.INGEST_LAT
+
+
+# ============================================================================
+# Binning
+# ============================================================================
+def random_bandmap(rng, in_bands, det_bands):
+    while True:
+        widths = rng.integers(1, 5, size=det_bands)
+        spare = in_bands - int(widths.sum())
+        if spare >= 0:
+            break
+    gaps = np.diff(np.sort(rng.integers(0, spare + 1, size=det_bands + 1)))
+    bandmap, pos = [], int(rng.integers(0, spare - int(gaps.sum()) + 1))
+    for width, gap in zip(widths, gaps):
+        pos += int(gap)
+        bandmap.append((pos, int(width)))
+        pos += int(width)
+    return bandmap
+
+
+@pytest.mark.parametrize("seed", range(6))
+def test_binning_against_numpy(seed):
+    rng = np.random.default_rng(seed)
+    in_bands, det_bands, pixels = 64, 16, 32
+    bandmap = random_bandmap(rng, in_bands, det_bands)
+    assert rm.bandmap_valid(bandmap, in_bands)
+    raw = rng.integers(0, 0x4000, size=(in_bands, pixels))
+    raw[rng.integers(0, in_bands, 6), rng.integers(0, pixels, 6)] = 0xFFFF
+    raw[rng.integers(0, in_bands, 6), rng.integers(0, pixels, 6)] = 0x4000
+    sat_level = int(rng.integers(0x3000, 0x4000))
+
+    select = np.zeros((det_bands, in_bands), dtype=np.int64)
+    for b, (first, width) in enumerate(bandmap):
+        select[b, first:first + width] = 1
+    expect_x = (select @ raw).T % 65536
+    hot = ((raw >= sat_level) | (raw > 0x3FFF)).astype(np.int64)
+    expect_sat = (select @ hot).sum(axis=0) > 0
+
+    x, sat = rm.bin_line(raw, bandmap, sat_level)
+    assert np.array_equal(x, expect_x)
+    assert np.array_equal(sat, expect_sat)
+
+
+def test_bandmap_rules():
+    assert rm.bandmap_valid([(0, 1), (1, 4), (9, 2)], 11)
+    assert not rm.bandmap_valid([(0, 2), (1, 1)], 8)
+    assert not rm.bandmap_valid([(4, 1), (2, 1)], 8)
+    assert not rm.bandmap_valid([(0, 1), (7, 2)], 8)
+    assert not rm.bandmap_valid([(0, 0), (1, 1)], 8)
+
+
+def test_bil_round_trip():
+    rng = np.random.default_rng(3)
+    raw = rng.integers(0, 65536, size=(8, 16))
+    beats = bil_beats(raw)
+    assert len(beats) == 8 * 16 // 4
+    assert beats[1] & 0xFFFF == raw[0, 4]
+    assert np.array_equal(rm.beats_to_raw(beats, rm.Build(pixels=16, in_bands=8,
+                                                          det_bands=8)), raw)
+
+
+# ============================================================================
+# Number formats
+# ============================================================================
+def binary32_bits(value):
+    return struct.unpack("<I", struct.pack("<f", value))[0]
+
+
+def test_binary32_against_struct():
+    rng = np.random.default_rng(5)
+    values = [0, 1, 2, 65535, 65536, rm.D_MAX, (1 << 24) - 1, (1 << 24) + 1,
+              (1 << 25) + 1, (1 << 25) + 3, (1 << 25) + 2, (1 << 26) + 2]
+    for shift in range(25, 48):
+        for m in (0xFFFFFF, 0x800001, 0xABCDEF):
+            base = m << (shift - 24)
+            half = 1 << (shift - 25)
+            values += [base + half, base + half + 1, base + half - 1,
+                       base + (half << 1) - 1]
+    values += [int(v) for v in rng.integers(0, 1 << 48, size=4000, dtype=np.int64)]
+    values += [int(v) for v in rng.integers(0, 1 << 30, size=2000, dtype=np.int64)]
+    for d in values:
+        d = min(d, rm.D_MAX)
+        assert rm.d_to_binary32(d) == binary32_bits(d / 65536.0), hex(d)
+
+
+def test_quantize_coefficients():
+    rng = np.random.default_rng(7)
+    for scale in (1e-6, 1e-3, 0.37, 5.0, 300.0):
+        weights = np.tril(rng.standard_normal((8, 8))) * scale
+        mean = rng.uniform(0, 60000, 8)
+        wm, ew, mu = rm.quantize_coefficients(weights, mean)
+        peak = max(abs(v) for v in wm)
+        assert 1 << 22 <= peak <= 1 << 23
+        assert all(-(1 << 23) <= v < 1 << 23 for v in wm)
+        error = np.abs(rm.dequantize_weights(wm, ew, 8) - np.tril(weights))
+        assert error.max() <= 2.0 ** (ew - 1)
+        assert np.abs(np.array(mu) / 65536.0 - mean).max() <= 2.0 ** -17
+
+
+def test_score_exact_small_case():
+    # W = 2^-4 I, mu = 100, x = 104 gives y = 0.25 per band, d = D / 16
+    det = 8
+    wm = [0] * (det * (det + 1) // 2)
+    for i in range(det):
+        wm[rm.tri_index(i, i)] = 1 << 22
+    x = np.full((1, det), 104)
+    mu = [100 << 16] * det
+    assert rm.score_vectors(x, wm, -26, mu) == [det * 65536 // 16]
+    assert rm.score_vectors(np.full((1, det), 100), wm, -26, mu) == [0]
+
+
+def test_score_saturates():
+    det = 8
+    wm = [0] * (det * (det + 1) // 2)
+    for i in range(det):
+        wm[rm.tri_index(i, i)] = (1 << 23) - 1
+    d = rm.score_vectors(np.full((1, det), 65535), wm, 20, [0] * det)
+    assert d == [rm.D_MAX]
+
+
+# ============================================================================
+# Accuracy against float64
+# ============================================================================
+def fitted_case(cond, det_bands=64, pixels=1024, seed=11):
+    bandmap = rm.identity_bandmap(det_bands)
+    scene = Scene(pixels, det_bands, bandmap, lines=2, cond=cond,
+                  sigma_max=800.0, level=4000, seed=seed)
+    spectrum = target_spectrum(det_bands)
+    for k in range(12):
+        scene.implant(1, 40 * k + 3, spectrum, 150.0 * (k + 1))
+    train = scene.x[0]
+    mean, cov = rx_float.mean_covariance(train)
+    test = scene.x[1]
+    return scene, mean, cov, test
+
+
+@pytest.mark.parametrize("cond", [1.0, 1e2, 1e4, 1e5])
+def test_score_accuracy(cond):
+    scene, mean, cov, test = fitted_case(cond)
+    loaded = rx_float.condition_number(cov)
+    assert loaded >= 0.5 * cond
+    weights = rx_float.whitener(cov)
+    wm, ew, mu = rm.quantize_coefficients(weights, mean)
+    fixed = np.array(rm.score_vectors(test, wm, ew, mu), dtype=np.float64) / 65536.0
+    exact = rx_float.rx_scores(test, mean, cov)
+    rel = np.abs(fixed - exact) / exact
+    print(f"cond {loaded:.3g}: max rel err 2^{np.log2(rel.max()):.2f}, "
+          f"median 2^{np.log2(np.median(rel)):.2f}")
+    assert rel.max() <= 2.0 ** -10
+
+
+@pytest.mark.parametrize("cond", [1e2, 1e5])
+def test_flag_agreement(cond):
+    scene, mean, cov, test = fitted_case(cond, seed=21)
+    weights = rx_float.whitener(cov)
+    wm, ew, mu = rm.quantize_coefficients(weights, mean)
+    fixed = np.array(rm.score_vectors(test, wm, ew, mu), dtype=np.int64)
+    exact = rx_float.rx_scores(test, mean, cov)
+    threshold = float(np.percentile(exact, 97))
+    thr_fixed = int(round(threshold * 65536))
+    model_flag = fixed >= thr_fixed
+    float_flag = exact >= threshold
+    clear = np.abs(exact - threshold) > 0.01 * threshold
+    disagree = np.flatnonzero(clear & (model_flag != float_flag))
+    near = np.flatnonzero(~clear & (model_flag != float_flag))
+    for p in disagree:
+        print(f"pixel {p}: float {exact[p]:.6f} fixed {fixed[p] / 65536:.6f} "
+              f"threshold {threshold:.6f}")
+    print(f"{int(model_flag.sum())} flagged, {len(near)} disagreements within 1 %")
+    assert len(disagree) == 0
+
+
+# ============================================================================
+# Framing
+# ============================================================================
+def feed(model, beats, start, tag, last=True, first=True):
+    result = None
+    for k, beat in enumerate(beats):
+        is_last = last and k == len(beats) - 1
+        out = model.feed_beat(start + k, beat, first and k == 0, is_last, tag)
+        result = out or result
+    return result, start + len(beats) - 1
+
+
+def test_framing_drops_and_resync():
+    b = SMALL
+    model = rm.RxdModel(b)
+    model.set_ctrl(True, False)
+    beats = [0x0001000100010001] * b.beats_per_line
+    cycle = 100
+    res, last = feed(model, beats, cycle, 0xA0)
+    assert res.line == 0 and res.time_tag == 0xA0
+    cycle = last + b.line_min
+
+    # short by tlast
+    res, _ = feed(model, beats[:5], cycle, 0xA1)
+    assert res is None and model.counters["short"] == 1
+    # cut by a new first beat
+    feed(model, beats[:7], cycle + 10, 0xA2, last=False)
+    res, last2 = feed(model, beats, cycle + 20, 0xA3)
+    assert model.counters["short"] == 2
+    assert res is not None and res.line == 1 and res.time_tag == 0xA3
+
+    # long line, then stray beats without a first beat are ignored
+    cycle = last2 + b.line_min
+    res, _ = feed(model, beats + beats[:3], cycle, 0xA4)
+    assert res is None and model.counters["long"] == 1
+    feed(model, beats[:4], cycle + 500, 0xA5, first=False)
+
+    # overrun by one cycle, then exactly LINE_MIN
+    start = last2 + b.line_min - b.beats_per_line
+    res, _ = feed(model, beats, start, 0xA6)
+    assert res is None and model.counters["overrun"] == 1
+    res, last3 = feed(model, beats, start + 1, 0xA7)
+    assert res.line == 2 and last3 - last2 == b.line_min
+    assert model.period == b.line_min
+    assert model.counters["accepted"] == 3
+
+
+def test_disabled_lines_not_counted():
+    model = rm.RxdModel(SMALL)
+    beats = [0] * SMALL.beats_per_line
+    res, _ = feed(model, beats[:3], 0, 1)
+    res, _ = feed(model, beats, 10, 1)
+    assert res is None
+    assert all(v == 0 for v in model.counters.values())
+
+
+# ============================================================================
+# Records, flags and block statistics
+# ============================================================================
+def host_run(build, lines, seed=5):
+    bandmap = random_bandmap(np.random.default_rng(seed), build.in_bands,
+                             build.det_bands)
+    scene = Scene(build.pixels, build.in_bands, bandmap, lines, cond=1e3,
+                  sigma_max=150.0, level=2000, seed=seed)
+    scene.implant(1, 3, target_spectrum(build.det_bands), 600.0)
+    scene.implant(lines - 1, 9, target_spectrum(build.det_bands, "plume"), 900.0)
+    scene.saturate(2, 5, bandmap[1][0])
+    scene.saturate(lines - 1, 6, bandmap[0][0], 0x4000)
+    scene.bad_column(11)
+    mean, cov = rx_float.mean_covariance(scene.x.reshape(-1, build.det_bands),
+                                         load_shift=8)
+    wm, ew, mu = rm.quantize_coefficients(rx_float.whitener(cov), mean)
+
+    model = rm.RxdModel(build)
+    model.set_ctrl(True, True)
+    for b, (first, width) in enumerate(bandmap):
+        model.write_bandmap(b, first, width)
+    assert model.commit_bandmap()
+    model.write_mask_word(0, 1 << 11)
+    model.commit_mask()
+    model.set_flag_threshold(30 << 16)
+    model.set_excl_threshold(20 << 16)
+    assert model.host_upload(wm, ew, mu)
+    cycle = 1000
+    for line in range(lines):
+        res, last = feed(model, scene.beats(line), cycle, 0x5000 + line)
+        assert res is not None
+        cycle = last + build.line_min + 17
+    return model, scene
+
+
+def test_records_and_summary():
+    model, scene = host_run(SMALL, 4)
+    first = model.lines[1]
+    assert first.host and not first.no_stats
+    pixel_records = [r for _, r in first.records if rm.record_type(r) == rm.REC_PIXEL]
+    assert len(pixel_records) == int(first.flagged.sum())
+    summary = rm.decode_record(first.records[-1][1])
+    assert summary["type"] == "summary" and summary["line_low"] == 1
+    assert summary["host"] == 1 and summary["window"] == 0
+    assert summary["flagged"] == int(first.flagged.sum())
+    assert not first.flagged[11]
+    cycles = [c for c, _ in model.tap]
+    assert cycles == sorted(cycles)
+    for res in model.lines:
+        for cycle, record in res.records:
+            info = rm.decode_record(record)
+            if info["type"] == "pixel":
+                assert cycle == res.last_cycle + SMALL.t_rec(info["pixel"])
+                assert info["score"] == f"{rm.d_to_binary32(res.scores[info['pixel']]):08x}"
+
+
+def test_no_statistics_without_upload():
+    model = rm.RxdModel(SMALL)
+    model.set_ctrl(True, False)
+    model.set_flag_threshold(0)
+    res, _ = feed(model, [0x0100010001000100] * SMALL.beats_per_line, 0, 7)
+    assert res.no_stats and all(d == 0 for d in res.scores)
+    assert len(res.records) == SMALL.pixels + 1
+    assert all(rm.decode_record(r)["no_stats"] == 1 for _, r in res.records)
+
+
+def test_window_statistics_recompute():
+    build = SMALL
+    model, scene = host_run(build, 7)
+    assert model.complete_blocks() == [1, 2]
+    select = np.zeros((build.det_bands, build.in_bands), dtype=np.int64)
+    for b, (first, width) in enumerate(scene.bandmap):
+        select[b, first:first + width] = 1
+    for block in model.complete_blocks():
+        count, sums = 0, [0] * build.det_bands
+        outer = [[0] * build.det_bands for _ in range(build.det_bands)]
+        for line in range(block * build.block_lines, (block + 1) * build.block_lines):
+            raw = scene.raw(line)
+            x = ((select @ raw) % 65536).T
+            hot = (select @ ((raw >= 0x3FFF) | (raw > 0x3FFF))).sum(axis=0) > 0
+            scores = model.lines[line].scores
+            for p in range(build.pixels):
+                if hot[p] or p == 11 or scores[p] >= (20 << 16):
+                    continue
+                count += 1
+                vec = [int(v) for v in x[p]]
+                for i in range(build.det_bands):
+                    sums[i] += vec[i]
+                    for j in range(i + 1):
+                        outer[i][j] += vec[i] * vec[j]
+        stats = model.block_stats(block)
+        assert stats.count == count
+        values = [outer[i][j] for i, j in rm.tri_pairs(build.det_bands)]
+        values += [0] * (-len(values) % 4) + sums
+        words = [sum(values[4 * w + n] << (48 * n) for n in range(4))
+                 for w in range(len(values) // 4)]
+        assert stats.ring_words() == words
+        assert len(words) == build.ring_words
+    assert rm.window_blocks(10, 8) == list(range(1, 9))
+
+
+def test_bandmap_change_restarts_blocks():
+    model, scene = host_run(SMALL, 3)
+    assert model.lines[-1].block == 1
+    model.write_bandmap(0, 0, 2)
+    model.write_bandmap(1, 1, 1)
+    assert not model.commit_bandmap()
+    model.write_bandmap(1, 2, 1)
+    model.write_bandmap(2, 3, 1)
+    for b in range(3, SMALL.det_bands):
+        model.write_bandmap(b, b + 1, 1)
+    assert model.commit_bandmap()
+    beats = [0x0800080008000800] * SMALL.beats_per_line
+    res, _ = feed(model, beats, 10 ** 6, 0)
+    assert res.block == 0 and res.line == 3 and res.host
+    assert model.epoch == 2
+
+
+def test_ring_retention():
+    model = rm.RxdModel(rm.Build(16, 12, 8, 2, 2, 2, 256))
+    cases = [(0, []), (1, []), (2, [0]), (3, [0]), (4, [0, 1]), (6, [0, 1, 2]),
+             (7, [1, 2]), (8, [1, 2, 3]), (9, [2, 3])]
+    for lines, blocks in cases:
+        model.block_line = lines
+        assert model.retained_blocks() == blocks, lines
+    model.kill_block(2)
+    assert model.complete_blocks() == [3] and model.held_dead_blocks() == [2]

@@ -1,0 +1,2 @@
+-F ../../rtl/ino_rxd.f
+ino_rxd_tb.sv

@@ -1,0 +1,107 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run_top.sh : top-level cocotb suite over the tested builds
+# ============================================================================
+# run_top.sh [-j JOBS] [BUILD...]   no build names runs every build but default
+set -uo pipefail
+
+here="$(cd "$(dirname "$0")" && pwd)"
+root="$(cd "$here/../.." && pwd)"
+out="${BUILD_DIR:-$root/build/dv}"
+flist="${TB_FILELIST:-$root/dv/tb/tb.f}"
+
+jobs=1
+while getopts "j:" opt; do
+  case "$opt" in
+    j) jobs="$OPTARG" ;;
+    *) echo "usage: run_top.sh [-j JOBS] [BUILD...]" >&2; exit 2 ;;
+  esac
+done
+shift $((OPTIND - 1))
+wanted=("$@")
+
+# ============================================================================
+# Builds
+# ============================================================================
+# name  module  PIXELS IN_BANDS DET_BANDS LANES BLOCK_LINES WINDOW_BLOCKS FIFO_WORDS  filter
+runs=(
+  "small_l2   test_top          16   12   8  2  2  2  256  \.test_(?!full_output_ring)"
+  "ring_f16   test_top          32    8   8  4  2  2   16  test_full_output_ring"
+  "lanes3     test_top          24   16   8  3  2  2  256  test_(host_end_to_end|window_statistics|ram_inventory)$"
+  "lanes1     test_top          16    8   8  1  2  2  256  test_(host_end_to_end|no_statistics|ram_inventory)$"
+  "odd        test_top          20   13  12  3  3  3  256  test_(host_end_to_end|window_statistics|double_bit_transposer|ram_inventory)$"
+  "lanes8     test_top          32   16   8  8  2  2  256  test_(host_end_to_end|no_statistics|double_bit_w_bank|ram_inventory)$"
+  "default    test_top_default  1024 256 64  4  8  8  256  test_default_two_lines"
+)
+
+selected=()
+for entry in "${runs[@]}"; do
+  name="${entry%% *}"
+  if [[ ${#wanted[@]} -eq 0 ]]; then
+    [[ "$name" != "default" ]] && selected+=("$entry")
+  else
+    for w in "${wanted[@]}"; do
+      [[ "$w" == "$name" ]] && selected+=("$entry")
+    done
+  fi
+done
+[[ ${#selected[@]} -gt 0 ]] || { echo "run_top: no build matches ${wanted[*]}" >&2; exit 2; }
+
+run_build() {
+  local name module pixels in_bands det lanes block window fifo filter
+  read -r name module pixels in_bands det lanes block window fifo filter <<<"$1"
+  INO_BUILD="$pixels,$in_bands,$det,$lanes,$block,$window,$fifo" \
+    "$root/tools/run-cocotb.sh" -b "$out/$name" -t ino_rxd_tb -f "$flist" -m "$module" \
+    -p "$here:$root/dv/model" -e "$filter" \
+    -G PIXELS="$pixels" -G IN_BANDS="$in_bands" -G DET_BANDS="$det" -G LANES="$lanes" \
+    -G BLOCK_LINES="$block" -G WINDOW_BLOCKS="$window" -G FIFO_WORDS="$fifo" \
+    > "$out/$name.log" 2>&1
+}
+
+# ============================================================================
+# Runs, up to JOBS at a time
+# ============================================================================
+mkdir -p "$out"
+for entry in "${selected[@]}"; do
+  while [[ $(jobs -rp | wc -l) -ge $jobs ]]; do
+    wait -n
+  done
+  echo "=== ${entry%% *} started"
+  run_build "$entry" &
+done
+wait
+
+# ============================================================================
+# Results
+# ============================================================================
+passed=0
+failed=0
+failures=()
+for entry in "${selected[@]}"; do
+  name="${entry%% *}"
+  echo "=== $name"
+  grep -E "\*\* test" "$out/$name.log" || tail -5 "$out/$name.log"
+  if [[ -f "$out/$name/results.xml" ]]; then
+    counts="$(python3 - "$out/$name/results.xml" <<'PY'
+import sys
+import xml.etree.ElementTree as ET
+root = ET.parse(sys.argv[1]).getroot()
+cases = list(root.iter("testcase"))
+bad = [c for c in cases if c.find("failure") is not None or c.find("error") is not None]
+print(len(cases) - len(bad), len(bad))
+PY
+)"
+    echo "$name: ${counts% *} passed, ${counts#* } failed"
+    passed=$((passed + ${counts% *}))
+    failed=$((failed + ${counts#* }))
+    [[ "${counts#* }" != "0" || "${counts% *}" == "0" ]] && failures+=("$name")
+  else
+    echo "$name: no results"
+    failed=$((failed + 1))
+    failures+=("$name")
+  fi
+done
+
+[[ ${#failures[@]} -gt 0 ]] && echo "failing builds: ${failures[*]}"
+echo "$passed passed, $failed failed"
+[[ $failed -eq 0 && ${#failures[@]} -eq 0 ]]
