@@ -341,7 +341,7 @@ module ino_regs
       result.select[WIN_MASK] = 1'b1;
       result.offset = addr - MASK_BASE;
     end else if (addr >= DIAG_BASE && addr < DIAG_END) begin
-      result.window = ~write;
+      result.window = 1'b1;
       result.select[WIN_DIAG] = 1'b1;
       result.offset = addr - DIAG_BASE;
     end else if (in_range(addr, MU_BASE, DET_BANDS) || in_range(addr, W_BASE, TRI)) begin

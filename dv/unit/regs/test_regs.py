@@ -218,14 +218,14 @@ async def test_read_write_access(dut):
     dut.ring_head.value = 0x1234
     dut.busy_cycles.value = 77
     dut.line_period.value = 99
-    for offset in (0x00, 0x04, 0x0C, 0x28, 0x58, 0x70, 0x94, 0x98, 0x100, 0x200, 0x2000):
+    for offset in (0x00, 0x04, 0x0C, 0x28, 0x58, 0x70, 0x94, 0x98, 0x100, 0x200):
         before = await env.read(offset)
         assert await env.write(offset, 0xFFFFFFFF) == SLVERR, hex(offset)
         assert await env.read(offset) == before
     assert (await env.read(0x58)) == (0x1234, OKAY)
     assert (await env.read(0x94)) == (77, OKAY)
     assert (await env.read(0x98)) == (99, OKAY)
-    assert not env.requests["log"][-1][0] and not env.requests["diag"][-1][0]
+    assert not env.requests["log"][-1][0]
     for offset in (0x18, 0x2C, 0x4C, 0x68, 0x9C, 0xFC, 0x404, 0x0800, 0x3000, 0xFFFC):
         assert await env.read(offset) == (0, SLVERR), hex(offset)
         assert await env.write(offset, 1) == SLVERR, hex(offset)
@@ -384,9 +384,12 @@ async def test_windows(dut):
     assert await env.write(0x8000 + 4 * p["TRI"], 1) == SLVERR
     assert await env.read(0x4000) == (0, OKAY)
     assert await env.read(0x8000) == (0, OKAY)
-    assert await env.write(0x2000, 1) == SLVERR
     assert await env.write(0x0100, 1) == SLVERR
     assert sum(len(v) for v in env.requests.values()) == total
+
+    # the ring diagnostic window takes writes (DIAG_SEL)
+    assert await env.write(0x2100, 0x00050002) == OKAY
+    assert env.requests["diag"][-1] == (1, 0x100, 0x00050002)
 
     # refusal
     env.refuse["mask"] = True
