@@ -1,0 +1,182 @@
+# ============================================================================
+# synth.tcl : gatesyn synthesis of one build at the slow corner
+# ============================================================================
+
+# ============================================================================
+# Arguments
+# ============================================================================
+array set opt {
+  threads     1
+  parameters  {}
+  macro_libs  {}
+  lefs        {}
+  dont_use    {}
+  tie_high    {}
+  tie_low     {}
+  port_buffer {}
+  reset       {}
+}
+foreach word $argv {
+  if {![regexp {^([a-z_]+)=(.*)$} $word -> name value]} {
+    error "synth.tcl: expected NAME=VALUE, got '$word'"
+  }
+  set opt($name) $value
+}
+foreach name {top files sdc out libs} {
+  if {![info exists opt($name)] || [string trim $opt($name)] eq ""} {
+    error "synth.tcl: $name= is missing"
+  }
+}
+
+set out [file normalize $opt(out)]
+file mkdir $out
+
+# ============================================================================
+# File list
+# ============================================================================
+# Paths in the list count from its own folder, as with -F
+proc read_file_list {list} {
+  set base [file dirname [file normalize $list]]
+  set channel [open $list r]
+  set files {}
+  foreach line [split [read $channel] "\n"] {
+    set line [string trim [regsub {//.*$|#.*$} $line ""]]
+    if {$line eq ""} {
+      continue
+    }
+    if {[file pathtype $line] eq "relative"} {
+      set line [file join $base $line]
+    }
+    lappend files $line
+  }
+  close $channel
+  return $files
+}
+
+set sources [read_file_list $opt(files)]
+
+# ============================================================================
+# Libraries
+# ============================================================================
+# Standard cells first, because the first Liberty file sets the units (ps)
+set_thread_count $opt(threads)
+read_liberty {*}$opt(libs) {*}$opt(macro_libs)
+if {[llength $opt(dont_use)]} {
+  set_dont_use -quiet $opt(dont_use)
+}
+if {[llength $opt(lefs)]} {
+  read_lef {*}$opt(lefs)
+}
+
+if {$opt(tie_high) ne "" && $opt(tie_low) ne ""} {
+  set_tie_cells -high $opt(tie_high) -low $opt(tie_low) -per_port
+}
+if {$opt(port_buffer) ne ""} {
+  set_port_buffer $opt(port_buffer)
+}
+
+# ============================================================================
+# Design
+# ============================================================================
+set rtl_args [list -top $opt(top)]
+foreach parameter $opt(parameters) {
+  lappend rtl_args -parameter $parameter
+}
+read_rtl {*}$rtl_args {*}$sources
+if {$opt(reset) ne ""} {
+  set_reset_inputs $opt(reset)
+}
+
+# Registers hold the source value, never its complement, for the equivalence check
+set_design_rules -same_polarity
+
+read_sdc $opt(sdc)
+
+# ============================================================================
+# Synthesis
+# ============================================================================
+synthesize
+
+# ============================================================================
+# Results
+# ============================================================================
+write_netlist $out/$opt(top).v
+write_register_record -flat $out/registers.tsv
+
+report_results                  > $out/results.rpt
+report_cell_usage -flat         > $out/cells.rpt
+report_cell_usage               > $out/cells_by_module.rpt
+report_design_area              > $out/area.rpt
+report_memories                 > $out/memories.rpt
+report_worst_slack -max         > $out/timing.rpt
+report_tns -max                 >> $out/timing.rpt
+report_checks -path_count 20    >> $out/timing.rpt
+report_checks -path_count 100000 -slack_max 0 -format end > $out/failing.rpt
+report_estimate -path_count 4   > $out/estimate.rpt
+
+# ============================================================================
+# TMR copies
+# ============================================================================
+# Count the register bits of every voted copy by fate. The three copies of
+# each register must all be kept, so any merged or removed bit fails the run.
+proc count_tmr_copies {record report} {
+  set channel [open $record r]
+  set lines [split [read $channel] "\n"]
+  close $channel
+
+  array set kept {0 0 1 0 2 0}
+  array set lost {0 0 1 0 2 0}
+  set lost_names {}
+  foreach line $lines {
+    if {[string match "#*" $line] || $line eq ""} {
+      continue
+    }
+    set fields [split $line "\t"]
+    set source [lindex $fields 0]
+    set fate   [lindex $fields 1]
+    if {![regexp {u_copy_([012])[./]q_r} $source -> copy]} {
+      continue
+    }
+    if {$fate eq "kept"} {
+      incr kept($copy)
+    } else {
+      incr lost($copy)
+      if {[llength $lost_names] < 20} {
+        lappend lost_names "$source $fate"
+      }
+    }
+  }
+
+  set channel [open $report w]
+  puts $channel [format "%-8s %10s %10s" copy kept "not kept"]
+  foreach copy {0 1 2} {
+    puts $channel [format "%-8s %10d %10d" u_copy_$copy $kept($copy) $lost($copy)]
+  }
+  foreach name $lost_names {
+    puts $channel "not kept: $name"
+  }
+  close $channel
+
+  set total [expr {$kept(0) + $kept(1) + $kept(2)}]
+  set missing [expr {$lost(0) + $lost(1) + $lost(2)}]
+  puts "TMR copies: $kept(0) + $kept(1) + $kept(2) = $total bits kept, $missing not kept"
+  return [expr {$total > 0 && $missing == 0 && $kept(0) == $kept(1) && $kept(1) == $kept(2)}]
+}
+
+set tmr_ok [count_tmr_copies $out/registers.tsv $out/tmr.rpt]
+
+# ============================================================================
+# Summary
+# ============================================================================
+set channel [open $out/summary.txt w]
+puts $channel [format "%-20s %s" top $opt(top)]
+puts $channel [format "%-20s %s" parameters $opt(parameters)]
+puts $channel [format "%-20s %.1f" worst_setup_slack [worst_slack -max]]
+puts $channel [format "%-20s %.1f" total_negative [total_negative_slack -max]]
+puts $channel [format "%-20s %s" tmr_copies_kept [expr {$tmr_ok ? "yes" : "no"}]]
+close $channel
+
+if {!$tmr_ok} {
+  puts stderr "synth.tcl: TMR copies were merged or removed, see $out/tmr.rpt"
+  exit 1
+}

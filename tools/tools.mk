@@ -1,0 +1,20 @@
+# ============================================================================
+# tools.mk : tool commands for simulation, elaboration and synthesis
+# ============================================================================
+
+# Simulation: cocotb regressions on the Poppy simulator
+SIM_COCOTB   := $(ROOT)/tools/run-cocotb.sh
+
+# Elaboration check: no latch, loop, undriven or multiply driven net
+# $(1) top, $(2) file list, $(3) parameter words (-G NAME=VALUE)
+ELAB_CHECK    = gatesyn lint --top $(1) --rules chip --no-latches \
+                --blackbox ino_fakeram_stub -F $(2) $(3)
+
+# Synthesis of one build at the slow corner
+# $(1) top, $(2) file list, $(3) parameters (NAME=VALUE), $(4) SDC, $(5) output folder
+SYNTH         = gatesyn $(ROOT)/tools/synth.tcl top=$(1) files=$(2) \
+                'parameters=$(3)' sdc=$(4) out=$(5) threads=$(NPROC) \
+                'libs=$(SYN_LIBS)' 'macro_libs=$(SYN_MACRO_LIBS)' \
+                'lefs=$(SYN_LEFS)' 'dont_use=$(SYN_DONT_USE)' \
+                'tie_high=$(SYN_TIE_HIGH)' 'tie_low=$(SYN_TIE_LOW)' \
+                port_buffer=$(SYN_PORT_BUFFER) reset=$(SYN_RESET)
