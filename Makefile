@@ -1,0 +1,90 @@
+# ============================================================================
+# Makefile : lint, tests, elaboration check and mutants
+# ============================================================================
+
+ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+BUILD := $(ROOT)/build
+NPROC ?= $(shell nproc)
+RTL_F := $(ROOT)/rtl/ino_rxd.f
+TB_F  := $(ROOT)/dv/tb/tb.f
+TOP   := ino_rxd_top
+
+include $(ROOT)/tools/tools.mk
+
+# ============================================================================
+# Builds
+# ============================================================================
+BUILD_default := PIXELS=1024 IN_BANDS=256 DET_BANDS=64 LANES=4 BLOCK_LINES=8 WINDOW_BLOCKS=8
+BUILD_small   := PIXELS=16 IN_BANDS=16 DET_BANDS=8 LANES=4 BLOCK_LINES=2 WINDOW_BLOCKS=2
+BUILD_odd     := PIXELS=20 IN_BANDS=13 DET_BANDS=12 LANES=3 BLOCK_LINES=3 WINDOW_BLOCKS=3
+BUILD_min     := PIXELS=16 IN_BANDS=8 DET_BANDS=8 LANES=1 BLOCK_LINES=2 WINDOW_BLOCKS=2
+BUILD_max     := PIXELS=2048 IN_BANDS=256 DET_BANDS=64 LANES=8 BLOCK_LINES=16 WINDOW_BLOCKS=8
+BUILDS        := default small odd min max
+
+include $(ROOT)/syn/synth.mk
+
+gflags = $(foreach p,$(BUILD_$(1)),-G $(p))
+vflags = $(foreach p,$(BUILD_$(1)),-G$(p))
+
+.PHONY: all ci lint lint-verilator lint-slang test test-model test-units \
+        test-top elab mutants compile-check formal synth clean
+
+all: ci
+
+ci: lint test elab mutants
+
+# ============================================================================
+# Lint
+# ============================================================================
+lint: lint-verilator lint-slang
+
+lint-verilator: $(addprefix lint-verilator-,$(BUILDS))
+lint-slang: $(addprefix lint-slang-,$(BUILDS))
+
+lint-verilator-%:
+	@echo "lint: Verilator, build $*"
+	@verilator --lint-only -Wall --timing $(ROOT)/lint/waivers.vlt \
+	  -F $(RTL_F) --top-module $(TOP) $(call vflags,$*)
+
+lint-slang-%:
+	@echo "lint: slang, build $*"
+	@slang -q -F $(RTL_F) --top $(TOP) $(call gflags,$*)
+
+compile-check:
+	@slang -q -F $(RTL_F) --top $(TOP) $(call gflags,small)
+
+# ============================================================================
+# Elaboration check
+# ============================================================================
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@echo "elab: build $*"
+	@$(call ELAB_CHECK,$(TOP),$(RTL_F),$(call gflags,$*))
+
+# ============================================================================
+# Tests
+# ============================================================================
+include $(ROOT)/dv/tests.mk
+
+test: test-model test-units test-top
+
+test-model:
+	cd $(ROOT)/dv/model && python3 -m pytest -q -p no:cacheprovider test_model.py
+
+# ============================================================================
+# Mutants
+# ============================================================================
+MUTANT_UNITS ?=
+
+mutants:
+	python3 $(ROOT)/mutants/run.py --units "$(MUTANT_UNITS)" --jobs $(NPROC)
+
+# ============================================================================
+# Formal
+# ============================================================================
+formal:
+	$(MAKE) -C $(ROOT)/formal
+
+clean:
+	rm -rf $(BUILD)

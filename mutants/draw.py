@@ -1,0 +1,145 @@
+#!/usr/bin/env python3
+# ============================================================================
+# draw.py : draw mutant lines and faults for one unit
+# ============================================================================
+"""Draw mutant sites in the RTL of one unit and append them to the table.
+
+Lines are drawn with shuf from a fixed random source, half from control
+logic and half from data logic, and each line gets the first operator of the
+fixed list below that applies to it. Existing rows are never changed.
+"""
+
+import argparse
+import csv
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TABLE = ROOT / "mutants" / "mutants.tsv"
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
+
+# Fixed operator list: (name, pattern, replacement), tried in order
+OPERATORS = [
+    ("eq-ne",      r"==",             "!="),
+    ("ne-eq",      r"!=",             "=="),
+    ("ge-gt",      r">=",             ">"),
+    ("le-lt",      r"(?<![<])<=(?=\s*[^<])", None),
+    ("and-or",     r"&&",             "||"),
+    ("or-and",     r"\|\|",           "&&"),
+    ("lt-le",      r"(?<![<])<(?![<=])", "<="),
+    ("gt-ge",      r"(?<![>-])>(?![>=])", ">="),
+    ("one-zero",   r"1'b1",           "1'b0"),
+    ("zero-one",   r"1'b0",           "1'b1"),
+    ("plus-minus", r"(?<=\s)\+(?=\s)", "-"),
+    ("minus-plus", r"(?<=\s)-(?=\s)", "+"),
+    ("bitand-or",  r"(?<=\s)&(?=\s)", "|"),
+    ("bitor-and",  r"(?<=\s)\|(?=\s)", "&"),
+    ("xor-xnor",   r"(?<=\s)\^(?=\s)", "~^"),
+    ("not-drop",   r"!(?=[a-z_(])",   ""),
+    ("shl-shr",    r"<<",             ">>"),
+    ("shr-shl",    r">>>?",           "<<"),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|case|valid|ready|state|start|done|busy|pending|first|last|en|"
+    r"enable|req|ack|wr|rd|we|count|cnt|ptr|sel|flag|err|drop)\w*|_(valid|en|"
+    r"ready|state|req|ack|ptr|cnt|count|busy|done|start|first|last|wr|rd|we)\b")
+SKIP = re.compile(
+    r"^\s*(//|`|import|module|endmodule|parameter|localparam|input|output|"
+    r"logic|typedef|function|endfunction|task|endtask|genvar|assert|assume|"
+    r"cover|a_|c_|\$)")
+
+
+def operator_for(text):
+    code = text.split("//")[0]
+    for name, pattern, repl in OPERATORS:
+        if name == "le-lt":
+            # a comparison, not a nonblocking assignment
+            match = re.search(r"\(.*[^<]<=.*\)", code)
+            if match and ("if" in code or "?" in code or "assign" in code):
+                inner = match.group(0)
+                new_inner = inner.replace("<=", "<", 1)
+                return name, code.replace(inner, new_inner, 1)
+            continue
+        if re.search(pattern, code):
+            return name, re.sub(pattern, repl, code, count=1)
+    return None, None
+
+
+def candidates(unit_dir):
+    rows = []
+    in_assert = False
+    for path in sorted(unit_dir.glob("*.sv")):
+        lines = path.read_text().splitlines()
+        for number, text in enumerate(lines, start=1):
+            if "ifndef SYNTHESIS" in text:
+                in_assert = True
+            if in_assert:
+                if "endif" in text:
+                    in_assert = False
+                continue
+            if SKIP.match(text) or not text.strip():
+                continue
+            if not re.search(r"(<=|=|\?|if\s*\()", text):
+                continue
+            name, new = operator_for(text)
+            if name is None:
+                continue
+            kind = "control" if CONTROL_WORDS.search(text) else "data"
+            rows.append((path.relative_to(ROOT).as_posix(), number, kind,
+                         text.split("//")[0].rstrip(), new.rstrip()))
+    return rows
+
+
+def shuf(items, count, seed):
+    if count <= 0 or not items:
+        return []
+    text = "\n".join(str(i) for i in range(len(items))) + "\n"
+    source = Path("/tmp") / f"mutant-seed-{seed}"
+    source.write_bytes((str(seed) * 4096).encode())
+    out = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
+                         input=text, capture_output=True, text=True, check=True)
+    return [items[int(i)] for i in out.stdout.split()]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("unit")
+    parser.add_argument("count", type=int)
+    parser.add_argument("test")
+    parser.add_argument("--seed", type=int, default=7)
+    args = parser.parse_args()
+
+    rows = []
+    if TABLE.exists():
+        with TABLE.open() as handle:
+            rows = list(csv.DictReader(handle, delimiter="\t"))
+    if any(row["unit"] == args.unit for row in rows):
+        sys.exit(f"draw: {args.unit} already drawn")
+
+    sites = candidates(ROOT / "rtl" / args.unit)
+    control = [s for s in sites if s[2] == "control"]
+    data = [s for s in sites if s[2] == "data"]
+    n_control = (args.count + 1) // 2
+    picked = shuf(control, n_control, args.seed)
+    picked += shuf(data, args.count - len(picked), args.seed + 1)
+
+    next_id = len(rows) + 1
+    for path, number, kind, old, new in picked:
+        rows.append({"id": f"M{next_id:02d}", "unit": args.unit, "file": path,
+                     "line": str(number), "kind": kind, "old": old.strip(),
+                     "new": new.strip(), "test": args.test})
+        next_id += 1
+
+    with TABLE.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t",
+                                lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+    print(f"draw: {len(picked)} rows added for {args.unit}")
+
+
+if __name__ == "__main__":
+    main()

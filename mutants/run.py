@@ -1,0 +1,117 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run.py : apply each mutant to a copy and run its test
+# ============================================================================
+"""Run the mutant table. A mutant is killed when its test fails on a copy of
+the tree that carries the one-line fault. A copy that does not build, a line
+that no longer holds its old text, and a time-out are reported and fail the
+run, because none of them is a kill.
+"""
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TABLE = ROOT / "mutants" / "mutants.tsv"
+WAIVERS = ROOT / "mutants" / "waivers.tsv"
+WORK = ROOT / "build" / "mutants"
+COPY_ITEMS = ["rtl", "dv", "tools", "mutants", "lint", "Makefile"]
+
+
+def load(path):
+    if not path.exists():
+        return []
+    with path.open() as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def make_copy(row):
+    dest = WORK / row["id"]
+    if dest.exists():
+        shutil.rmtree(dest)
+    dest.mkdir(parents=True)
+    for item in COPY_ITEMS:
+        src = ROOT / item
+        if src.is_dir():
+            shutil.copytree(src, dest / item,
+                            ignore=shutil.ignore_patterns("__pycache__"))
+        elif src.exists():
+            shutil.copy2(src, dest / item)
+    target = dest / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].split("//")[0].strip() != row["old"]:
+        return None
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    return dest
+
+
+def run_one(row, timeout):
+    dest = make_copy(row)
+    if dest is None:
+        return row, "line-gone", ""
+    build = subprocess.run(["make", "-s", "-C", str(dest), "compile-check"],
+                           capture_output=True, text=True)
+    if build.returncode != 0:
+        return row, "no-build", build.stdout[-2000:] + build.stderr[-2000:]
+    env = dict(os.environ, MUTANT=row["id"])
+    try:
+        test = subprocess.run(["make", "-s", "-C", str(dest), row["test"]],
+                              capture_output=True, text=True, timeout=timeout,
+                              env=env)
+    except subprocess.TimeoutExpired:
+        return row, "timeout", ""
+    verdict = "killed" if test.returncode != 0 else "survived"
+    return row, verdict, test.stdout[-1500:]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--units", default="", help="comma-separated units")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+
+    rows = load(TABLE)
+    units = set(u for u in args.units.split(",") if u)
+    if units:
+        rows = [r for r in rows if r["unit"] in units]
+    if not rows:
+        print("mutants: no rows selected")
+        sys.exit(1)
+    waived = {w["id"]: w["reason"] for w in load(WAIVERS)}
+    if len(waived) > 2:
+        sys.exit("mutants: more than two waivers")
+
+    WORK.mkdir(parents=True, exist_ok=True)
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, row, args.timeout) for row in rows]
+        for future in concurrent.futures.as_completed(futures):
+            results.append(future.result())
+
+    results.sort(key=lambda item: item[0]["id"])
+    failed = 0
+    for row, verdict, log in results:
+        ok = verdict == "killed" or (verdict == "survived" and row["id"] in waived)
+        note = f" (waived: {waived[row['id']]})" if row["id"] in waived else ""
+        print(f"{row['id']} {row['unit']:<10} {row['file']}:{row['line']} "
+              f"{verdict}{note}")
+        if not ok:
+            failed += 1
+            if log:
+                print("    " + log.strip().replace("\n", "\n    ")[-800:])
+    print(f"mutants: {len(results) - failed} passed, {failed} failed")
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()
