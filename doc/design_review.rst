@@ -1,0 +1,127 @@
+==========================================
+Inowroclaw-RXD Design Review Record
+==========================================
+
+1 Findings
+==========
+
+The architecture was reviewed twice before and during the design, by
+reviewers who had no part in it, working concrete cases through the plan.
+Each finding below was shown with a failing case. The last column names the
+test or run that covers the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A corrected word of the accumulating ring pair waits for a free cycle
+       and is written back after later slots have updated it.
+     - high
+     - An owner write to the held address cancels the write-back.
+       Write-back is off for the row accumulator, the accumulating pair and
+       the event FIFO.
+     - PENDING
+   * - 2
+     - The last ring writes of a slot meet the first reads of the next slot
+       on one single-port entry.
+     - high
+     - SLOT_CYCLES includes the scatter read-modify-write latency.
+     - PENDING
+   * - 3
+     - Back-to-back beats and short bands make the next band read a row
+       accumulator word before the previous band has written it.
+     - high
+     - Each bank is split in two RAMs, and sums still in the pipeline are
+       forwarded.
+     - PENDING
+   * - 4
+     - A factorization run overwrote the inactive bank while it still held
+       coefficients waiting for their swap.
+     - high
+     - A run starts at cycle 0 of the first line of a block, after the swap.
+     - not built yet: the factorization engine is not part of this release
+   * - 5
+     - HEAD moved only on write responses, so bursts in flight overwrote
+       unread records.
+     - high
+     - An issue pointer advances on issue and bursts never exceed the free
+       space.
+     - PENDING
+   * - 6
+     - A band-map commit emptied the ring while the previous line was still
+       in its schedule.
+     - high
+     - The statistics side changes at cycle 0 of the first line under the new
+       configuration, and entries carry an epoch.
+     - PENDING
+   * - 7
+     - At LANES = 7 a slot's pixels span three words of a band, but the slot
+       allowed two.
+     - medium
+     - Words per band are the largest over slots, and SLOT_CYCLES uses it.
+     - PENDING
+   * - 8
+     - One shared table made a mask change restart the statistics, and a
+       second commit could restore an old band map.
+     - medium
+     - Separate tables and commits, and a background copy after each swap.
+     - PENDING
+   * - 9
+     - In host-loaded mode the banks swapped back and forth every block.
+     - medium
+     - A pending flag per bank, cleared by the swap. Uploads are accepted as
+       soon as the mode is selected.
+     - PENDING
+   * - 10
+     - A 64-bit accumulator cannot hold n S - s s\ :sup:`T` at the largest
+       build.
+     - medium
+     - 72-bit accumulator.
+     - not built yet: the factorization engine is not part of this release
+   * - 11
+     - A 256-bit FIFO word needs 10 check bits, and one error drops two
+       records.
+     - low
+     - Two 137-bit codewords per FIFO word.
+     - PENDING
+   * - 12
+     - A sudden change of background makes every pixel excluded, the window
+       empties, and every later run fails on a zero pivot, so the detector
+       stays locked on the old statistics.
+     - high
+     - A window whose pixel count is below MIN_COUNT starts a statistics
+       restart instead of a run.
+     - not built yet: the rule is in the specification, section 10
+   * - 13
+     - A host upload started while a bank is pending lets a mix of two
+       uploads be swapped in.
+     - high
+     - The first write of an upload clears the inactive bank's pending and
+       valid flags.
+     - PENDING
+   * - 14
+     - An uncorrectable FIFO record inside an issued burst leaves the burst
+       one beat short until new records arrive.
+     - medium
+     - A void record takes its place and the loss is counted.
+     - PENDING
+   * - 15
+     - Host writes during the background copy are overwritten, and a write
+       between commit and swap changes a checked band map.
+     - medium
+     - A table is busy from its commit until the copy ends, and writes and
+       commits are refused while busy.
+     - PENDING
+   * - 16
+     - With PIXELS/4 not a power of two the top address bit does not split a
+       band in half, and a tail write meets a head read.
+     - high
+     - The split is at half the words in use, with a RAM per word where half
+       a band is shorter than the write pipeline.
+     - PENDING

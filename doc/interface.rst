@@ -1,0 +1,279 @@
+==========================================
+Inowroclaw-RXD Interface Specification
+==========================================
+
+1 Ports
+=======
+
+The block has one clock and one synchronous active-low reset. Every port is
+sampled or driven on the rising edge of ``i_clk``. While ``i_rst_n`` is low no
+port accepts a transfer: ``o_s_axis_tready``, ``o_s_axil_awready``,
+``o_s_axil_wready`` and ``o_s_axil_arready`` are low, and ``o_m_axi_awvalid``,
+``o_m_axi_wvalid``, ``o_rec_valid`` and ``o_irq`` are low.
+
+The ports are listed below.
+
+=================== ===== ====== ====================================================
+Port                Dir   Width  Function
+=================== ===== ====== ====================================================
+i_clk               in    1      core clock
+i_rst_n             in    1      synchronous reset, active low
+i_s_axis_tdata      in    64     four 16-bit samples, lowest pixel in bits 15:0
+i_s_axis_tvalid     in    1      beat valid
+o_s_axis_tready     out   1      high from the end of the table sweep until reset
+i_s_axis_tlast      in    1      last beat of a line
+i_s_axis_tuser      in    1      first beat of a line
+i_time_tag          in    64     spacecraft time, sampled with the first beat
+i_s_axil_*          in    ---    AXI4-Lite slave, 16-bit address, 32-bit data
+o_s_axil_*          out   ---    AXI4-Lite slave responses
+o_m_axi_aw*         out   ---    AXI4 write address, 32-bit address, ID 0
+o_m_axi_w*          out   ---    AXI4 write data, 128 bits, all strobes set
+i_m_axi_b*          in    ---    AXI4 write response
+o_m_axi_bready      out   1      always high out of reset
+o_rec_valid         out   1      record tap valid, one cycle per record
+o_rec_data          out   128    record tap data
+o_irq               out   1      interrupt, level, active high
+=================== ===== ====== ====================================================
+
+The record tap is never stalled. Every record appears there at its scheduled
+cycle (Inowroclaw-RXD Specification, section 3.2), whatever the state of the
+event writer.
+
+2 Sensor Stream
+===============
+
+A line is IN_BANDS x PIXELS / 4 beats in band-major order, and beat j of
+band b carries pixels 4j to 4j + 3 of that band. ``tuser`` marks the first
+beat and ``tlast`` the last. A beat with ``tuser`` set always starts a new
+line, and a line in progress is then dropped as short. ``i_time_tag`` is
+sampled in the handshake cycle of the first beat.
+
+3 Records
+=========
+
+Records are 128 bits wide. Bits 127:126 give the record type.
+
+========= ======================================
+Type      Record
+========= ======================================
+0         void (all other bits zero)
+1         pixel record
+2         line summary
+========= ======================================
+
+3.1 Pixel record
+----------------
+
+A pixel record is written for every flagged pixel. Its fields are given
+below.
+
+========= ========== ===========================================================
+Bits      Field      Content
+========= ========== ===========================================================
+127:126   type       1
+125:112   line       line number, bits 13:0
+111       sat        a sample of the pixel was saturated
+110       uncorr     an uncorrectable memory word touched the pixel's data
+109       no_stats   scored without valid coefficients, d = 0
+108       stale      the last factorization run failed
+107       host       scored with valid coefficients from the host
+106:96    pixel      pixel index
+95:64     score      d as IEEE-754 binary32
+63:0      time       time tag of the line
+========= ========== ===========================================================
+
+3.2 Line summary
+----------------
+
+Every accepted line gives one summary after its last pixel record. Its
+fields are given below.
+
+========= ========== ===========================================================
+Bits      Field      Content
+========= ========== ===========================================================
+127:126   type       2
+125:119   line       line number, bits 6:0
+118       no_stats   a pixel of the line was scored without statistics
+117       stale      the active coefficients are stale
+116       host       a pixel of the line carries the host bit
+115:108   dropped    records dropped since the previous summary, saturating at 255
+107:100   window     live blocks of the run that made the active bank, 0 for host
+99:88     saturated  saturated pixels of the line
+87:76     excluded   pixels left out of the statistics
+75:64     flagged    flagged pixels of the line
+63:0      time       time tag of the line
+========= ========== ===========================================================
+
+Line numbers count accepted lines from 0 after reset. A statistics restart
+restarts block numbering only.
+
+4 Registers
+===========
+
+4.1 Access
+----------
+
+The register port is an AXI4-Lite slave with one read and one write in
+flight. Reads of unmapped addresses return 0 with SLVERR. Writes to
+read-only registers have no effect and return SLVERR. Counters are 32 bits
+wide and wrap. Configuration registers are triplicated.
+
+4.2 Register map
+----------------
+
+The registers are listed below. Offsets are byte addresses.
+
+========== ============== ====== ============ =================================================
+Offset     Name           Access Reset        Fields
+========== ============== ====== ============ =================================================
+0x0000     ID             RO     0x494E5244
+0x0004     BUILD0         RO     build        [7:0] DET_BANDS, [11:8] LANES, [16:12] BLOCK_LINES, [20:17] WINDOW_BLOCKS
+0x0008     BUILD1         RO     build        [11:0] PIXELS, [24:16] IN_BANDS
+0x000C     SLOT_CYCLES    RO     build        SC
+0x0010     REC_BASE       RO     build        REC_BASE
+0x0014     LINE_MIN       RO     build        LINE_MIN
+0x0020     CTRL           RW     0            [0] ENABLE, [1] HOST_MODE
+0x0024     CMD            WO     ---          write-one pulses: [0] STATS_RESTART, [1] BANDMAP_COMMIT, [2] MASK_COMMIT, [3] UPLOAD_DONE, [4] WRITER_CLEAR, [5] LOG_CLEAR
+0x0028     STATUS         RO     ---          see 4.3
+0x0030     SAT_LEVEL      RW     0x3FFF       [15:0]
+0x0034     FLAG_THR_LO    RW     0            d bits 31:0
+0x0038     FLAG_THR_HI    RW     0xFFFF       d bits 47:32 in [15:0]
+0x003C     EXCL_THR_LO    RW     0            d bits 31:0
+0x0040     EXCL_THR_HI    RW     0xFFFF       d bits 47:32 in [15:0]
+0x0044     LOAD_SHIFT     RW     8            [5:0]
+0x0048     MIN_COUNT      RW     0            least window pixel count
+0x0050     RING_BASE      RW     0            byte address, bits 3:0 read 0
+0x0054     RING_SIZE      RW     0            ring size in records, 0 holds the writer idle
+0x0058     RING_HEAD      RO     0            next record index to be completed
+0x005C     RING_TAIL      RW     0            next record index the host will read
+0x0060     IRQ_STATUS     W1C    0            see 4.4
+0x0064     IRQ_ENABLE     RW     0            as IRQ_STATUS
+0x0070     LINES_ACC      RO     0            accepted lines
+0x0074     LINES_SHORT    RO     0            short lines
+0x0078     LINES_LONG     RO     0            long lines
+0x007C     LINES_OVERRUN  RO     0            overrun lines
+0x0080     LINES_TABLE    RO     0            lines dropped for an uncorrectable table word
+0x0084     REC_DROP_FULL  RO     0            records dropped at a full FIFO
+0x0088     REC_DROP_UNC   RO     0            records lost to an uncorrectable FIFO word
+0x008C     RECORDS        RO     0            records written with an OKAY response
+0x0090     PIVOT_FAILS    RO     0            failed factorization runs
+0x0094     BUSY_CYCLES    RO     0            score-lane busy cycles of the last line
+0x0098     LINE_PERIOD    RO     0            cycles between the last two accepted last beats
+0x0100     ERR_m          RO     0            for memory m at 0x0100 + 16m: +0 corrected, +4 uncorrectable, +8 not written back
+0x0200     LOG_STATUS     RO     0            [4:0] entries, [8] overflow
+0x0240     LOG_i          RO     0            entry i at 0x0240 + 8i: +0 {[31] dbl, [30] lost, [29] sweep, [27:24] memory, [23:20] instance, [9:0] syndrome}, +4 address
+0x0400     W_EXP          RW     0            host upload exponent, signed [7:0]
+0x1000     BANDMAP_b      RW     identity     shadow entry b at 0x1000 + 4b: [7:0] first input band, [9:8] width - 1
+0x1400     MASK_w         RW     0            shadow word w at 0x1400 + 4w: bit i masks pixel 32w + i
+0x2000     RING_DIAG      ---    ---          ring diagnostic window, see 4.5
+0x4000     MU_b           WO     ---          host mu of band b at 0x4000 + 4b, 16.16
+0x8000     W_e            WO     ---          host W entry e at 0x8000 + 4e, [23:0]
+========== ============== ====== ============ =================================================
+
+Memory identifiers m are: 0 row accumulator, 1 transposer, 2 ring, 3 W bank,
+4 mu bank, 5 work RAM, 6 event FIFO, 7 band map, 8 mask.
+
+4.3 Status
+----------
+
+The STATUS bits are listed below.
+
+=== ================ ============================================================
+Bit Name             Meaning
+=== ================ ============================================================
+0   READY            table sweep done, sensor port ready
+1   BANDMAP_BUSY     from a band-map commit until its check refuses it or its background copy ends
+2   MASK_BUSY        from a mask commit until its background copy ends
+3   BANDMAP_REFUSED  the last band-map commit was refused, valid once BANDMAP_BUSY is clear
+4   TABLE_ERR        an uncorrectable table word was read, until the next commit
+5   WRITER_ERR       the writer saw SLVERR or DECERR and stopped
+6   WRITER_WAIT      the memory ring has no free space
+7   ACTIVE_VALID     the active bank holds valid coefficients
+8   ACTIVE_HOST      the active bank came from the host
+9   ACTIVE_BANK      index of the active bank
+10  PENDING          the inactive bank waits for its swap
+11  STALE            the active coefficients are stale
+12  UPLOAD_OPEN      a host upload has started and not ended
+=== ================ ============================================================
+
+4.4 Interrupts
+--------------
+
+IRQ_STATUS bits are set by hardware events and cleared by writing one.
+``o_irq`` is high while any bit of IRQ_STATUS & IRQ_ENABLE is set.
+
+=== ================ ============================================================
+Bit Name             Set by
+=== ================ ============================================================
+0   LINE_DONE        the end of a line schedule
+1   LINE_DROP        a short, long, overrun or table drop
+2   UNCORR           any uncorrectable memory event
+3   WRITER_ERR       an error response on the memory port
+4   PIVOT            a failed factorization run
+5   REC_DROP         a record dropped at the FIFO
+6   BANDMAP_REFUSED  a refused band-map commit
+7   TABLE_ERR        an uncorrectable table word
+=== ================ ============================================================
+
+4.5 Ring diagnostic window
+--------------------------
+
+The ring diagnostic window reads the entry table and any ring word. Offsets
+are relative to 0x2000.
+
+========== ========= ===============================================================
+Offset     Access    Content
+========== ========= ===============================================================
+0x000+4e   RO        entry e: [31:30] state (0 free, 1 accumulating, 2 complete, 3 dead), [29:26] epoch, [15:0] block number
+0x040+4e   RO        entry e: pixel count
+0x100      WO        DIAG_SEL: [3:0] entry, [25:16] word; starts a read
+0x104      RO        DIAG_STATUS: [0] done, [1] uncorrectable
+0x108      RO        word bits 31:0, then 0x10C to 0x11C for bits 63:32 to 191:160
+========== ========= ===============================================================
+
+A diagnostic read of an entry is performed in a cycle the entry is idle.
+
+5 Memory Ring Protocol
+======================
+
+Records are written to a ring of RING_SIZE records of 16 bytes at
+RING_BASE. Record index i is at byte address RING_BASE + 16i. The writer
+keeps an issue pointer and HEAD, and the host owns TAIL.
+
+* The free space is (TAIL - issue pointer - 1) modulo RING_SIZE.
+* A burst is INCR, 16-byte beats, at most 16 beats, never longer than the
+  free space, and never crosses a 4 KB boundary or the ring end.
+* The issue pointer advances when a burst is issued. HEAD advances when the
+  burst's write response arrives, so a record below HEAD is in memory.
+* Up to four bursts are in flight on ID 0.
+* With no free space the writer waits and STATUS.WRITER_WAIT is set.
+* SLVERR or DECERR sets STATUS.WRITER_ERR and IRQ_STATUS.WRITER_ERR, and the
+  writer issues nothing more until CMD.WRITER_CLEAR.
+
+The host reads records from TAIL up to HEAD and then writes TAIL. A void
+record (type 0) takes the place of every record that is lost to an
+uncorrectable FIFO word, so every issued burst completes without waiting for
+new records. The loss is counted in REC_DROP_UNC and in the dropped field of
+the next summary.
+
+6 Concurrent Requests
+=====================
+
+Wherever two requests can meet on one register, memory or resource, the
+outcome is given below.
+
+======================================================= ==============================================================
+Case                                                    Outcome
+======================================================= ==============================================================
+Host clear and hardware set of one IRQ_STATUS bit       the bit stays set
+Host read of a counter in the cycle it increments       the read returns the old value, the increment is kept
+TAIL write while a burst is being sized                 sizing samples TAIL once, the new TAIL counts from the next burst
+Table commit in the cycle of a first beat               the commit takes effect at the following first beat
+Second commit or table write while the table is busy    refused with SLVERR, the table is unchanged
+Host bank write in the cycle of a swap                  the write goes to the bank that is inactive after the swap
+Upload started while the inactive bank is pending       the pending and valid flags are cleared, nothing is swapped in
+STATS_RESTART and BANDMAP_COMMIT together               one restart, at the first line under the new band map
+Register access in the first cycle after reset          accepted and answered normally
+Register access during the table sweep                  accepted, table writes are refused while busy
+Sensor beat in the first cycle after reset              not accepted: tready stays low until the sweep ends
+======================================================= ==============================================================
