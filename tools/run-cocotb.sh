@@ -4,14 +4,15 @@
 # ============================================================================
 # Usage: run-cocotb.sh -b BUILD_DIR -t TOPLEVEL -f FILELIST -m TEST_MODULES
 #                      [-p PYTHONPATH] [-G NAME=VALUE]... [-D MACRO]...
-#                      [-s SEED] [-e TESTCASE_FILTER]
+#                      [-s SEED] [-e TESTCASE_FILTER] [-k KNOWN_ISSUES]
 # Fails unless the results file exists, ran at least one test and records
-# no failure or error.
+# no failure or error. A failure of a test named in the known-issues file
+# (one "module.test reason" per line) is reported and does not fail the run.
 set -euo pipefail
 
-build=""; top=""; flist=""; modules=""; pypath=""; seed="1"; filter=""
+build=""; top=""; flist=""; modules=""; pypath=""; seed="1"; filter=""; known=""
 params=(); defines=()
-while getopts "b:t:f:m:p:G:D:s:e:" opt; do
+while getopts "b:t:f:m:p:G:D:s:e:k:" opt; do
   case "$opt" in
     b) build="$OPTARG" ;;
     t) top="$OPTARG" ;;
@@ -22,6 +23,7 @@ while getopts "b:t:f:m:p:G:D:s:e:" opt; do
     D) defines+=("-D" "$OPTARG") ;;
     s) seed="$OPTARG" ;;
     e) filter="$OPTARG" ;;
+    k) known="$OPTARG" ;;
     *) echo "run-cocotb: bad option" >&2; exit 2 ;;
   esac
 done
@@ -50,18 +52,31 @@ poppy sim -F "$flist" --top "$top" "${params[@]}" "${defines[@]}" \
   -vpi "$(cocotb-config --lib-name-path vpi icarus)" > "$build/sim.log" 2>&1 || status=$?
 tail -n 40 "$build/sim.log"
 
-python3 - "$results" "$status" <<'PY'
+python3 - "$results" "$status" "$known" <<'PY'
 import sys
 import xml.etree.ElementTree as ET
-path, status = sys.argv[1], int(sys.argv[2])
+path, status, known_path = sys.argv[1], int(sys.argv[2]), sys.argv[3]
+known = {}
+if known_path:
+    with open(known_path) as handle:
+        for line in handle:
+            words = line.split(None, 1)
+            if words and not words[0].startswith("#"):
+                known[words[0]] = words[1].strip() if len(words) > 1 else ""
 try:
     root = ET.parse(path).getroot()
 except (OSError, ET.ParseError) as exc:
     print(f"run-cocotb: no results file ({exc})")
     sys.exit(1)
 cases = list(root.iter("testcase"))
-bad = [c for c in cases if c.find("failure") is not None or c.find("error") is not None]
-print(f"run-cocotb: {len(cases) - len(bad)} passed, {len(bad)} failed")
+failing = [c for c in cases if c.find("failure") is not None or c.find("error") is not None]
+name = lambda c: f"{c.get('classname')}.{c.get('name')}"
+bad = [c for c in failing if name(c) not in known]
+for case in failing:
+    if name(case) in known:
+        print(f"run-cocotb: known issue {name(case)}: {known[name(case)]}")
+print(f"run-cocotb: {len(cases) - len(failing)} passed, {len(bad)} failed"
+      + (f", {len(failing) - len(bad)} known issues" if len(failing) > len(bad) else ""))
 if status != 0:
     print(f"run-cocotb: simulator exit status {status}")
 sys.exit(1 if (not cases or bad or status != 0) else 0)
