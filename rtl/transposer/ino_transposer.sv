@@ -62,6 +62,45 @@ module ino_transposer
   localparam int OUT_STAGES = FEED_OUT_LAT - WPB - 2;
   localparam int MU_STAGES = FEED_OUT_LAT - EDAC_RD_LAT;
   localparam int TAG_STAGES = FEED_OUT_LAT;
+  localparam int SC = slot_cycles(DET_BANDS, LANES);
+  // line_start follows line_acc by INGEST_LAT - ACC_LAT cycles
+  localparam int START_WAIT = INGEST_LAT - ACC_LAT - 2;
+  localparam int WAIT_W = 3;
+
+  // ==========================================================================
+  // Early schedule
+  // ==========================================================================
+  // The read sequencer runs one cycle ahead of the schedule, so the bank
+  // request, write enable and address leave flops in the access cycle.
+  logic              start_pending_r;
+  logic [WAIT_W-1:0] start_wait_r;
+  logic              start_next;
+  logic              slot_next;
+  logic              slot_go;
+  logic              slot_go_late_r;
+
+  assign start_next = start_pending_r && (start_wait_r == '0);
+  assign slot_next  = i_sched.run && (i_sched.cyc == CYC_W'(SC - 1))
+                      && (i_sched.slot < SLOT_W'(SLOTS - 1));
+  assign slot_go    = start_next || slot_next;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_pending_r <= 1'b0;
+      start_wait_r    <= '0;
+      slot_go_late_r  <= 1'b0;
+    end else begin
+      if (i_line_acc) begin
+        start_pending_r <= 1'b1;
+        start_wait_r    <= WAIT_W'(START_WAIT);
+      end else if (start_next) begin
+        start_pending_r <= 1'b0;
+      end else if (start_pending_r) begin
+        start_wait_r <= start_wait_r - 1'b1;
+      end
+      slot_go_late_r <= slot_go;
+    end
+  end
 
   // ==========================================================================
   // Bank select
@@ -80,23 +119,17 @@ module ino_transposer
       if (i_line_acc) begin
         pend_bank_r <= i_line_bank;
       end
-      if (i_sched.line_start) begin
+      if (start_next) begin
         read_bank_r <= pend_bank_r;
       end
     end
   end
 
-  assign read_bank = i_sched.line_start ? pend_bank_r : read_bank_r;
-
-  // Slot timing comes from slot_start alone
-  logic unused_cyc;
-
-  assign unused_cyc = ^i_sched.cyc;
+  assign read_bank = start_next ? pend_bank_r : read_bank_r;
 
   // ==========================================================================
   // Slot position
   // ==========================================================================
-  logic               slot_go;
   logic [PIXEL_W-1:0] slot_pixel;
   logic [ BASE_W-1:0] slot_base;
   logic [PIXEL_W-1:0] next_pixel_r;
@@ -106,8 +139,7 @@ module ino_transposer
   logic [   WORD_W:0] slot_words;
   logic [   BASE_W:0] words_left;
 
-  assign slot_go = i_sched.run && i_sched.slot_start && (i_sched.slot < SLOT_W'(SLOTS));
-  assign slot_pixel = i_sched.line_start ? '0 : next_pixel_r;
+  assign slot_pixel = start_next ? '0 : next_pixel_r;
   assign slot_base = slot_pixel[PIXEL_W-1:2];
   assign words_left = (BASE_W + 1)'(BAND_WORDS) - slot_base;
   assign slot_words = (words_left < (BASE_W + 1)'(WPB)) ? words_left[WORD_W:0] : (WORD_W + 1)'(WPB);
@@ -125,6 +157,20 @@ module ino_transposer
       for (int k = 0; k < LANES; k++) begin
         slot_pix_r[k] <= (slot_pixel + PIXEL_W'(k)) < PIXEL_W'(PIXELS);
       end
+    end
+  end
+
+  // Capture and output use the slot from its first schedule cycle
+  logic [      1:0] lane_offset_r;
+  logic [LANES-1:0] lane_pix_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lane_offset_r <= '0;
+      lane_pix_r    <= '0;
+    end else if (slot_go_late_r) begin
+      lane_offset_r <= slot_offset_r;
+      lane_pix_r    <= slot_pix_r;
     end
   end
 
@@ -185,8 +231,8 @@ module ino_transposer
   // ==========================================================================
   // Mean read
   // ==========================================================================
-  assign o_mu_rd   = band_read;
-  assign o_mu_addr = cur_band;
+  assign o_mu_rd   = band_tag_r[0].valid;
+  assign o_mu_addr = band_tag_r[0].band;
 
   // ==========================================================================
   // Line buffer banks
@@ -201,12 +247,35 @@ module ino_transposer
   logic                   bank_sweep_unused [2];
   edac_evt_t [       0:0] bank_evt          [2];
 
+  logic      [       1:0] bank_we;
+  logic      [  TP_W-1:0] bank_wdata_r;
+
+  // Ingest writes land one cycle after they are presented
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bank_req <= '0;
+      bank_we  <= '0;
+    end else begin
+      for (int j = 0; j < 2; j++) begin
+        bank_req[j] <= bank_wr[j] || bank_rd[j];
+        bank_we[j]  <= bank_wr[j];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int j = 0; j < 2; j++) begin
+      bank_addr[j] <= bank_wr[j] ? i_tp_wr_addr : cur_addr;
+    end
+    if (i_tp_wr) begin
+      bank_wdata_r <= i_tp_wr_data;
+    end
+  end
+
   always_comb begin
     for (int j = 0; j < 2; j++) begin
-      bank_wr[j]   = i_tp_wr && (i_tp_wr_bank == 1'(j));
-      bank_rd[j]   = read_req && (read_bank == 1'(j));
-      bank_req[j]  = bank_wr[j] || bank_rd[j];
-      bank_addr[j] = bank_wr[j] ? i_tp_wr_addr : cur_addr;
+      bank_wr[j] = i_tp_wr && (i_tp_wr_bank == 1'(j));
+      bank_rd[j] = read_req && (read_bank == 1'(j));
     end
   end
 
@@ -221,9 +290,9 @@ module ino_transposer
     .i_clk      (i_clk),
     .i_rst_n    (i_rst_n),
     .i_req      (bank_req[0]),
-    .i_we       (bank_wr[0]),
+    .i_we       (bank_we[0]),
     .i_addr     (bank_addr[0]),
-    .i_wdata    (i_tp_wr_data),
+    .i_wdata    (bank_wdata_r),
     .i_free     (!bank_req[0]),
     .i_sweep_en (1'b1),
     .o_rvalid   (bank_rvalid_unused[0]),
@@ -244,9 +313,9 @@ module ino_transposer
     .i_clk      (i_clk),
     .i_rst_n    (i_rst_n),
     .i_req      (bank_req[1]),
-    .i_we       (bank_wr[1]),
+    .i_we       (bank_we[1]),
     .i_addr     (bank_addr[1]),
-    .i_wdata    (i_tp_wr_data),
+    .i_wdata    (bank_wdata_r),
     .i_free     (!bank_req[1]),
     .i_sweep_en (1'b1),
     .o_rvalid   (bank_rvalid_unused[1]),
@@ -273,15 +342,16 @@ module ino_transposer
     logic [BAND_W-1:0] band;
   } band_tag_t;
 
-  read_tag_t read_tag_r[EDAC_RD_LAT];
-  band_tag_t band_tag_r[ TAG_STAGES];
+  // Stage 0 of each tag is the request cycle
+  read_tag_t read_tag_r[EDAC_RD_LAT+1];
+  band_tag_t band_tag_r[ TAG_STAGES+1];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int s = 0; s < EDAC_RD_LAT; s++) begin
+      for (int s = 0; s <= EDAC_RD_LAT; s++) begin
         read_tag_r[s] <= '0;
       end
-      for (int s = 0; s < TAG_STAGES; s++) begin
+      for (int s = 0; s <= TAG_STAGES; s++) begin
         band_tag_r[s] <= '0;
       end
     end else begin
@@ -290,10 +360,10 @@ module ino_transposer
       read_tag_r[0].word  <= cur_word;
       band_tag_r[0].valid <= band_read;
       band_tag_r[0].band  <= cur_band;
-      for (int s = 1; s < EDAC_RD_LAT; s++) begin
+      for (int s = 1; s <= EDAC_RD_LAT; s++) begin
         read_tag_r[s] <= read_tag_r[s-1];
       end
-      for (int s = 1; s < TAG_STAGES; s++) begin
+      for (int s = 1; s <= TAG_STAGES; s++) begin
         band_tag_r[s] <= band_tag_r[s-1];
       end
     end
@@ -306,7 +376,7 @@ module ino_transposer
   logic      [TP_W-1:0] data_word;
   logic                 data_uncorr;
 
-  assign data_tag    = read_tag_r[EDAC_RD_LAT-1];
+  assign data_tag    = read_tag_r[EDAC_RD_LAT];
   assign data_word   = bank_rdata[data_tag.bank];
   assign data_uncorr = bank_rerr[data_tag.bank];
 
@@ -318,7 +388,7 @@ module ino_transposer
 
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
-      lane_place[k] = 4'(slot_offset_r) + 4'(k);
+      lane_place[k] = 4'(lane_offset_r) + 4'(k);
       lane_word[k]  = lane_place[k][3:2];
       lane_pos[k]   = lane_place[k][1:0];
     end
@@ -347,8 +417,8 @@ module ino_transposer
 
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
-      x_entry[k]    = slot_pix_r[k] ? cap_x_r[k] : '0;
-      stat_entry[k] = slot_pix_r[k] ? cap_stat_r[k] : '0;
+      x_entry[k]    = lane_pix_r[k] ? cap_x_r[k] : '0;
+      stat_entry[k] = lane_pix_r[k] ? cap_stat_r[k] : '0;
     end
   end
 
@@ -376,7 +446,7 @@ module ino_transposer
   end
 
   // The band tag one cycle before the output
-  assign last_tag   = band_tag_r[TAG_STAGES-2];
+  assign last_tag   = band_tag_r[TAG_STAGES-1];
   assign last_first = (last_tag.band == '0);
 
   // Status accumulates over the bands of the slot
@@ -412,14 +482,14 @@ module ino_transposer
   // ==========================================================================
   band_tag_t out_tag;
 
-  assign out_tag      = band_tag_r[TAG_STAGES-1];
+  assign out_tag      = band_tag_r[TAG_STAGES];
   assign o_feed_valid = out_tag.valid;
   assign o_feed_band  = out_tag.band;
   assign o_feed_first = out_tag.valid && (out_tag.band == '0);
   assign o_feed_last  = out_tag.valid && (out_tag.band == BAND_W'(DET_BANDS - 1));
   assign o_feed_x     = x_pipe_r[OUT_STAGES-1];
   assign o_feed_stat  = stat_acc_r;
-  assign o_feed_pix   = slot_pix_r;
+  assign o_feed_pix   = lane_pix_r;
   assign o_feed_mu    = mu_pipe_r[MU_STAGES-1];
   assign o_feed_mu_ok = mu_ok_pipe_r[MU_STAGES-1];
 
@@ -439,6 +509,15 @@ module ino_transposer
   a_bank_conflict :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(bank_wr[0] && bank_rd[0]) && !(bank_wr[1] && bank_rd[1]));
+
+  // The early schedule leads the broadcast one by exactly one cycle
+  a_start_early :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $past(start_next) == i_sched.line_start);
+
+  a_slot_early :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    slot_go_late_r == (i_sched.run && i_sched.slot_start && (i_sched.slot < SLOT_W'(SLOTS))));
 
   // A slot starts only after the previous slot's reads
   a_slot_overlap :

@@ -292,7 +292,9 @@ async def feed_double_buffer(dut):
     bench.queue_line(0, line_a)
     while bench.writes:
         await bench.step()
-    await bench.step()
+    # The bank takes a write one cycle after ingest presents it
+    for _ in range(2):
+        await bench.step()
     mem0 = find_storage(dut.u_transposer.u_bank0)
     words = build.det_bands * build.pixels // 4
     for addr in rng.sample(range(words), min(4, words)):
@@ -323,7 +325,9 @@ async def feed_uncorrectable(dut):
     bench.queue_line(1, line)
     while bench.writes:
         await bench.step()
-    await bench.step()
+    # The bank takes a write one cycle after ingest presents it
+    for _ in range(2):
+        await bench.step()
     mem1 = find_storage(dut.u_transposer.u_bank1)
     band = rng.randrange(build.det_bands)
     word = rng.randrange(build.pixels // 4)
