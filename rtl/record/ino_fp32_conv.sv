@@ -22,35 +22,66 @@ module ino_fp32_conv #(
   localparam int GUARD    = IN_W - MANT_W - 1;
 
   // ==========================================================================
-  // Stage 1: normalize
+  // Stage 1: leading zeros
   // ==========================================================================
-  logic [IN_W-1:0] norm_step [LZ_W+1];
-  logic [LZ_W-1:0] lead_zeros;
+  // The value is padded with ones below its LSB, so the tree never sees an
+  // all-zero word and a zero value is flagged on its own.
+  localparam int PAD_W = 1 << LZ_W;
 
-  assign norm_step[0] = i_value;
+  logic [PAD_W-1:0] padded;
 
-  // Shift out leading zeros in halving steps, widest first
-  for (genvar i = 0; i < LZ_W; i++) begin : g_norm
-    localparam int STEP = 1 << (LZ_W - 1 - i);
-    logic top_zero;
+  assign padded = {i_value, {(PAD_W - IN_W){1'b1}}};
 
-    assign top_zero     = norm_step[i][IN_W-1-:STEP] == '0;
-    assign norm_step[i+1] = top_zero ? (norm_step[i] << STEP) : norm_step[i];
-    assign lead_zeros[LZ_W-1-i] = top_zero;
+  logic [PAD_W-1:0]           tree_zero [LZ_W+1];
+  logic [PAD_W-1:0][LZ_W-1:0] tree_count[LZ_W+1];
+
+  for (genvar n = 0; n < PAD_W; n++) begin : g_leaf
+    assign tree_zero[0][n]  = ~padded[PAD_W-1-n];
+    assign tree_count[0][n] = '0;
   end
 
-  logic [IN_W-1:0]  norm_r;
-  logic [EXP_W-1:0] exp_r;
-  logic             zero_r;
+  // Node n of level l covers bits PAD_W-1-n*2^l downwards
+  for (genvar l = 0; l < LZ_W; l++) begin : g_level
+    for (genvar n = 0; n < (PAD_W >> (l + 1)); n++) begin : g_node
+      logic left_zero;
+
+      assign left_zero             = tree_zero[l][2*n];
+      assign tree_zero[l+1][n]     = left_zero & tree_zero[l][2*n+1];
+      assign tree_count[l+1][n]    = left_zero
+                                     ? (tree_count[l][2*n+1] | LZ_W'(1 << l))
+                                     : tree_count[l][2*n];
+    end
+    for (genvar n = (PAD_W >> (l + 1)); n < PAD_W; n++) begin : g_unused
+      assign tree_zero[l+1][n]  = 1'b0;
+      assign tree_count[l+1][n] = '0;
+    end
+  end
+
+  logic [IN_W-1:0] value_r;
+  logic [LZ_W-1:0] lead_zeros_r;
+  logic            zero_r;
 
   always_ff @(posedge i_clk) begin
-    norm_r <= norm_step[LZ_W];
-    exp_r  <= EXP_W'(EXP_TOP) - EXP_W'(lead_zeros);
-    zero_r <= i_value == '0;
+    value_r      <= i_value;
+    lead_zeros_r <= tree_count[LZ_W][0];
+    zero_r       <= i_value == '0;
   end
 
   // ==========================================================================
-  // Stage 2: round
+  // Stage 2: normalize
+  // ==========================================================================
+  logic [IN_W-1:0]  norm_r;
+  logic [EXP_W-1:0] exp_r;
+  logic             norm_zero_r;
+
+  always_ff @(posedge i_clk) begin
+    norm_r      <= value_r << lead_zeros_r;
+    exp_r       <= EXP_W'(EXP_TOP) - EXP_W'(lead_zeros_r);
+    norm_zero_r <= zero_r;
+  end
+
+  // ==========================================================================
+  // Stage 3: round
   // ==========================================================================
   logic        round_up;
   logic [30:0] magnitude;
@@ -62,7 +93,7 @@ module ino_fp32_conv #(
   end
 
   always_ff @(posedge i_clk) begin
-    o_float <= zero_r ? '0 : {1'b0, magnitude};
+    o_float <= norm_zero_r ? '0 : {1'b0, magnitude};
   end
 
   // ==========================================================================

@@ -208,12 +208,14 @@ module ino_record_former
     s3_index_r           <= s2_index_r;
   end
 
+  // The converter takes d straight from the lane select and spends its three
+  // stages alongside s1 to s3.
   ino_fp32_conv #(
     .IN_W(D_W),
     .FRAC(D_FRAC)
   ) u_score (
     .i_clk  (i_clk),
-    .i_value(s1_d_r),
+    .i_value(sel_d),
     .o_float(score)
   );
 

@@ -10,7 +10,7 @@ from cocotb.triggers import FallingEdge
 
 from rec_model import D_MAX, to_binary32
 
-CONV_LAT = 2
+CONV_LAT = 3
 
 
 def corner_values(rng):
