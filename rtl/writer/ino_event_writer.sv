@@ -102,6 +102,7 @@ module ino_event_writer
   size_state_e                  state_r;
   size_state_e                  state_nxt;
   logic        [       PTR_W:0] free_raw_r;
+  logic        [     PTR_W-1:0] free_wrap_r;
   logic        [       PTR_W:0] to_end_r;
   logic        [     PTR_W-1:0] size_r;
   logic                         tail_over_r;
@@ -198,7 +199,7 @@ module ino_event_writer
   assign in_flight = aw_index_r - b_index_r;
   assign aw_fire   = o_m_axi_awvalid & i_m_axi_awready;
 
-  assign free_full = free_raw_r[PTR_W] ? free_raw_r[PTR_W-1:0] + size_r : free_raw_r[PTR_W-1:0];
+  assign free_full = free_raw_r[PTR_W] ? free_wrap_r : free_raw_r[PTR_W-1:0];
   assign page_room = (PAGE_W + 1)'(PAGE_RECS) - (PAGE_W + 1)'(addr_r[REC_BYTES_L+:PAGE_W]);
   assign avail_len = clip_len(PTR_W'(avail_r));
   assign len_sel   = min_len(min_len(free_len_r, end_len_r), min_len(page_len_r, avail_len));
@@ -218,7 +219,10 @@ module ino_event_writer
   always_ff @(posedge i_clk) begin
     unique case (state_r)
       SIZE_SAMPLE: begin
+        // Both differences are formed here, so the next stage only selects
+        // and clips.
         free_raw_r <= {1'b0, i_ring_tail} - {1'b0, issue_ptr_r} - 1'b1;
+        free_wrap_r <= i_ring_tail + i_ring_size - issue_ptr_r - 1'b1;
         to_end_r <= {1'b0, i_ring_size} - {1'b0, issue_ptr_r};
         size_r <= i_ring_size;
         tail_over_r <= (i_ring_tail >= i_ring_size);
