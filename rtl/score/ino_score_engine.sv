@@ -56,8 +56,9 @@ module ino_score_engine
   localparam int START_CYC = START_U + LANE_BASE - 1;
   localparam int HAND_CYC  = HAND_U + LANE_BASE - 1;
   localparam int NORM_CYC  = NORM_U + LANE_BASE - 1;
-  // Row ends of word u are decoded with its columns and used at u + 3
-  localparam int ACC_DELAY = 3;
+  // Row ends of word u are decoded with its columns and reach the lane at
+  // u + 2. Every lane keeps its own registered copy for u + 3.
+  localparam int ACC_DELAY = 2;
 
   localparam logic [SLOT_W-1:0] SLOT_LAST  = SLOT_W'(SLOTS);
   localparam logic [SLOT_W-1:0] SLOT_FINAL = SLOT_W'(SLOTS + 1);
@@ -120,8 +121,8 @@ module ino_score_engine
   always_comb begin
     logic [ROW_W-1:0] row;
     logic [COL_W-1:0] col;
-    row = rd_first_d2_r ? '0 : track_row_r;
-    col = rd_first_d2_r ? '0 : track_col_r;
+    row = track_row_r;
+    col = track_col_r;
     for (int n = 0; n < WORD_ENTRIES; n++) begin
       track_live[n] = (row < ROW_W'(DET_BANDS));
       track_cols[n] = track_live[n] ? col : '0;
@@ -137,8 +138,13 @@ module ino_score_engine
     track_col_nxt = col;
   end
 
+  // The tracker is cleared the cycle before word 0, which always follows a
+  // gap in the reads, so the first-word select stays off the row chain.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      track_row_r <= '0;
+      track_col_r <= '0;
+    end else if (rd_first_d1_r) begin
       track_row_r <= '0;
       track_col_r <= '0;
     end else if (rd_d2_r) begin
@@ -276,6 +282,10 @@ module ino_score_engine
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_sched.run && i_sched.slot_start && (i_sched.slot != '0) && (i_sched.slot <= SLOT_LAST)
     |-> ##LANE_BASE (w_r[0].valid && w_r[0].first));
+
+  // No word is tracked while the tracker is cleared
+  a_track_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rd_first_d1_r && rd_d2_r));
 
   // Reads stay on their schedule cycle
   a_w_read :

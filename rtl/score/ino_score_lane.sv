@@ -31,13 +31,15 @@ module ino_score_lane
   localparam int MAG_W       = Z_W - 1;
   localparam int TERM_W      = D_W;
   localparam int GROUP_W     = TERM_W + 2;
-  localparam int TOTAL_W     = TERM_W + 3;
+  localparam int TOTAL_W     = GROUP_W + $clog2(NORM_CYCLES);
+  localparam int AMOUNT_W    = $clog2(TERM_W + 1);
 
   // Norm flag pipeline, stages counted from the ym operand load
   localparam int NP_SCALE = 3;
   localparam int NP_PAIR  = 4;
   localparam int NP_GROUP = 5;
   localparam int NP_TOTAL = 6;
+  localparam int NP_SAT   = 7;
   localparam int NP_OUT   = 8;
 
   localparam logic [TERM_W-1:0] TERM_MAX = '1;
@@ -69,23 +71,25 @@ module ino_score_lane
     return shift;
   endfunction
 
-  // ym^2 scaled by 2^e, left with saturation or right with floor
+  // ym^2 scaled by 2^e, left with saturation or right with floor. The
+  // direction, range and amount of the shift come decoded from e.
   function automatic logic [TERM_W-1:0] scale_square(input logic [SQ_W-1:0] sq,
-                                                     input logic signed [E_W-1:0] e);
+                                                     input logic left, input logic over,
+                                                     input logic [AMOUNT_W-1:0] amount);
     logic [SQ_W+TERM_W-1:0] wide;
     logic [     TERM_W-1:0] term;
-    if (e >= 0) begin
-      if (e > E_W'(TERM_W)) begin
+    if (left) begin
+      if (over) begin
         term = (sq != '0) ? TERM_MAX : '0;
       end else begin
-        wide = {{TERM_W{1'b0}}, sq} << e[5:0];
+        wide = {{TERM_W{1'b0}}, sq} << amount;
         term = (wide[SQ_W+TERM_W-1:TERM_W] != '0) ? TERM_MAX : wide[TERM_W-1:0];
       end
     end else begin
-      if (-e > E_W'(TERM_W)) begin
+      if (over) begin
         term = '0;
       end else begin
-        wide = {{TERM_W{1'b0}}, sq} >> (-e);
+        wide = {{TERM_W{1'b0}}, sq} >> amount;
         term = wide[TERM_W-1:0];
       end
     end
@@ -278,6 +282,38 @@ module ino_score_lane
     seg_two = (total == 2'd2);
   end
 
+  // The chain control also feeds the next lane, so the segment masks are
+  // decoded into lane registers one cycle ahead of the products. These and
+  // the pair flags are kept, because synthesis would otherwise merge them
+  // with the equal registers of the next lane and restore the fan-out.
+  (* keep *) logic [WORD_ENTRIES-1:0] take_a_r;
+  (* keep *) logic [WORD_ENTRIES-1:0] take_b_r;
+  (* keep *) logic [WORD_ENTRIES-1:0] take_c_r;
+  (* keep *) logic                    acc_valid_r;
+  (* keep *) logic                    acc_first_r;
+  (* keep *) logic                    acc_any_r;
+  (* keep *) logic                    acc_two_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      take_a_r    <= '0;
+      take_b_r    <= '0;
+      take_c_r    <= '0;
+      acc_valid_r <= 1'b0;
+      acc_first_r <= 1'b0;
+      acc_any_r   <= 1'b0;
+      acc_two_r   <= 1'b0;
+    end else begin
+      take_a_r    <= seg_a;
+      take_b_r    <= seg_b;
+      take_c_r    <= seg_c;
+      acc_valid_r <= i_ctl.acc_valid;
+      acc_first_r <= i_ctl.acc_first;
+      acc_any_r   <= seg_any;
+      acc_two_r   <= seg_two;
+    end
+  end
+
   function automatic logic signed [PAIR_W-1:0] pair_sum(input logic [PROD_W-1:0] lo,
                                                         input logic [PROD_W-1:0] hi,
                                                         input logic take_lo, input logic take_hi);
@@ -285,7 +321,7 @@ module ino_score_lane
     logic signed [PAIR_W-1:0] hi_ext;
     lo_ext = take_lo ? PAIR_W'($signed(lo)) : '0;
     hi_ext = take_hi ? PAIR_W'($signed(hi)) : '0;
-    return lo_ext + hi_ext;
+    return PAIR_W'(wide_add(ADD_W'(lo_ext), ADD_W'(hi_ext)));
   endfunction
 
   // ==========================================================================
@@ -294,33 +330,30 @@ module ino_score_lane
   logic signed [PAIR_W-1:0] sum_a_r      [2];
   logic signed [PAIR_W-1:0] sum_b_r      [2];
   logic signed [PAIR_W-1:0] sum_c_r      [2];
-  logic                     pair_valid_r;
-  logic                     pair_first_r;
-  logic                     pair_any_r;
-  logic                     pair_two_r;
+  (* keep *) logic          pair_valid_r;
+  (* keep *) logic          pair_any_r;
+  (* keep *) logic          pair_two_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pair_valid_r <= 1'b0;
-      pair_first_r <= 1'b0;
       pair_any_r   <= 1'b0;
       pair_two_r   <= 1'b0;
     end else begin
-      pair_valid_r <= i_ctl.acc_valid;
-      pair_first_r <= i_ctl.acc_first;
-      pair_any_r   <= seg_any;
-      pair_two_r   <= seg_two;
+      pair_valid_r <= acc_valid_r;
+      pair_any_r   <= acc_any_r;
+      pair_two_r   <= acc_two_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_ctl.acc_valid) begin
-      sum_a_r[0] <= pair_sum(prod[0], prod[1], seg_a[0], seg_a[1]);
-      sum_a_r[1] <= pair_sum(prod[2], prod[3], seg_a[2], seg_a[3]);
-      sum_b_r[0] <= pair_sum(prod[0], prod[1], seg_b[0], seg_b[1]);
-      sum_b_r[1] <= pair_sum(prod[2], prod[3], seg_b[2], seg_b[3]);
-      sum_c_r[0] <= pair_sum(prod[0], prod[1], seg_c[0], seg_c[1]);
-      sum_c_r[1] <= pair_sum(prod[2], prod[3], seg_c[2], seg_c[3]);
+    if (acc_valid_r) begin
+      sum_a_r[0] <= pair_sum(prod[0], prod[1], take_a_r[0], take_a_r[1]);
+      sum_a_r[1] <= pair_sum(prod[2], prod[3], take_a_r[2], take_a_r[3]);
+      sum_b_r[0] <= pair_sum(prod[0], prod[1], take_b_r[0], take_b_r[1]);
+      sum_b_r[1] <= pair_sum(prod[2], prod[3], take_b_r[2], take_b_r[3]);
+      sum_c_r[0] <= pair_sum(prod[0], prod[1], take_c_r[0], take_c_r[1]);
+      sum_c_r[1] <= pair_sum(prod[2], prod[3], take_c_r[2], take_c_r[3]);
     end
   end
 
@@ -333,9 +366,9 @@ module ino_score_lane
   logic                    close1_valid_r;
   logic                    close2_valid_r;
 
-  assign close_sum = (pair_first_r ? '0 : acc_r) + ACC_W'(sum_a_r[0]) + ACC_W'(sum_a_r[1]);
-  assign inner_sum = ACC_W'(sum_b_r[0]) + ACC_W'(sum_b_r[1]);
-  assign rest_sum  = ACC_W'(sum_c_r[0]) + ACC_W'(sum_c_r[1]);
+  assign close_sum = ACC_W'(wide_add3(ADD_W'(acc_r), ADD_W'(sum_a_r[0]), ADD_W'(sum_a_r[1])));
+  assign inner_sum = ACC_W'(wide_add(ADD_W'(sum_b_r[0]), ADD_W'(sum_b_r[1])));
+  assign rest_sum  = ACC_W'(wide_add(ADD_W'(sum_c_r[0]), ADD_W'(sum_c_r[1])));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -343,7 +376,11 @@ module ino_score_lane
       close1_valid_r <= 1'b0;
       close2_valid_r <= 1'b0;
     end else begin
-      if (pair_valid_r) begin
+      // Word 0 starts from zero. The clear may drop the update of the word
+      // ahead of it, which is the last word of a slot and leaves no open row.
+      if (acc_first_r) begin
+        acc_r <= '0;
+      end else if (pair_valid_r) begin
         acc_r <= pair_any_r ? rest_sum : close_sum;
       end
       close1_valid_r <= pair_valid_r && pair_any_r;
@@ -365,8 +402,8 @@ module ino_score_lane
   // goes ahead of later rows, which arrive at most one per cycle.
   logic signed [ACC_W-1:0] held_r;
   logic                    held_valid_r;
-  logic signed [ACC_W-1:0] round_in;
-  logic                    round_valid;
+  logic signed [ACC_W-1:0] round0_acc_r;
+  logic                    round0_valid_r;
   logic signed [ACC_W-1:0] round1_acc_r;
   logic        [ACC_W-1:0] round1_mag_r;
   logic                    round1_valid_r;
@@ -374,27 +411,31 @@ module ino_score_lane
   logic        [  T_W-1:0] round2_t_r;
   logic                    round2_valid_r;
   logic signed [ YM_W-1:0] round2_ym;
+  logic        [ACC_W-1:0] round0_flip;
   score_y_t                y_work_r       [DET_BANDS];
-
-  assign round_in    = held_valid_r ? held_r : close1_r;
-  assign round_valid = held_valid_r || close1_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       held_valid_r   <= 1'b0;
+      round0_valid_r <= 1'b0;
       round1_valid_r <= 1'b0;
       round2_valid_r <= 1'b0;
     end else begin
       held_valid_r   <= held_valid_r ? close1_valid_r : close2_valid_r;
-      round1_valid_r <= round_valid;
+      round0_valid_r <= held_valid_r || close1_valid_r;
+      round1_valid_r <= round0_valid_r;
       round2_valid_r <= round1_valid_r;
     end
   end
 
+  // |acc| = (acc ^ sign) + sign
+  assign round0_flip = round0_acc_r ^ {ACC_W{round0_acc_r[ACC_W-1]}};
+
   always_ff @(posedge i_clk) begin
     held_r       <= held_valid_r ? close1_r : close2_r;
-    round1_acc_r <= round_in;
-    round1_mag_r <= round_in[ACC_W-1] ? ACC_W'(-round_in) : ACC_W'(round_in);
+    round0_acc_r <= held_valid_r ? held_r : close1_r;
+    round1_acc_r <= round0_acc_r;
+    round1_mag_r <= ACC_W'(wide_add(ADD_W'(round0_flip), ADD_W'(round0_acc_r[ACC_W-1])));
     round2_acc_r <= round1_acc_r;
     round2_t_r   <= row_shift(round1_mag_r);
   end
@@ -461,14 +502,19 @@ module ino_score_lane
   // ==========================================================================
   // Norm, terms ym^2 * 2^e summed with saturation
   // ==========================================================================
-  logic        [    T_W-1:0] t_mid_r   [WORD_ENTRIES];
-  logic        [    T_W-1:0] t_scale_r [WORD_ENTRIES];
-  logic signed [    E_W-1:0] e_base_r;
-  logic        [ TERM_W-1:0] term_r    [WORD_ENTRIES];
-  logic        [   TERM_W:0] pair_r    [           2];
-  logic        [GROUP_W-1:0] group_r;
-  logic        [ TERM_W-1:0] total_r;
-  logic        [TOTAL_W-1:0] total_sum;
+  logic        [     T_W-1:0] t_mid_r       [WORD_ENTRIES];
+  logic signed [     E_W-1:0] e_base;
+  logic signed [     E_W-1:0] scale_e       [WORD_ENTRIES];
+  logic        [     E_W-1:0] scale_mag     [WORD_ENTRIES];
+  logic                       scale_left_r  [WORD_ENTRIES];
+  logic                       scale_over_r  [WORD_ENTRIES];
+  logic        [AMOUNT_W-1:0] scale_amount_r[WORD_ENTRIES];
+  logic        [  TERM_W-1:0] term_r        [WORD_ENTRIES];
+  logic        [    TERM_W:0] pair_r        [           2];
+  logic        [ GROUP_W-1:0] group_r;
+  logic        [ TOTAL_W-1:0] total_r;
+  logic        [ TOTAL_W-1:0] total_open;
+  logic        [  TERM_W-1:0] sat_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -480,37 +526,57 @@ module ino_score_lane
     end
   end
 
-  // e = 2 * (t + ew + s) - 16, split as 2t + e_base
-  always_ff @(posedge i_clk) begin
-    e_base_r <= E_W'(2) * (E_W'(i_w_exp) + E_W'(s_norm_r)) - E_W'(16);
+  // e = 2 * (t + ew + s) - 16, decoded into shift controls one stage ahead
+  // of the square
+  assign e_base = E_W'(2) * (E_W'(i_w_exp) + E_W'(s_norm_r)) - E_W'(16);
+
+  always_comb begin
     for (int n = 0; n < WORD_ENTRIES; n++) begin
-      t_mid_r[n]   <= t_mul_r[n];
-      t_scale_r[n] <= t_mid_r[n];
+      scale_e[n]   = e_base + E_W'({t_mid_r[n], 1'b0});
+      scale_mag[n] = scale_e[n][E_W-1] ? E_W'(-scale_e[n]) : E_W'(scale_e[n]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int n = 0; n < WORD_ENTRIES; n++) begin
+      t_mid_r[n]        <= t_mul_r[n];
+      scale_left_r[n]   <= !scale_e[n][E_W-1];
+      scale_over_r[n]   <= scale_mag[n] > E_W'(TERM_W);
+      scale_amount_r[n] <= scale_mag[n][AMOUNT_W-1:0];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (norm_pipe_r[NP_SCALE]) begin
       for (int n = 0; n < WORD_ENTRIES; n++) begin
-        term_r[n] <= scale_square(prod[n][SQ_W-1:0], e_base_r + E_W'({t_scale_r[n], 1'b0}));
+        term_r[n] <= scale_square(prod[n][SQ_W-1:0], scale_left_r[n], scale_over_r[n],
+                                  scale_amount_r[n]);
       end
     end
     if (norm_pipe_r[NP_PAIR]) begin
-      pair_r[0] <= (TERM_W + 1)'(term_r[0]) + (TERM_W + 1)'(term_r[1]);
-      pair_r[1] <= (TERM_W + 1)'(term_r[2]) + (TERM_W + 1)'(term_r[3]);
+      pair_r[0] <= (TERM_W + 1)'(wide_add(ADD_W'(term_r[0]), ADD_W'(term_r[1])));
+      pair_r[1] <= (TERM_W + 1)'(wide_add(ADD_W'(term_r[2]), ADD_W'(term_r[3])));
     end
     if (norm_pipe_r[NP_GROUP]) begin
-      group_r <= GROUP_W'(pair_r[0]) + GROUP_W'(pair_r[1]);
+      group_r <= GROUP_W'(wide_add(ADD_W'(pair_r[0]), ADD_W'(pair_r[1])));
     end
   end
 
-  assign total_sum = (first_pipe_r[NP_TOTAL] ? '0 : TOTAL_W'(total_r)) + TOTAL_W'(group_r);
+  // Terms are never negative, so saturating once after the last group gives
+  // the same d as saturating every partial sum.
+  assign total_open = first_pipe_r[NP_TOTAL] ? '0 : total_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       total_r <= '0;
-    end else if (norm_pipe_r[NP_TOTAL]) begin
-      total_r <= (total_sum[TOTAL_W-1:TERM_W] != '0) ? TERM_MAX : total_sum[TERM_W-1:0];
+      sat_r   <= '0;
+    end else begin
+      if (norm_pipe_r[NP_TOTAL]) begin
+        total_r <= TOTAL_W'(wide_add(ADD_W'(total_open), ADD_W'(group_r)));
+      end
+      if (norm_pipe_r[NP_SAT]) begin
+        sat_r <= (total_r[TOTAL_W-1:TERM_W] != '0) ? TERM_MAX : total_r[TERM_W-1:0];
+      end
     end
   end
 
@@ -528,7 +594,7 @@ module ino_score_lane
     end else begin
       o_d_valid <= d_load;
       if (d_load) begin
-        o_d <= (bad_out_r || !pix_out_r) ? '0 : total_r;
+        o_d <= (bad_out_r || !pix_out_r) ? '0 : sat_r;
       end
     end
   end
@@ -550,10 +616,11 @@ module ino_score_lane
   localparam int D_DELAY = NORM_CYCLES + LANE_NORM_LAT;
 
   logic signed [  ACC_W+1:0] close_wide;
+  logic        [  TOTAL_W:0] total_wide;
   logic        [D_DELAY-1:0] d_due_r;
 
-  assign close_wide = (pair_first_r ? '0 : (ACC_W + 2)'(acc_r))
-                    + (ACC_W + 2)'(sum_a_r[0]) + (ACC_W + 2)'(sum_a_r[1]);
+  assign close_wide = (ACC_W + 2)'(acc_r) + (ACC_W + 2)'(sum_a_r[0]) + (ACC_W + 2)'(sum_a_r[1]);
+  assign total_wide = (TOTAL_W + 1)'(total_open) + (TOTAL_W + 1)'(group_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -577,6 +644,9 @@ module ino_score_lane
   a_acc_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pair_valid_r |-> close_wide == (ACC_W + 2)'(close_sum));
+  a_total_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    norm_pipe_r[NP_TOTAL] |-> !total_wide[TOTAL_W]);
   a_row_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     round1_valid_r |-> round1_mag_r[ACC_W-1:ACC_W-2] == '0);

@@ -32,7 +32,7 @@ package ino_score_pkg;
     logic                               norm_first;
     logic                               sel_valid;   // columns of word u
     logic [WORD_ENTRIES-1:0][COL_W-1:0] sel_col;
-    logic                               acc_valid;   // row ends of word u-3
+    logic                               acc_valid;   // row ends of word u-2
     logic                               acc_first;
     logic [WORD_ENTRIES-1:0]            acc_end;
     logic [WORD_ENTRIES-1:0]            acc_live;
@@ -70,5 +70,44 @@ package ino_score_pkg;
     logic signed [YM_W-1:0] ym;
     logic [T_W-1:0]         t;
   } score_y_t;
+
+  // ==========================================================================
+  // Wide adders
+  // ==========================================================================
+  // Synthesis maps + to a ripple-carry adder, which misses 533 MHz past about
+  // 40 bits. Wide sums are built from carry-select blocks instead. Callers
+  // extend their operands to ADD_W and keep the low bits they need, and the
+  // unused upper logic is removed in synthesis.
+  localparam int ADD_W      = 64;
+  localparam int ADD_BLOCK  = 16;
+  localparam int ADD_BLOCKS = ADD_W / ADD_BLOCK;
+
+  function automatic logic [ADD_W-1:0] wide_add(input logic [ADD_W-1:0] a,
+                                                input logic [ADD_W-1:0] b);
+    logic [ADD_W-1:0] sum;
+    logic             carry;
+    sum   = '0;
+    carry = 1'b0;
+    for (int k = 0; k < ADD_BLOCKS; k++) begin
+      logic [ADD_BLOCK:0] sum_0;
+      logic [ADD_BLOCK:0] sum_1;
+      sum_0 = {1'b0, a[k*ADD_BLOCK+:ADD_BLOCK]} + {1'b0, b[k*ADD_BLOCK+:ADD_BLOCK]};
+      sum_1 = {1'b0, a[k*ADD_BLOCK+:ADD_BLOCK]} + {1'b0, b[k*ADD_BLOCK+:ADD_BLOCK]} + 1'b1;
+      sum[k*ADD_BLOCK+:ADD_BLOCK] = carry ? sum_1[ADD_BLOCK-1:0] : sum_0[ADD_BLOCK-1:0];
+      carry = carry ? sum_1[ADD_BLOCK] : sum_0[ADD_BLOCK];
+    end
+    return sum;
+  endfunction
+
+  // Three operands, one carry-save level ahead of the carry-select adder
+  function automatic logic [ADD_W-1:0] wide_add3(input logic [ADD_W-1:0] a,
+                                                 input logic [ADD_W-1:0] b,
+                                                 input logic [ADD_W-1:0] c);
+    logic [ADD_W-1:0] save;
+    logic [ADD_W-1:0] carry;
+    save  = a ^ b ^ c;
+    carry = ((a & b) | (a & c) | (b & c)) << 1;
+    return wide_add(save, carry);
+  endfunction
 
 endpackage
