@@ -6,77 +6,77 @@ module ino_edac_ram
   import ino_pkg::*;
   import ino_secded_pkg::*;
 #(
-  parameter int      WORDS      = 256,
-  parameter int      DATA_W     = 32,
-  parameter mem_id_e MEM        = MEM_WORK,
-  parameter int      INST       = 0,
-  parameter int      WRITE_BACK = 1,
-  parameter int      SWEEP      = 0,
-  parameter int      SPLIT      = 1,
-  parameter int      ADDR_W     = (WORDS > 1) ? $clog2(WORDS) : 1
+    parameter int      WORDS      = 256,
+    parameter int      DATA_W     = 32,
+    parameter mem_id_e MEM        = MEM_WORK,
+    parameter int      INST       = 0,
+    parameter int      WRITE_BACK = 1,
+    parameter int      SWEEP      = 0,
+    parameter int      SPLIT      = 1,
+    parameter int      ADDR_W     = (WORDS > 1) ? $clog2(WORDS) : 1
 ) (
-  input  logic                  i_clk,
-  input  logic                  i_rst_n,
-  input  logic                  i_req,
-  input  logic                  i_we,
-  input  logic [ADDR_W-1:0]     i_addr,
-  input  logic [DATA_W-1:0]     i_wdata,
-  input  logic                  i_free,
-  input  logic                  i_sweep_en,
-  output logic                  o_rvalid,
-  output logic [DATA_W-1:0]     o_rdata,
-  output logic [SPLIT-1:0]      o_rerr,
-  output edac_evt_t [SPLIT-1:0] o_evt,
-  output logic                  o_sweep_dbl
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic                   i_req,
+    input  logic                   i_we,
+    input  logic      [ADDR_W-1:0] i_addr,
+    input  logic      [DATA_W-1:0] i_wdata,
+    input  logic                   i_free,
+    input  logic                   i_sweep_en,
+    output logic                   o_rvalid,
+    output logic      [DATA_W-1:0] o_rdata,
+    output logic      [ SPLIT-1:0] o_rerr,
+    output edac_evt_t [ SPLIT-1:0] o_evt,
+    output logic                   o_sweep_dbl
 );
 
   // ==========================================================================
   // Word layout
   // ==========================================================================
   // Stored word: {check bits of part SPLIT-1 .. part 0, data}
-  localparam int PART_W       = DATA_W / SPLIT;
+  localparam int PART_W = DATA_W / SPLIT;
   localparam int PART_CHECK_W = secded_check_w(PART_W);
-  localparam int CHECK_W      = SPLIT * PART_CHECK_W;
-  localparam int RAM_W        = DATA_W + CHECK_W;
+  localparam int CHECK_W = SPLIT * PART_CHECK_W;
+  localparam int RAM_W = DATA_W + CHECK_W;
 
   // ==========================================================================
   // Signals
   // ==========================================================================
-  logic                    owner_write;
-  logic                    writeback_go;
-  logic                    walk_go;
-  logic [ADDR_W-1:0]       walk_addr;
+  logic                         owner_write;
+  logic                         writeback_go;
+  logic                         walk_go;
+  logic      [      ADDR_W-1:0] walk_addr;
 
-  logic                    ram_en;
-  logic                    ram_we;
-  logic [ADDR_W-1:0]       ram_addr;
-  logic [DATA_W-1:0]       write_data;
-  logic [CHECK_W-1:0]      write_check;
-  logic [RAM_W-1:0]        ram_rdata;
+  logic                         ram_en;
+  logic                         ram_we;
+  logic      [      ADDR_W-1:0] ram_addr;
+  logic      [      DATA_W-1:0] write_data;
+  logic      [     CHECK_W-1:0] write_check;
+  logic      [       RAM_W-1:0] ram_rdata;
 
-  logic                    owner_read_r;
-  logic                    walk_read_r;
-  logic [ADDR_W-1:0]       read_addr_r;
+  logic                         owner_read_r;
+  logic                         walk_read_r;
+  logic      [      ADDR_W-1:0] read_addr_r;
 
-  logic [DATA_W-1:0]       read_data;
-  logic [SPLIT-1:0]        read_single;
-  logic [SPLIT-1:0]        read_double;
-  logic [PART_CHECK_W-1:0] read_syndrome[SPLIT];
+  logic      [      DATA_W-1:0] read_data;
+  logic      [       SPLIT-1:0] read_single;
+  logic      [       SPLIT-1:0] read_double;
+  logic      [PART_CHECK_W-1:0] read_syndrome  [SPLIT];
 
-  logic                    read_valid;
-  logic                    superseded;
-  logic                    want_writeback;
-  logic                    capture;
-  logic                    hold_valid_r;
-  logic [ADDR_W-1:0]       hold_addr_r;
-  logic [DATA_W-1:0]       hold_data_r;
+  logic                         read_valid;
+  logic                         superseded;
+  logic                         want_writeback;
+  logic                         capture;
+  logic                         hold_valid_r;
+  logic      [      ADDR_W-1:0] hold_addr_r;
+  logic      [      DATA_W-1:0] hold_data_r;
 
-  logic                    rvalid_r;
-  logic [DATA_W-1:0]       rdata_r;
-  logic [SPLIT-1:0]        rerr_r;
-  edac_evt_t [SPLIT-1:0]   evt_nxt;
-  edac_evt_t [SPLIT-1:0]   evt_r;
-  logic                    sweep_dbl_r;
+  logic                         rvalid_r;
+  logic      [      DATA_W-1:0] rdata_r;
+  logic      [       SPLIT-1:0] rerr_r;
+  edac_evt_t [       SPLIT-1:0] evt_nxt;
+  edac_evt_t [       SPLIT-1:0] evt_r;
+  logic                         sweep_dbl_r;
 
   // ==========================================================================
   // Access select
@@ -88,20 +88,20 @@ module ino_edac_ram
   assign writeback_go = (WRITE_BACK != 0) && hold_valid_r && i_free && i_sweep_en;
   assign walk_go      = (SWEEP != 0) && i_free && i_sweep_en && !hold_valid_r && !capture;
 
-  assign ram_en     = i_req || writeback_go || walk_go;
-  assign ram_we     = owner_write || writeback_go;
-  assign ram_addr   = i_req ? i_addr : (writeback_go ? hold_addr_r : walk_addr);
-  assign write_data = i_req ? i_wdata : hold_data_r;
+  assign ram_en       = i_req || writeback_go || walk_go;
+  assign ram_we       = owner_write || writeback_go;
+  assign ram_addr     = i_req ? i_addr : (writeback_go ? hold_addr_r : walk_addr);
+  assign write_data   = i_req ? i_wdata : hold_data_r;
 
   if (SWEEP != 0) begin : g_walker
     ino_scrub_walker #(
-      .WORDS  (WORDS),
-      .ADDR_W (ADDR_W)
+        .WORDS (WORDS),
+        .ADDR_W(ADDR_W)
     ) u_walker (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_step  (walk_go),
-      .o_addr  (walk_addr)
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_step (walk_go),
+        .o_addr (walk_addr)
     );
   end else begin : g_no_walker
     assign walk_addr = '0;
@@ -112,25 +112,24 @@ module ino_edac_ram
   // ==========================================================================
   for (genvar p = 0; p < SPLIT; p++) begin : g_encode
     ino_secded_enc #(
-      .DATA_W (PART_W)
+        .DATA_W(PART_W)
     ) u_enc (
-      .i_data  (write_data[p*PART_W+:PART_W]),
-      .o_check (write_check[p*PART_CHECK_W+:PART_CHECK_W]),
-      .o_code  ()
+        .i_data (write_data[p*PART_W+:PART_W]),
+        .o_check(write_check[p*PART_CHECK_W+:PART_CHECK_W])
     );
   end
 
   ino_ram_sp #(
-    .WORDS  (WORDS),
-    .WIDTH  (RAM_W),
-    .ADDR_W (ADDR_W)
+      .WORDS (WORDS),
+      .WIDTH (RAM_W),
+      .ADDR_W(ADDR_W)
   ) u_ram (
-    .i_clk   (i_clk),
-    .i_en    (ram_en),
-    .i_we    (ram_we),
-    .i_addr  (ram_addr),
-    .i_wdata ({write_check, write_data}),
-    .o_rdata (ram_rdata)
+      .i_clk  (i_clk),
+      .i_en   (ram_en),
+      .i_we   (ram_we),
+      .i_addr (ram_addr),
+      .i_wdata({write_check, write_data}),
+      .o_rdata(ram_rdata)
   );
 
   // ==========================================================================
@@ -155,14 +154,13 @@ module ino_edac_ram
   // ==========================================================================
   for (genvar p = 0; p < SPLIT; p++) begin : g_decode
     ino_secded_dec #(
-      .DATA_W (PART_W)
+        .DATA_W(PART_W)
     ) u_dec (
-      .i_code     ({ram_rdata[DATA_W+p*PART_CHECK_W+:PART_CHECK_W],
-                    ram_rdata[p*PART_W+:PART_W]}),
-      .o_data     (read_data[p*PART_W+:PART_W]),
-      .o_single   (read_single[p]),
-      .o_double   (read_double[p]),
-      .o_syndrome (read_syndrome[p])
+        .i_code    ({ram_rdata[DATA_W+p*PART_CHECK_W+:PART_CHECK_W], ram_rdata[p*PART_W+:PART_W]}),
+        .o_data    (read_data[p*PART_W+:PART_W]),
+        .o_single  (read_single[p]),
+        .o_double  (read_double[p]),
+        .o_syndrome(read_syndrome[p])
     );
   end
 
@@ -172,8 +170,8 @@ module ino_edac_ram
   // An owner write to the word now being decoded supersedes the correction.
   // A word with an uncorrectable part is never written back, since that
   // would store a valid code over bad data.
-  assign read_valid     = owner_read_r || walk_read_r;
-  assign superseded     = owner_write && (i_addr == read_addr_r);
+  assign read_valid = owner_read_r || walk_read_r;
+  assign superseded = owner_write && (i_addr == read_addr_r);
   assign want_writeback = (WRITE_BACK != 0) && read_valid && i_sweep_en && !superseded
                           && (|read_single) && !(|read_double);
   assign capture        = want_writeback
@@ -203,15 +201,15 @@ module ino_edac_ram
   // for a full holding register and for a word with an uncorrectable part.
   always_comb begin
     for (int p = 0; p < SPLIT; p++) begin
-      evt_nxt[p]          = '0;
-      evt_nxt[p].valid    = read_valid && (read_single[p] || read_double[p]);
-      evt_nxt[p].dbl      = read_double[p];
+      evt_nxt[p] = '0;
+      evt_nxt[p].valid = read_valid && (read_single[p] || read_double[p]);
+      evt_nxt[p].dbl = read_double[p];
       evt_nxt[p].lost     = (WRITE_BACK != 0) && read_valid && i_sweep_en && !superseded
                             && read_single[p] && !capture;
-      evt_nxt[p].sweep    = walk_read_r;
-      evt_nxt[p].mem      = MEM;
-      evt_nxt[p].inst     = 4'(INST);
-      evt_nxt[p].addr     = EVT_ADDR_W'(read_addr_r);
+      evt_nxt[p].sweep = walk_read_r;
+      evt_nxt[p].mem = MEM;
+      evt_nxt[p].inst = 4'(INST);
+      evt_nxt[p].addr = EVT_ADDR_W'(read_addr_r);
       evt_nxt[p].syndrome = EVT_SYN_W'(read_syndrome[p]);
       if (!evt_nxt[p].valid) begin
         evt_nxt[p] = '0;
@@ -263,8 +261,9 @@ module ino_edac_ram
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_req && i_free));
 
   a_one_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   $onehot0({i_req, writeback_go, walk_go}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {i_req, writeback_go, walk_go}
+  ));
 
   if (WRITE_BACK == 0) begin : g_no_hold
     a_no_hold :

@@ -5,38 +5,38 @@
 module ino_error_log
   import ino_pkg::*;
 #(
-  parameter int N_SRC = 8
+    parameter int N_SRC = 8
 ) (
-  input  logic                  i_clk,
-  input  logic                  i_rst_n,
-  input  edac_evt_t [N_SRC-1:0] i_evt,
-  input  logic                  i_clear,
-  input  host_req_t             i_host,
-  output host_rsp_t             o_host,
-  output logic                  o_uncorr,
-  output logic                  o_corr
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  edac_evt_t [N_SRC-1:0] i_evt,
+    input  logic                  i_clear,
+    input  host_req_t             i_host,
+    output host_rsp_t             o_host,
+    output logic                  o_uncorr,
+    output logic                  o_corr
 );
 
   // ==========================================================================
   // Sizes and register map
   // ==========================================================================
-  localparam int COUNT_W     = 32;
-  localparam int KINDS       = 3;
-  localparam int CORRECTED   = 0;
+  localparam int COUNT_W = 32;
+  localparam int KINDS = 3;
+  localparam int CORRECTED = 0;
   localparam int UNCORRECTED = 1;
   localparam int NOT_WRITTEN = 2;
-  localparam int GROUP       = 8;
-  localparam int GROUPS      = (N_SRC + GROUP - 1) / GROUP;
+  localparam int GROUP = 8;
+  localparam int GROUPS = (N_SRC + GROUP - 1) / GROUP;
   localparam int GROUP_CNT_W = $clog2(GROUP + 1);
   localparam int CYCLE_CNT_W = $clog2(N_SRC + 1);
-  localparam int LOG_DEPTH   = 16;
-  localparam int LOG_IDX_W   = $clog2(LOG_DEPTH);
-  localparam int LOG_CNT_W   = LOG_IDX_W + 1;
+  localparam int LOG_DEPTH = 16;
+  localparam int LOG_IDX_W = $clog2(LOG_DEPTH);
+  localparam int LOG_CNT_W = LOG_IDX_W + 1;
 
   localparam logic [AXIL_ADDR_W-1:0] COUNTERS_END = AXIL_ADDR_W'(16 * MEM_KINDS);
-  localparam logic [AXIL_ADDR_W-1:0] LOG_STATUS   = 16'h0100;
-  localparam logic [AXIL_ADDR_W-1:0] LOG_BASE     = 16'h0140;
-  localparam logic [AXIL_ADDR_W-1:0] LOG_END      = LOG_BASE + 16'(8 * LOG_DEPTH);
+  localparam logic [AXIL_ADDR_W-1:0] LOG_STATUS = 16'h0100;
+  localparam logic [AXIL_ADDR_W-1:0] LOG_BASE = 16'h0140;
+  localparam logic [AXIL_ADDR_W-1:0] LOG_END = LOG_BASE + 16'(8 * LOG_DEPTH);
 
   typedef struct packed {
     logic                  dbl;
@@ -64,17 +64,17 @@ module ino_error_log
   // ==========================================================================
   // Stage 2: counts per group of sources, log arbitration
   // ==========================================================================
-  logic [MEM_KINDS-1:0][KINDS-1:0][N_SRC-1:0]                  hit;
-  logic [MEM_KINDS-1:0][KINDS-1:0][GROUPS-1:0][GROUP_CNT_W-1:0] group_count_nxt;
-  logic [MEM_KINDS-1:0][KINDS-1:0][GROUPS-1:0][GROUP_CNT_W-1:0] group_count_r;
-  logic                                                         any_corr;
-  logic                                                         any_uncorr;
-  logic                                                         first_found;
-  logic                                                         arbitration_lost;
-  log_entry_t                                                   first_entry;
-  logic                                                         select_valid_r;
-  logic                                                         select_lost_r;
-  log_entry_t                                                   select_entry_r;
+  logic       [MEM_KINDS-1:0][KINDS-1:0][ N_SRC-1:0]                  hit;
+  logic       [MEM_KINDS-1:0][KINDS-1:0][GROUPS-1:0][GROUP_CNT_W-1:0] group_count_nxt;
+  logic       [MEM_KINDS-1:0][KINDS-1:0][GROUPS-1:0][GROUP_CNT_W-1:0] group_count_r;
+  logic                                                               any_corr;
+  logic                                                               any_uncorr;
+  logic                                                               first_found;
+  logic                                                               arbitration_lost;
+  log_entry_t                                                         first_entry;
+  logic                                                               select_valid_r;
+  logic                                                               select_lost_r;
+  log_entry_t                                                         select_entry_r;
 
   always_comb begin
     for (int m = 0; m < MEM_KINDS; m++) begin
@@ -126,7 +126,7 @@ module ino_error_log
     any_corr   = 1'b0;
     any_uncorr = 1'b0;
     for (int s = 0; s < N_SRC; s++) begin
-      any_corr   |= evt_r[s].valid && !evt_r[s].dbl;
+      any_corr |= evt_r[s].valid && !evt_r[s].dbl;
       any_uncorr |= evt_r[s].valid && evt_r[s].dbl;
     end
   end
@@ -198,17 +198,17 @@ module ino_error_log
   // ==========================================================================
   // A clear keeps the event arriving in the same cycle as the first entry
   log_entry_t [LOG_DEPTH-1:0] log_r;
-  logic [LOG_CNT_W-1:0]       log_count_r;
-  logic [LOG_CNT_W-1:0]       log_count_nxt;
-  logic [LOG_CNT_W-1:0]       log_base;
+  logic       [LOG_CNT_W-1:0] log_count_r;
+  logic       [LOG_CNT_W-1:0] log_count_nxt;
+  logic       [LOG_CNT_W-1:0] log_base;
   logic                       log_overflow_r;
   logic                       log_overflow_nxt;
   logic                       log_write;
 
   always_comb begin
-    log_base         = i_clear ? '0 : log_count_r;
-    log_write        = select_valid_r && (log_base < LOG_CNT_W'(LOG_DEPTH));
-    log_count_nxt    = log_base + LOG_CNT_W'(log_write);
+    log_base = i_clear ? '0 : log_count_r;
+    log_write = select_valid_r && (log_base < LOG_CNT_W'(LOG_DEPTH));
+    log_count_nxt = log_base + LOG_CNT_W'(log_write);
     log_overflow_nxt = (log_overflow_r && !i_clear) || select_lost_r
                        || (select_valid_r && !log_write);
   end
@@ -232,17 +232,17 @@ module ino_error_log
   // ==========================================================================
   // Register window
   // ==========================================================================
-  logic                   host_req_r;
-  logic                   host_we_r;
-  logic [AXIL_ADDR_W-1:0] host_addr_r;
-  logic [3:0]             mem_index;
-  logic [1:0]             counter_index;
-  logic [AXIL_ADDR_W-1:0] log_offset;
-  logic [LOG_IDX_W-1:0]   log_index;
-  log_entry_t             log_entry;
-  logic [AXIL_DATA_W-1:0] read_data;
-  logic                   read_ok;
-  host_rsp_t              host_rsp_r;
+  logic                         host_req_r;
+  logic                         host_we_r;
+  logic       [AXIL_ADDR_W-1:0] host_addr_r;
+  logic       [            3:0] mem_index;
+  logic       [            1:0] counter_index;
+  logic       [  LOG_IDX_W-1:0] log_index;
+  logic                         unused_wdata;
+  log_entry_t                   log_entry;
+  logic       [AXIL_DATA_W-1:0] read_data;
+  logic                         read_ok;
+  host_rsp_t                    host_rsp_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -261,8 +261,8 @@ module ino_error_log
 
   assign mem_index     = host_addr_r[7:4];
   assign counter_index = host_addr_r[3:2];
-  assign log_offset    = host_addr_r - LOG_BASE;
-  assign log_index     = log_offset[3+:LOG_IDX_W];
+  assign log_index     = LOG_IDX_W'((host_addr_r - LOG_BASE) >> 3);
+  assign unused_wdata  = ^i_host.wdata;
   assign log_entry     = log_r[log_index];
 
   always_comb begin
@@ -313,8 +313,7 @@ module ino_error_log
   // ==========================================================================
 `ifndef SYNTHESIS
   a_log_count_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   log_count_r <= LOG_CNT_W'(LOG_DEPTH));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) log_count_r <= LOG_CNT_W'(LOG_DEPTH));
 
   a_one_request_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) host_req_r |-> !i_host.req);

@@ -3,14 +3,14 @@
 // ============================================================================
 
 module ino_mul #(
-  parameter int A_W    = 25,
-  parameter int B_W    = 25,
-  parameter int SIGNED = 1
+    parameter int A_W    = 25,
+    parameter int B_W    = 25,
+    parameter int SIGNED = 1
 ) (
-  input  logic               i_clk,
-  input  logic [A_W-1:0]     i_a,
-  input  logic [B_W-1:0]     i_b,
-  output logic [A_W+B_W-1:0] o_p
+    input  logic               i_clk,
+    input  logic [    A_W-1:0] i_a,
+    input  logic [    B_W-1:0] i_b,
+    output logic [A_W+B_W-1:0] o_p
 );
 
   // ==========================================================================
@@ -19,19 +19,19 @@ module ino_mul #(
   // The wider operand is split. Its low half is unsigned and its high half
   // carries the sign, so both partial products are signed and one extra
   // zero or sign bit per operand covers the unsigned case.
-  localparam int P_W      = A_W + B_W;
-  localparam int WIDE_W   = (B_W >= A_W) ? B_W : A_W;
+  localparam int P_W = A_W + B_W;
+  localparam int WIDE_W = (B_W >= A_W) ? B_W : A_W;
   localparam int NARROW_W = (B_W >= A_W) ? A_W : B_W;
-  localparam int LOW_W    = WIDE_W / 2;
-  localparam int HIGH_W   = WIDE_W - LOW_W;
-  localparam int LOW_P_W  = NARROW_W + LOW_W + 2;
+  localparam int LOW_W = WIDE_W / 2;
+  localparam int HIGH_W = WIDE_W - LOW_W;
+  localparam int LOW_P_W = NARROW_W + LOW_W + 2;
   localparam int HIGH_P_W = NARROW_W + HIGH_W + 2;
 
-  logic [WIDE_W-1:0]          wide;
-  logic [NARROW_W-1:0]        narrow;
-  logic signed [NARROW_W:0]   narrow_ext;
-  logic signed [LOW_W:0]      low_ext;
-  logic signed [HIGH_W:0]     high_ext;
+  logic        [  WIDE_W-1:0] wide;
+  logic        [NARROW_W-1:0] narrow;
+  logic signed [  NARROW_W:0] narrow_ext;
+  logic signed [     LOW_W:0] low_ext;
+  logic signed [    HIGH_W:0] high_ext;
 
   if (B_W >= A_W) begin : g_split_b
     assign wide   = i_b;
@@ -48,7 +48,7 @@ module ino_mul #(
   // ==========================================================================
   // Stage 1: partial products
   // ==========================================================================
-  logic signed [LOW_P_W-1:0]  low_product_r;
+  logic signed [ LOW_P_W-1:0] low_product_r;
   logic signed [HIGH_P_W-1:0] high_product_r;
 
   always_ff @(posedge i_clk) begin
@@ -60,7 +60,7 @@ module ino_mul #(
   // Stage 2: sum
   // ==========================================================================
   logic signed [P_W-1:0] high_shifted;
-  logic [P_W-1:0]        product_r;
+  logic        [P_W-1:0] product_r;
 
   assign high_shifted = P_W'(high_product_r) << LOW_W;
 

@@ -36,15 +36,15 @@ package ino_ram_pkg;
   } ram_macro_t;
 
   localparam ram_macro_t [RAM_MACROS-1:0] MACROS = '{
-    FAKERAM7_64X21:   '{words: 64,   width: 21,  size_x: 551,  size_y: 1120},
-    FAKERAM7_64X25:   '{words: 64,   width: 25,  size_x: 1311, size_y: 600},
-    FAKERAM7_64X28:   '{words: 64,   width: 28,  size_x: 1463, size_y: 600},
-    FAKERAM7_128X64:  '{words: 128,  width: 64,  size_x: 1672, size_y: 2160},
-    FAKERAM7_256X32:  '{words: 256,  width: 32,  size_x: 836,  size_y: 4200},
-    FAKERAM7_256X34:  '{words: 256,  width: 34,  size_x: 893,  size_y: 4200},
-    FAKERAM7_64X256:  '{words: 64,   width: 256, size_x: 3325, size_y: 4680},
-    FAKERAM7_256X256: '{words: 256,  width: 256, size_x: 3325, size_y: 8400},
-    FAKERAM7_2048X39: '{words: 2048, width: 39,  size_x: 2033, size_y: 16660}
+      FAKERAM7_64X21: '{words: 64, width: 21, size_x: 551, size_y: 1120},
+      FAKERAM7_64X25: '{words: 64, width: 25, size_x: 1311, size_y: 600},
+      FAKERAM7_64X28: '{words: 64, width: 28, size_x: 1463, size_y: 600},
+      FAKERAM7_128X64: '{words: 128, width: 64, size_x: 1672, size_y: 2160},
+      FAKERAM7_256X32: '{words: 256, width: 32, size_x: 836, size_y: 4200},
+      FAKERAM7_256X34: '{words: 256, width: 34, size_x: 893, size_y: 4200},
+      FAKERAM7_64X256: '{words: 64, width: 256, size_x: 3325, size_y: 4680},
+      FAKERAM7_256X256: '{words: 256, width: 256, size_x: 3325, size_y: 8400},
+      FAKERAM7_2048X39: '{words: 2048, width: 39, size_x: 2033, size_y: 16660}
   };
 
   // Placement halo on every side, 2 um
@@ -57,14 +57,13 @@ package ino_ram_pkg;
     return (num + den - 1) / den;
   endfunction
 
-  function automatic longint ram_tiling_area(input int macro, input int words,
-                                             input int width);
+  function automatic longint ram_tiling_area(input int macro, input int words, input int width);
     longint tiles;
     longint tile_area;
-    tiles = longint'(ram_ceil_div(words, MACROS[macro].words))
-            * longint'(ram_ceil_div(width, MACROS[macro].width));
-    tile_area = longint'(MACROS[macro].size_x + 2 * RAM_HALO)
-                * longint'(MACROS[macro].size_y + 2 * RAM_HALO);
+    tiles = longint'(ram_ceil_div(words, MACROS[macro].words)) *
+        longint'(ram_ceil_div(width, MACROS[macro].width));
+    tile_area = (longint'(MACROS[macro].size_x) + longint'(2 * RAM_HALO))
+                * (longint'(MACROS[macro].size_y) + longint'(2 * RAM_HALO));
     return tiles * tile_area;
   endfunction
 

@@ -5,24 +5,23 @@
 module ino_ram_sp
   import ino_ram_pkg::*;
 #(
-  parameter int WORDS  = 256,
-  parameter int WIDTH  = 32,
-  parameter int ADDR_W = (WORDS > 1) ? $clog2(WORDS) : 1
+    parameter int WORDS  = 256,
+    parameter int WIDTH  = 32,
+    parameter int ADDR_W = (WORDS > 1) ? $clog2(WORDS) : 1
 ) (
-  input  logic              i_clk,
-  input  logic              i_en,
-  input  logic              i_we,
-  input  logic [ADDR_W-1:0] i_addr,
-  input  logic [WIDTH-1:0]  i_wdata,
-  output logic [WIDTH-1:0]  o_rdata
+    input  logic              i_clk,
+    input  logic              i_en,
+    input  logic              i_we,
+    input  logic [ADDR_W-1:0] i_addr,
+    input  logic [ WIDTH-1:0] i_wdata,
+    output logic [ WIDTH-1:0] o_rdata
 );
 
   // ==========================================================================
   // Mapping
   // ==========================================================================
-  localparam int BITS = WORDS * WIDTH;
 `ifdef SYNTHESIS
-  localparam bit USE_MACROS = (BITS > RAM_FLOP_MAX_BITS);
+  localparam bit USE_MACROS = (WORDS * WIDTH > RAM_FLOP_MAX_BITS);
 `else
   localparam bit USE_MACROS = 1'b0;
 `endif
@@ -54,23 +53,23 @@ module ino_ram_sp
     // ========================================================================
     // Macro tiling
     // ========================================================================
-    localparam int MACRO        = ram_macro_choice(WORDS, WIDTH);
-    localparam int MACRO_WORDS  = MACROS[MACRO].words;
-    localparam int MACRO_WIDTH  = MACROS[MACRO].width;
+    localparam int MACRO = ram_macro_choice(WORDS, WIDTH);
+    localparam int MACRO_WORDS = MACROS[MACRO].words;
+    localparam int MACRO_WIDTH = MACROS[MACRO].width;
     localparam int MACRO_ADDR_W = $clog2(MACRO_WORDS);
-    localparam int COLUMNS      = ram_ceil_div(WIDTH, MACRO_WIDTH);
-    localparam int ROWS         = ram_ceil_div(WORDS, MACRO_WORDS);
-    localparam int ROW_W        = (ROWS > 1) ? $clog2(ROWS) : 1;
-    localparam int TILED_W      = COLUMNS * MACRO_WIDTH;
-    localparam int FULL_ADDR_W  = MACRO_ADDR_W + ROW_W;
+    localparam int COLUMNS = ram_ceil_div(WIDTH, MACRO_WIDTH);
+    localparam int ROWS = ram_ceil_div(WORDS, MACRO_WORDS);
+    localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int TILED_W = COLUMNS * MACRO_WIDTH;
+    localparam int FULL_ADDR_W = MACRO_ADDR_W + ROW_W;
 
-    logic [FULL_ADDR_W-1:0]  addr;
-    logic [ROW_W-1:0]        row;
-    logic [TILED_W-1:0]      wdata;
-    logic [TILED_W-1:0]      row_rdata[ROWS];
-    logic                    read_r;
-    logic [ROW_W-1:0]        read_row_r;
-    logic [WIDTH-1:0]        hold_r;
+    logic [FULL_ADDR_W-1:0] addr;
+    logic [      ROW_W-1:0] row;
+    logic [    TILED_W-1:0] wdata;
+    logic [    TILED_W-1:0] row_rdata  [ROWS];
+    logic                   read_r;
+    logic [      ROW_W-1:0] read_row_r;
+    logic [      WIDTH-1:0] hold_r;
 
     assign addr  = FULL_ADDR_W'(i_addr);
     assign row   = (ROWS > 1) ? addr[FULL_ADDR_W-1:MACRO_ADDR_W] : '0;
@@ -79,14 +78,14 @@ module ino_ram_sp
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       for (genvar c = 0; c < COLUMNS; c++) begin : g_column
         ino_ram_macro #(
-          .MACRO (MACRO)
+            .MACRO(MACRO)
         ) u_macro (
-          .i_clk   (i_clk),
-          .i_ce    (i_en && (row == ROW_W'(r))),
-          .i_we    (i_we),
-          .i_addr  (addr[MACRO_ADDR_W-1:0]),
-          .i_wdata (wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
-          .o_rdata (row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+            .i_clk  (i_clk),
+            .i_ce   (i_en && (row == ROW_W'(r))),
+            .i_we   (i_we),
+            .i_addr (addr[MACRO_ADDR_W-1:0]),
+            .i_wdata(wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
+            .o_rdata(row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
         );
       end
     end

@@ -3,13 +3,13 @@
 // ============================================================================
 
 module ino_scrub_walker #(
-  parameter int WORDS  = 256,
-  parameter int ADDR_W = (WORDS > 1) ? $clog2(WORDS) : 1
+    parameter int WORDS  = 256,
+    parameter int ADDR_W = (WORDS > 1) ? $clog2(WORDS) : 1
 ) (
-  input  logic              i_clk,
-  input  logic              i_rst_n,
-  input  logic              i_step,
-  output logic [ADDR_W-1:0] o_addr
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  logic              i_step,
+    output logic [ADDR_W-1:0] o_addr
 );
 
   localparam logic [ADDR_W-1:0] LAST = ADDR_W'(WORDS - 1);

@@ -5,23 +5,23 @@
 module ino_secded_dec
   import ino_secded_pkg::*;
 #(
-  parameter int DATA_W  = 32,
-  parameter int CHECK_W = secded_check_w(DATA_W),
-  parameter int CODE_W  = DATA_W + CHECK_W
+    parameter int DATA_W  = 32,
+    parameter int CHECK_W = secded_check_w(DATA_W),
+    parameter int CODE_W  = DATA_W + CHECK_W
 ) (
-  input  logic [CODE_W-1:0]  i_code,
-  output logic [DATA_W-1:0]  o_data,
-  output logic               o_single,
-  output logic               o_double,
-  output logic [CHECK_W-1:0] o_syndrome
+    input  logic [ CODE_W-1:0] i_code,
+    output logic [ DATA_W-1:0] o_data,
+    output logic               o_single,
+    output logic               o_double,
+    output logic [CHECK_W-1:0] o_syndrome
 );
 
   localparam secded_matrix_t MATRIX = secded_matrix(DATA_W, CHECK_W);
 
-  logic [DATA_W-1:0]  data;
+  logic [ DATA_W-1:0] data;
   logic [CHECK_W-1:0] stored_check;
   logic [CHECK_W-1:0] recomputed_check;
-  logic [DATA_W-1:0]  data_hit;
+  logic [ DATA_W-1:0] data_hit;
   logic               check_hit;
 
   assign data         = i_code[DATA_W-1:0];
@@ -31,11 +31,10 @@ module ino_secded_dec
   // Syndrome
   // ==========================================================================
   ino_secded_enc #(
-    .DATA_W (DATA_W)
+      .DATA_W(DATA_W)
   ) u_enc (
-    .i_data  (data),
-    .o_check (recomputed_check),
-    .o_code  ()
+      .i_data (data),
+      .o_check(recomputed_check)
   );
 
   assign o_syndrome = recomputed_check ^ stored_check;

@@ -5,13 +5,11 @@
 module ino_secded_enc
   import ino_secded_pkg::*;
 #(
-  parameter int DATA_W  = 32,
-  parameter int CHECK_W = secded_check_w(DATA_W),
-  parameter int CODE_W  = DATA_W + CHECK_W
+    parameter int DATA_W  = 32,
+    parameter int CHECK_W = secded_check_w(DATA_W)
 ) (
-  input  logic [DATA_W-1:0]  i_data,
-  output logic [CHECK_W-1:0] o_check,
-  output logic [CODE_W-1:0]  o_code
+    input  logic [ DATA_W-1:0] i_data,
+    output logic [CHECK_W-1:0] o_check
 );
 
   localparam secded_matrix_t MATRIX = secded_matrix(DATA_W, CHECK_W);
@@ -29,8 +27,6 @@ module ino_secded_enc
       end
     end
   end
-
-  assign o_code = {o_check, i_data};
 
   // ==========================================================================
   // Assertions

@@ -7,7 +7,7 @@ package ino_secded_pkg;
   // ==========================================================================
   // Limits
   // ==========================================================================
-  localparam int SECDED_MAX_DATA_W  = 256;
+  localparam int SECDED_MAX_DATA_W = 256;
   localparam int SECDED_MAX_CHECK_W = 10;
 
   typedef logic [SECDED_MAX_CHECK_W-1:0] secded_column_t;
@@ -75,8 +75,11 @@ package ino_secded_pkg;
     column = 0;
     for (int weight = 3; weight <= check_w; weight += 2) begin
       for (int pattern = 1; pattern < (1 << check_w); pattern++) begin
-        if (column < data_w && secded_weight(pattern, check_w) == weight
-            && secded_orbit_leader(pattern, check_w)) begin
+        if (column < data_w && secded_weight(
+                pattern, check_w
+            ) == weight && secded_orbit_leader(
+                pattern, check_w
+            )) begin
           rotation = pattern;
           do begin
             if (column < data_w) begin

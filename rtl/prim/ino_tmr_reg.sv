@@ -4,14 +4,14 @@
 
 // Upset injection in simulation: <instance>.u_copy_0.q_r (also _1, _2)
 module ino_tmr_reg #(
-  parameter int               WIDTH       = 1,
-  parameter logic [WIDTH-1:0] RESET_VALUE = '0
+    parameter int               WIDTH       = 1,
+    parameter logic [WIDTH-1:0] RESET_VALUE = '0
 ) (
-  input  logic             i_clk,
-  input  logic             i_rst_n,
-  input  logic             i_en,
-  input  logic [WIDTH-1:0] i_d,
-  output logic [WIDTH-1:0] o_q
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic             i_en,
+    input  logic [WIDTH-1:0] i_d,
+    output logic [WIDTH-1:0] o_q
 );
 
   logic [WIDTH-1:0] copy_0;
@@ -32,35 +32,35 @@ module ino_tmr_reg #(
   // ==========================================================================
   (* keep, keep_hierarchy = "yes" *)
   ino_tmr_copy #(
-    .WIDTH       (WIDTH),
-    .RESET_VALUE (RESET_VALUE)
+      .WIDTH      (WIDTH),
+      .RESET_VALUE(RESET_VALUE)
   ) u_copy_0 (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_d     (load),
-    .o_q     (copy_0)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (load),
+      .o_q    (copy_0)
   );
 
   (* keep, keep_hierarchy = "yes" *)
   ino_tmr_copy #(
-    .WIDTH       (WIDTH),
-    .RESET_VALUE (RESET_VALUE)
+      .WIDTH      (WIDTH),
+      .RESET_VALUE(RESET_VALUE)
   ) u_copy_1 (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_d     (load),
-    .o_q     (copy_1)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (load),
+      .o_q    (copy_1)
   );
 
   (* keep, keep_hierarchy = "yes" *)
   ino_tmr_copy #(
-    .WIDTH       (WIDTH),
-    .RESET_VALUE (RESET_VALUE)
+      .WIDTH      (WIDTH),
+      .RESET_VALUE(RESET_VALUE)
   ) u_copy_2 (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_d     (load),
-    .o_q     (copy_2)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (load),
+      .o_q    (copy_2)
   );
 
   // ==========================================================================

@@ -51,13 +51,22 @@ run edac_ring_word ino_edac_ram edac_ram.f test_edac_ram \
 run edac_macros ino_edac_ram edac_ram_macros.f test_edac_ram \
   -D SYNTHESIS -G WORDS=536 -G DATA_W=192 -G SWEEP=0 -e clean_latency
 
+# RAM wrapper, model and macro tiling
+for shape in "536 201" "256 84" "4160 39" "64 39"; do
+  read -r words width <<< "$shape"
+  run "ram_${words}x$width" ino_ram_sp ram_sp.f test_ram_sp -G WORDS="$words" -G WIDTH="$width"
+  run "ram_${words}x${width}_macros" ino_ram_sp ram_sp_macros.f test_ram_sp -D SYNTHESIS \
+    -G WORDS="$words" -G WIDTH="$width"
+done
+
 # TMR register, multiplier, error log
-run tmr_reg tb_tmr_reg tmr_reg.f test_tmr_reg
+run tmr_reg ino_tmr_reg tmr_reg.f test_tmr_reg -G WIDTH=12 -G RESET_VALUE=2741
 for shape in "25 25 1" "25 25 0" "16 16 1" "16 16 0" "16 25 1"; do
   read -r a b s <<< "$shape"
   run "mul_${a}x${b}_s$s" ino_mul mul.f test_mul -G A_W="$a" -G B_W="$b" -G SIGNED="$s"
 done
-run error_log ino_error_log error_log.f test_error_log -G N_SRC=12
+run error_log_12 ino_error_log error_log.f test_error_log -G N_SRC=12
+run error_log_40 ino_error_log error_log.f test_error_log -G N_SRC=40
 
 echo "$passed passed, $failed failed"
 [[ $failed -eq 0 && $passed -gt 0 ]]

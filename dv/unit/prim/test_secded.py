@@ -10,10 +10,6 @@ from cocotb.triggers import Timer
 
 from secded_model import Code
 
-EXHAUSTIVE_DOUBLE_MAX_W = 76
-RANDOM_DOUBLES = 5000
-
-
 def setup(dut):
     data_w = len(dut.i_data)
     code = Code(data_w)
@@ -71,17 +67,9 @@ async def every_single_flip(dut):
 
 
 @cocotb.test()
-async def double_flips(dut):
+async def every_double_flip(dut):
     code, rng = setup(dut)
-    if code.data_w <= EXHAUSTIVE_DOUBLE_MAX_W:
-        pairs = list(itertools.combinations(range(code.code_w), 2))
-    else:
-        checks = range(code.data_w, code.code_w)
-        pairs = {(a, b) for b in checks for a in range(b)}
-        while len(pairs) < len(checks) * code.data_w + RANDOM_DOUBLES:
-            a, b = sorted(rng.sample(range(code.data_w), 2))
-            pairs.add((a, b))
-        pairs = sorted(pairs)
+    pairs = list(itertools.combinations(range(code.code_w), 2))
     dut._log.info("%d double flips", len(pairs))
     for a, b in pairs:
         data = rng.getrandbits(code.data_w)
