@@ -7,8 +7,10 @@ SIM_COCOTB   := $(ROOT)/tools/run-cocotb.sh
 
 # Elaboration check: no latch, loop, undriven or multiply driven net
 # $(1) top, $(2) file list, $(3) parameter words (-G NAME=VALUE)
+# SRAM macros stay black boxes, declared by the project's macro models
 ELAB_CHECK    = gatesyn lint --top $(1) --rules chip --no-latches \
-                --blackbox ino_fakeram_stub -F $(2) $(3)
+                --ours $(ROOT)/dv/unit/prim/fakeram7_models.sv \
+                $(foreach m,$(SYN_MACROS),--blackbox $(m)) -F $(2) $(3)
 
 # Synthesis of one build at the slow corner
 # $(1) top, $(2) file list, $(3) parameters (NAME=VALUE), $(4) SDC, $(5) output folder
