@@ -2,3 +2,30 @@
 // waivers.vlt : Verilator lint waivers, each with its reason
 // ============================================================================
 `verilator_config
+
+// Broadcast schedule and line context: each unit reads only the fields it uses
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/*" -match "*'i_sched'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/*" -match "*'i_ctx'*"
+
+// Band addresses are six bits wide for the largest build
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/coef/ino_coef_bank.sv" -match "*'i_mu_addr'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/coef/ino_coef_bank.sv" -match "*'i_fact_mu_addr'*"
+
+// Outputs of shared primitives that an instance has no use for stay open
+lint_off -rule PINCONNECTEMPTY -file "*/rtl/*"
+
+// Units take the full build-parameter list so the top connects them alike
+lint_off -rule UNUSEDPARAM -file "*/rtl/stats/*" -match "*'BLOCK_LINES'*"
+lint_off -rule UNUSEDPARAM -file "*/rtl/stats/*" -match "*'WINDOW_BLOCKS'*"
+
+// The factorization engine is not part of this build, so the window port of
+// the ring, LOAD_SHIFT and MIN_COUNT have no reader yet
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/ino_rxd_top.sv" -match "*'win_*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/ino_rxd_top.sv" -match "*'cfg_load_shift'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/ino_rxd_top.sv" -match "*'cfg_min_count'*"
+
+// Observation outputs with no reader at the top: the corrected-event pulse of
+// the error log (corrections raise no interrupt) and the flag count of the
+// record former (the summary record carries it)
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/ino_rxd_top.sv" -match "*'err_corr'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/ino_rxd_top.sv" -match "*'line_flags'*"

@@ -75,7 +75,6 @@ module ino_rxd_top
   // ==========================================================================
   // Build checks
   // ==========================================================================
-  localparam int T          = tri_entries(DET_BANDS);
   localparam int W_WORDS    = w_words(DET_BANDS);
   localparam int W_AW       = $clog2(W_WORDS);
   localparam int TP_AW      = $clog2(DET_BANDS * PIXELS / 4);

@@ -229,12 +229,6 @@ module ino_transposer
   end
 
   // ==========================================================================
-  // Mean read
-  // ==========================================================================
-  assign o_mu_rd   = band_tag_r[0].valid;
-  assign o_mu_addr = band_tag_r[0].band;
-
-  // ==========================================================================
   // Line buffer banks
   // ==========================================================================
   logic      [       1:0] bank_wr;
@@ -345,6 +339,10 @@ module ino_transposer
   // Stage 0 of each tag is the request cycle
   read_tag_t read_tag_r[EDAC_RD_LAT+1];
   band_tag_t band_tag_r[ TAG_STAGES+1];
+
+  // Mean read
+  assign o_mu_rd   = band_tag_r[0].valid;
+  assign o_mu_addr = band_tag_r[0].band;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
