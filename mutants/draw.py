@@ -82,6 +82,9 @@ def candidates(unit_dir):
                 continue
             if SKIP.match(text) or not text.strip():
                 continue
+            # a reset-polarity flip fails at the first cycle and says little
+            if re.search(r"\bi_rst_n\b", text):
+                continue
             if not re.search(r"(<=|=|\?|if\s*\()", text):
                 continue
             name, new = operator_for(text)

@@ -21,7 +21,7 @@ ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "mutants" / "mutants.tsv"
 WAIVERS = ROOT / "mutants" / "waivers.tsv"
 WORK = ROOT / "build" / "mutants"
-COPY_ITEMS = ["rtl", "dv", "tools", "mutants", "lint", "Makefile"]
+COPY_ITEMS = ["rtl", "dv", "tools", "mutants", "lint", "syn", "formal", "Makefile"]
 
 
 def load(path):
