@@ -115,7 +115,9 @@ restarts block numbering only.
 
 The register port is an AXI4-Lite slave with one read and one write in
 flight. Reads of unmapped addresses return 0 with SLVERR. Writes to
-read-only registers have no effect and return SLVERR. Counters are 32 bits
+read-only registers have no effect and return SLVERR. Reads of the
+write-only upload windows return 0 with OKAY. An access to a unit window
+that is not answered within 64 cycles ends with SLVERR. Counters are 32 bits
 wide and wrap. Configuration registers are triplicated.
 
 4.2 Register map
@@ -248,7 +250,12 @@ keeps an issue pointer and HEAD, and the host owns TAIL.
 * Up to four bursts are in flight on ID 0.
 * With no free space the writer waits and STATUS.WRITER_WAIT is set.
 * SLVERR or DECERR sets STATUS.WRITER_ERR and IRQ_STATUS.WRITER_ERR, and the
-  writer issues nothing more until CMD.WRITER_CLEAR.
+  writer issues nothing more until CMD.WRITER_CLEAR. Bursts already in flight
+  complete, and HEAD moves past the failed burst, whose records are counted
+  neither as written nor as dropped.
+* RING_SIZE = 0 holds the writer idle and parks the issue pointer and HEAD at
+  0 once nothing is in flight. A TAIL of RING_SIZE or more leaves no free
+  space.
 
 The host reads records from TAIL up to HEAD and then writes TAIL. A void
 record (type 0) takes the place of every record that is lost to an
@@ -269,7 +276,9 @@ Host clear and hardware set of one IRQ_STATUS bit       the bit stays set
 Host read of a counter in the cycle it increments       the read returns the old value, the increment is kept
 TAIL write while a burst is being sized                 sizing samples TAIL once, the new TAIL counts from the next burst
 Table commit in the cycle of a first beat               the commit takes effect at the following first beat
-Second commit or table write while the table is busy    refused with SLVERR, the table is unchanged
+Table write while the table is busy                     refused with SLVERR, the table is unchanged
+Band-map commit while the band map is busy              refused, BANDMAP_REFUSED set, the table is unchanged
+Mask commit while the mask is busy                      ignored, the table is unchanged
 Host bank write in the cycle of a swap                  the write goes to the bank that is inactive after the swap
 Upload started while the inactive bank is pending       the pending and valid flags are cleared, nothing is swapped in
 STATS_RESTART and BANDMAP_COMMIT together               one restart, at the first line under the new band map

@@ -254,11 +254,15 @@ and host writes and commits to a busy table are refused. An invalid band map
 is refused at its commit and the previous map stays in force. A band-map
 commit that takes effect restarts the statistics (section 9).
 
-Bins are summed in a row accumulator of two banks used in turn. Each bank is
+Bins are summed in a row accumulator of two banks used in turn. A word holds
+four 16-bit partial sums, a saturation bit per pixel and an uncorrectable
+flag, so the marks survive every band of a bin. Each bank is
 split into two RAMs at half the words in use, so the tail writes of one band
 and the head reads of the next fall on different RAMs. Where half a band is
-shorter than the write pipeline, every word has its own RAM and sums still in
-the pipeline are forwarded. No RAM ever sees two accesses in one cycle.
+shorter than the write pipeline (PIXELS below 24), every word has its own
+RAM. The read of a word comes three cycles before its write and a band is at
+least four beats long, so the next band never reads a word whose sum is still
+in the pipeline. No RAM ever sees two accesses in one cycle.
 
 The last band of a bin writes a transposer word. The word layout is given
 below.
@@ -352,7 +356,7 @@ SECDED code and a read latency of two cycles.
 ================ ===== ================== ========== ============ =======
 Memory           Count Words x data bits  Code bits  Write-back   Swept
 ================ ===== ================== ========== ============ =======
-Row accumulator  4     128 x 68           8          no           no
+Row accumulator  4     128 x 69           8          no           no
 Transposer bank  2     16,384 x 76        8          yes          no
 Ring entry       10    536 x 192          9          complete     complete
 W bank           2     520 x 96           8          yes          valid
