@@ -342,32 +342,92 @@ module ino_coef_bank
   assign w_rd_go  = i_w_rd & valid_r[act_now];
   assign mu_rd_go = i_mu_rd & valid_r[act_now];
 
+  // ==========================================================================
+  // Registered bank requests
+  // ==========================================================================
+  // Owner writes land one cycle after the idle bank is chosen, and the read
+  // selects are taken from the next state, so every RAM request leaves flops.
+  // Only the mu read in a swap cycle needs the swap, which is formed from
+  // the line start and two precomputed flags.
+  localparam int SEL_W = 4 * BANKS + 2;
+
+  logic [BANKS-1:0]          w_wr_nxt;
+  logic [BANKS-1:0]          mu_wr_nxt;
+  logic [BANKS-1:0]          read_sel_nxt;
+  logic [BANKS-1:0]          swap_sel_nxt;
+  logic                      swap_plain_nxt;
+  logic                      swap_restart_nxt;
+  logic [BANKS-1:0]          w_wr_r;
+  logic [BANKS-1:0]          mu_wr_r;
+  logic [BANKS-1:0]          read_sel_r;
+  logic [BANKS-1:0]          swap_sel_r;
+  logic                      swap_plain_r;
+  logic                      swap_restart_r;
+  logic [W_AW-1:0]           w_wr_addr_r;
+  logic [W_WORD_W-1:0]       w_wr_data_r;
+  logic [MU_AW-1:0]          mu_wr_addr_r;
+  logic [MU_W-1:0]           mu_wr_data_r;
+  logic                      swap_early;
+  logic [BANKS-1:0]          mu_sel;
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      w_wr_nxt[b]     = (1'(b) == idle_now) & (hw_word_wr | (fact_en & i_fact_wr));
+      mu_wr_nxt[b]    = (1'(b) == idle_now) & (hw_mu_r | (fact_en & i_fact_mu_wr));
+      read_sel_nxt[b] = (1'(b) == active_nxt) & valid_nxt[b];
+      swap_sel_nxt[b] = (1'(b) != active_nxt) & valid_nxt[b];
+    end
+    swap_plain_nxt   = pending_nxt[~active_nxt];
+    swap_restart_nxt = pending_nxt[~active_nxt] & host_nxt[~active_nxt];
+  end
+
+  ino_tmr_reg #(
+    .WIDTH      (SEL_W),
+    .RESET_VALUE('0)
+  ) u_request (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_en   (1'b1),
+    .i_d    ({w_wr_nxt, mu_wr_nxt, read_sel_nxt, swap_sel_nxt, swap_plain_nxt, swap_restart_nxt}),
+    .o_q    ({w_wr_r, mu_wr_r, read_sel_r, swap_sel_r, swap_plain_r, swap_restart_r})
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (hw_word_wr) begin
+      w_wr_addr_r <= W_AW'(hw_index_r[ENTRY_W-1:2]);
+      w_wr_data_r <= hw_word;
+    end else begin
+      w_wr_addr_r <= i_fact_w_addr;
+      w_wr_data_r <= i_fact_w_data;
+    end
+    if (hw_mu_r) begin
+      mu_wr_addr_r <= hw_index_r[MU_AW-1:0];
+      mu_wr_data_r <= hw_data_r;
+    end else begin
+      mu_wr_addr_r <= i_fact_mu_addr[MU_AW-1:0];
+      mu_wr_data_r <= i_fact_mu_data;
+    end
+  end
+
+  // Swap of this cycle, from flags registered one cycle ahead
+  always_comb begin
+    swap_early = i_sched.line_start & i_ctx.block_first
+                 & (i_ctx.line.restart ? swap_restart_r : swap_plain_r);
+    mu_sel     = swap_early ? swap_sel_r : read_sel_r;
+  end
+
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
 
     // Owner access
     always_comb begin
-      w_we[b]     = (1'(b) == idle_now) & (hw_word_wr | (fact_en & i_fact_wr));
-      w_req[b]    = ((1'(b) == act_now) & w_rd_go) | w_we[b];
-      mu_we[b]    = (1'(b) == idle_now) & (hw_mu_r | (fact_en & i_fact_mu_wr));
-      mu_req[b]   = ((1'(b) == act_now) & mu_rd_go) | mu_we[b];
-
-      if (!w_we[b]) begin
-        w_addr[b] = i_w_addr;
-      end else if (hw_word_wr) begin
-        w_addr[b] = W_AW'(hw_index_r[ENTRY_W-1:2]);
-      end else begin
-        w_addr[b] = i_fact_w_addr;
-      end
-      w_wdata[b] = hw_word_wr ? hw_word : i_fact_w_data;
-
-      if (!mu_we[b]) begin
-        mu_addr[b] = i_mu_addr[MU_AW-1:0];
-      end else if (hw_mu_r) begin
-        mu_addr[b] = hw_index_r[MU_AW-1:0];
-      end else begin
-        mu_addr[b] = i_fact_mu_addr[MU_AW-1:0];
-      end
-      mu_wdata[b] = hw_mu_r ? hw_data_r : i_fact_mu_data;
+      w_we[b]     = w_wr_r[b];
+      w_req[b]    = w_wr_r[b] | (i_w_rd & read_sel_r[b]);
+      mu_we[b]    = mu_wr_r[b];
+      mu_req[b]   = mu_wr_r[b] | (i_mu_rd & mu_sel[b]);
+      w_addr[b]   = w_wr_r[b] ? w_wr_addr_r : i_w_addr;
+      w_wdata[b]  = w_wr_data_r;
+      mu_addr[b]  = mu_wr_r[b] ? mu_wr_addr_r : i_mu_addr[MU_AW-1:0];
+      mu_wdata[b] = mu_wr_data_r;
     end
 
     // Control registers
@@ -544,5 +604,21 @@ module ino_coef_bank
   a_active_not_written : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !w_we[act_now] && !mu_we[act_now])
   else $error("write to the active bank");
+
+  a_swap_early : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    swap_early == swap)
+  else $error("registered swap flags disagree with the swap");
+
+  a_w_read_select : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_w_rd |-> !swap && (read_sel_r == (valid_r[act_now] ? BANKS'(1) << act_now : '0)))
+  else $error("W read select disagrees with the active bank");
+
+  a_mu_read_select : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_mu_rd |-> (mu_sel == (valid_r[act_now] ? BANKS'(1) << act_now : '0)))
+  else $error("mu read select disagrees with the active bank");
+
+  a_one_owner : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(i_w_rd && (w_wr_r & read_sel_r) != '0) && !(i_mu_rd && (mu_wr_r & mu_sel) != '0))
+  else $error("owner read and write in one bank cycle");
 
 endmodule
