@@ -256,12 +256,36 @@ module ino_stat_ring
   logic [    ENTRY_W-1:0]              scat_wr_entry;
   logic [EDAC_RD_LAT-1:0][ENTRY_W-1:0] scat_rd_entry_d;
 
+  logic [ENTRIES-1:0] first_hot_nxt;
+  logic [ENTRIES-1:0] second_hot_nxt;
+  logic [ENTRIES-1:0] first_hot_r;
+  logic [ENTRIES-1:0] second_hot_r;
+
+  // Pair decoded from its next state, so the RAM requests leave flops
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      first_hot_nxt[e]  = pair_nxt.valid && pair_nxt.first == ENTRY_W'(e);
+      second_hot_nxt[e] = pair_nxt.valid && pair_nxt.second == ENTRY_W'(e);
+    end
+  end
+
+  ino_tmr_reg #(
+      .WIDTH      (2 * ENTRIES),
+      .RESET_VALUE('0)
+  ) u_pair_hot_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    ({second_hot_nxt, first_hot_nxt}),
+      .o_q    ({second_hot_r, first_hot_r})
+  );
+
   always_comb begin
     scat_rd_entry = i_scat_rd_sel ? pair_r.second : pair_r.first;
     scat_wr_entry = i_scat_wr_sel ? pair_r.second : pair_r.first;
     for (int e = 0; e < ENTRIES; e++) begin
-      scat_rd_hit[e] = i_scat_rd && pair_r.valid && scat_rd_entry == ENTRY_W'(e);
-      scat_wr_hit[e] = i_scat_wr && pair_r.valid && scat_wr_entry == ENTRY_W'(e);
+      scat_rd_hit[e] = i_scat_rd && (i_scat_rd_sel ? second_hot_r[e] : first_hot_r[e]);
+      scat_wr_hit[e] = i_scat_wr && (i_scat_wr_sel ? second_hot_r[e] : first_hot_r[e]);
     end
   end
 
@@ -577,6 +601,13 @@ module ino_stat_ring
   a_pair_found :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_sched.line_start && i_ctx.block_first) |-> (pick_first_ok && pick_second_ok));
+
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_check_hot
+    a_pair_hot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      first_hot_r[e] == (pair_r.valid && pair_r.first == ENTRY_W'(e))
+      && second_hot_r[e] == (pair_r.valid && pair_r.second == ENTRY_W'(e)));
+  end
 
   a_pair_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -3,13 +3,14 @@
 # run.sh : scatter and ring unit tests over the build matrix
 # ============================================================================
 # Usage: run.sh [BUILD_NAME...]   (default: every build below)
+# BUILD_DIR selects the output folder (default build/stats).
 # PRIM_DIR selects another folder of primitives (default rtl/prim).
 set -euo pipefail
 
 here="$(cd "$(dirname "$0")" && pwd)"
 root="$(cd "$here/../../.." && pwd)"
 prim="${PRIM_DIR:-$root/rtl/prim}"
-out="$root/build/stats"
+out="${BUILD_DIR:-$root/build/stats}"
 
 # name      PIXELS DET_BANDS LANES BLOCK_LINES WINDOW_BLOCKS
 builds="
