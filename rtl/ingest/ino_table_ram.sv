@@ -166,24 +166,81 @@ module ino_table_ram
   assign chk_go = (state_r == ST_CHECK) && !chk_issued_r && !hst_pend_r;
   assign cp_go  = (state_r == ST_COPY) && !cp_issued_r && !i_rd && !hst_pend_r;
 
+  // ==========================================================================
+  // Registered writes
+  // ==========================================================================
+  // Write enables and addresses are decoded from the next state. Writes never
+  // meet a swap, because the table leaves IDLE before it can be PENDING.
+  logic               sweep_nxt;
+  logic [AW-1:0]      sweep_addr_nxt;
+  logic               hst_pend_nxt;
+  logic               hst_we_nxt;
+  logic [AW-1:0]      hst_addr_nxt;
+  logic               hst_wr_nxt;
+  logic               shadow_nxt;
+  logic [1:0]         wr_nxt;
+  logic [1:0]         wr_r;
+  logic               wr_sweep_r;
+  logic               wr_copy_r;
+  logic [AW-1:0]      wr_addr_r;
+  logic [DATA_W-1:0]  wr_data;
+
+  always_comb begin
+    sweep_nxt      = (state_nxt == ST_SWEEP);
+    sweep_addr_nxt = (state_r == ST_SWEEP) ? sweep_addr_r + AW'(1) : sweep_addr_r;
+    hst_pend_nxt   = (i_host.req && !host_refuse) || (hst_pend_r && !hst_go);
+    hst_we_nxt     = i_host.req ? i_host.we : hst_we_r;
+    hst_addr_nxt   = i_host.req ? AW'(host_word) : hst_addr_r;
+    hst_wr_nxt     = hst_pend_nxt && !cp_v_r[1] && hst_we_nxt;
+    shadow_nxt     = ~(active_q ^ swap_now);
+    for (int j = 0; j < 2; j++) begin
+      wr_nxt[j] = sweep_nxt || ((1'(j) == shadow_nxt) && (cp_v_r[1] || hst_wr_nxt));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_r       <= '1;
+      wr_sweep_r <= 1'b1;
+      wr_copy_r  <= 1'b0;
+      wr_addr_r  <= '0;
+    end else begin
+      wr_r       <= wr_nxt;
+      wr_sweep_r <= sweep_nxt;
+      wr_copy_r  <= cp_v_r[1];
+      if (sweep_nxt) begin
+        wr_addr_r <= sweep_addr_nxt;
+      end else if (cp_v_r[1]) begin
+        wr_addr_r <= cp_addr_p2_r;
+      end else begin
+        wr_addr_r <= hst_addr_nxt;
+      end
+    end
+  end
+
+  always_comb begin
+    if (wr_sweep_r) begin
+      wr_data = IDENTITY ? DATA_W'(wr_addr_r) : '0;
+    end else if (wr_copy_r) begin
+      wr_data = cp_wr_data_r;
+    end else begin
+      wr_data = hst_wdata_r;
+    end
+  end
+
+  // ==========================================================================
+  // Access mux
+  // ==========================================================================
   always_comb begin
     for (int j = 0; j < 2; j++) begin
-      ram_req[j]   = 1'b0;
-      ram_we[j]    = 1'b0;
-      ram_addr[j]  = '0;
-      ram_wdata[j] = '0;
-      ram_users[j] = '0;
+      ram_req[j]   = wr_r[j];
+      ram_we[j]    = wr_r[j];
+      ram_addr[j]  = wr_addr_r;
+      ram_wdata[j] = wr_data;
+      ram_users[j] = wr_r[j] ? 3'd1 : 3'd0;
     end
 
     for (int j = 0; j < 2; j++) begin
-      if (state_r == ST_SWEEP) begin
-        ram_req[j]   = 1'b1;
-        ram_we[j]    = 1'b1;
-        ram_addr[j]  = sweep_addr_r;
-        ram_wdata[j] = IDENTITY ? DATA_W'(sweep_addr_r) : '0;
-        ram_users[j] = ram_users[j] + 3'd1;
-      end
-
       // active copy
       if (j == int'(active_now)) begin
         if (own_go) begin
@@ -200,18 +257,9 @@ module ino_table_ram
 
       // shadow copy
       if (j != int'(active_now)) begin
-        if (cp_wr_v_r) begin
+        if (hst_go && !hst_we_r) begin
           ram_req[j]   = 1'b1;
-          ram_we[j]    = 1'b1;
-          ram_addr[j]  = cp_wr_addr_r;
-          ram_wdata[j] = cp_wr_data_r;
-          ram_users[j] = ram_users[j] + 3'd1;
-        end
-        if (hst_go) begin
-          ram_req[j]   = 1'b1;
-          ram_we[j]    = hst_we_r;
           ram_addr[j]  = hst_addr_r;
-          ram_wdata[j] = hst_wdata_r;
           ram_users[j] = ram_users[j] + 3'd1;
         end
         if (chk_go) begin
@@ -492,6 +540,13 @@ module ino_table_ram
     a_one_access :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_users[j] <= 3'd1)
     else $error("table copy %0d: two accesses in one cycle", j);
+  end
+
+  for (genvar j = 0; j < 2; j++) begin : g_check_write
+    a_write_decode :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_r[j] == ((state_r == ST_SWEEP)
+                  || ((j != int'(active_now)) && (cp_wr_v_r || (hst_go && hst_we_r)))));
   end
 
   a_rd_ready :
