@@ -46,12 +46,15 @@ module ino_edac_ram
   logic                         writeback_go;
   logic                         walk_go;
   logic      [      ADDR_W-1:0] walk_addr;
+  logic      [      ADDR_W-1:0] idle_addr;
+
+  logic      [     CHECK_W-1:0] owner_check;
+  logic      [       RAM_W-1:0] owner_code;
 
   logic                         ram_en;
   logic                         ram_we;
   logic      [      ADDR_W-1:0] ram_addr;
-  logic      [      DATA_W-1:0] write_data;
-  logic      [     CHECK_W-1:0] write_check;
+  logic      [       RAM_W-1:0] ram_wdata;
   logic      [       RAM_W-1:0] ram_rdata;
 
   logic                         owner_read_r;
@@ -59,6 +62,7 @@ module ino_edac_ram
   logic      [      ADDR_W-1:0] read_addr_r;
 
   logic      [      DATA_W-1:0] read_data;
+  logic      [     CHECK_W-1:0] read_check;
   logic      [       SPLIT-1:0] read_single;
   logic      [       SPLIT-1:0] read_double;
   logic      [PART_CHECK_W-1:0] read_syndrome  [SPLIT];
@@ -69,7 +73,7 @@ module ino_edac_ram
   logic                         capture;
   logic                         hold_valid_r;
   logic      [      ADDR_W-1:0] hold_addr_r;
-  logic      [      DATA_W-1:0] hold_data_r;
+  logic      [       RAM_W-1:0] hold_code_r;
 
   logic                         rvalid_r;
   logic      [      DATA_W-1:0] rdata_r;
@@ -88,10 +92,15 @@ module ino_edac_ram
   assign writeback_go = (WRITE_BACK != 0) && hold_valid_r && i_free && i_sweep_en;
   assign walk_go      = (SWEEP != 0) && i_free && i_sweep_en && !hold_valid_r && !capture;
 
+  // Address and write enable are muxed by the request alone. Without a
+  // request only a write-back (full holding register) or a walker read
+  // (empty holding register) can use them, and the RAM ignores both while
+  // it is not enabled.
+  assign idle_addr    = hold_valid_r ? hold_addr_r : walk_addr;
+
   assign ram_en       = i_req || writeback_go || walk_go;
-  assign ram_we       = owner_write || writeback_go;
-  assign ram_addr     = i_req ? i_addr : (writeback_go ? hold_addr_r : walk_addr);
-  assign write_data   = i_req ? i_wdata : hold_data_r;
+  assign ram_we       = i_req ? i_we : hold_valid_r;
+  assign ram_addr     = i_req ? i_addr : idle_addr;
 
   if (SWEEP != 0) begin : g_walker
     ino_scrub_walker #(
@@ -110,14 +119,19 @@ module ino_edac_ram
   // ==========================================================================
   // Encode and store
   // ==========================================================================
+  // Only the owner's data is encoded here. The holding register already
+  // carries a full codeword, so the select sits behind the encoder.
   for (genvar p = 0; p < SPLIT; p++) begin : g_encode
     ino_secded_enc #(
         .DATA_W(PART_W)
     ) u_enc (
-        .i_data (write_data[p*PART_W+:PART_W]),
-        .o_check(write_check[p*PART_CHECK_W+:PART_CHECK_W])
+        .i_data (i_wdata[p*PART_W+:PART_W]),
+        .o_check(owner_check[p*PART_CHECK_W+:PART_CHECK_W])
     );
   end
+
+  assign owner_code = {owner_check, i_wdata};
+  assign ram_wdata  = i_req ? owner_code : hold_code_r;
 
   ino_ram_sp #(
       .WORDS (WORDS),
@@ -128,7 +142,7 @@ module ino_edac_ram
       .i_en   (ram_en),
       .i_we   (ram_we),
       .i_addr (ram_addr),
-      .i_wdata({write_check, write_data}),
+      .i_wdata(ram_wdata),
       .o_rdata(ram_rdata)
   );
 
@@ -162,14 +176,21 @@ module ino_edac_ram
         .o_double  (read_double[p]),
         .o_syndrome(read_syndrome[p])
     );
+
+    // A syndrome of weight one points at a stored check bit
+    for (genvar row = 0; row < PART_CHECK_W; row++) begin : g_check
+      assign read_check[p*PART_CHECK_W+row] = ram_rdata[DATA_W+p*PART_CHECK_W+row]
+                                              ^ (read_syndrome[p] == (PART_CHECK_W'(1) << row));
+    end
   end
 
   // ==========================================================================
   // Holding register
   // ==========================================================================
-  // An owner write to the word now being decoded supersedes the correction.
-  // A word with an uncorrectable part is never written back, since that
-  // would store a valid code over bad data.
+  // The corrected word is held as a whole codeword, check bits included, so a
+  // write-back needs no encoder. An owner write to the word now being decoded
+  // supersedes the correction. A word with an uncorrectable part is never
+  // written back, since that would store a valid code over bad data.
   assign read_valid = owner_read_r || walk_read_r;
   assign superseded = owner_write && (i_addr == read_addr_r);
   assign want_writeback = (WRITE_BACK != 0) && read_valid && i_sweep_en && !superseded
@@ -190,7 +211,7 @@ module ino_edac_ram
   always_ff @(posedge i_clk) begin
     if (capture) begin
       hold_addr_r <= read_addr_r;
-      hold_data_r <= read_data;
+      hold_code_r <= {read_check, read_data};
     end
   end
 

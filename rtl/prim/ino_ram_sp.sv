@@ -65,15 +65,29 @@ module ino_ram_sp
 
     logic [FULL_ADDR_W-1:0] addr;
     logic [      ROW_W-1:0] row;
+    logic [       ROWS-1:0] row_select;
+    logic [       ROWS-1:0] row_ce;
+    logic [       ROWS-1:0] row_we;
     logic [    TILED_W-1:0] wdata;
-    logic [    TILED_W-1:0] row_rdata  [ROWS];
+    logic [    TILED_W-1:0] row_rdata    [ROWS];
+    logic [       ROWS-1:0] read_row_r;
     logic                   read_r;
-    logic [      ROW_W-1:0] read_row_r;
+    logic [      WIDTH-1:0] read_data;
     logic [      WIDTH-1:0] hold_r;
 
     assign addr  = FULL_ADDR_W'(i_addr);
     assign row   = (ROWS > 1) ? addr[FULL_ADDR_W-1:MACRO_ADDR_W] : '0;
     assign wdata = TILED_W'(i_wdata);
+
+    // Row decode
+    // Enable and write enable are gated per row, so each of them drives
+    // the columns of one row only and the address and data nets stay free
+    // of decode logic.
+    for (genvar r = 0; r < ROWS; r++) begin : g_decode
+      assign row_select[r] = (row == ROW_W'(r));
+      assign row_ce[r]     = i_en && row_select[r];
+      assign row_we[r]     = i_we && row_select[r];
+    end
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       for (genvar c = 0; c < COLUMNS; c++) begin : g_column
@@ -81,8 +95,8 @@ module ino_ram_sp
             .MACRO(MACRO)
         ) u_macro (
             .i_clk  (i_clk),
-            .i_ce   (i_en && (row == ROW_W'(r))),
-            .i_we   (i_we),
+            .i_ce   (row_ce[r]),
+            .i_we   (row_we[r]),
             .i_addr (addr[MACRO_ADDR_W-1:0]),
             .i_wdata(wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
             .o_rdata(row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
@@ -93,13 +107,22 @@ module ino_ram_sp
     // Output select and hold
     // The macro output is undefined after a write or an idle cycle, so the
     // last read word is held in flops to keep the behaviour of the model.
+    // The row is selected by a registered one-hot AND-OR behind the macro
+    // outputs.
     always_ff @(posedge i_clk) begin
+      read_row_r <= row_ce & ~row_we;
       read_r     <= i_en && !i_we;
-      read_row_r <= row;
       hold_r     <= o_rdata;
     end
 
-    assign o_rdata = read_r ? row_rdata[read_row_r][WIDTH-1:0] : hold_r;
+    always_comb begin
+      read_data = '0;
+      for (int r = 0; r < ROWS; r++) begin
+        read_data |= row_rdata[r][WIDTH-1:0] & {WIDTH{read_row_r[r]}};
+      end
+    end
+
+    assign o_rdata = read_r ? read_data : hold_r;
 
   end
 
