@@ -250,7 +250,9 @@ bad-column mask are separate tables, each with an active and a shadow copy.
 The host writes the shadow copy, and a commit swaps the copies at the next
 first beat. A background copy then refreshes the new shadow from the new
 active copy. A table is busy from its commit until the background copy ends,
-and host writes and commits to a busy table are refused. An invalid band map
+and host writes to a busy table are refused with SLVERR. A band-map commit to
+a busy table is refused and sets BANDMAP_REFUSED, and a mask commit to a busy
+table is ignored. In both cases the table is unchanged. An invalid band map
 is refused at its commit and the previous map stays in force. A band-map
 commit that takes effect restarts the statistics (section 9).
 
@@ -391,7 +393,9 @@ Uncorrectable FIFO word                          void record written in its plac
 Uncorrectable table word                         line dropped and counted, table error status until the next commit
 Short, long or overrun line                      line dropped and counted, resync at the next first beat
 Invalid band map commit                          refused, error status
-Table write or commit while busy                 refused with SLVERR
+Band-map commit while busy                       refused, error status
+Mask commit while busy                           ignored
+Table write while busy                           refused with SLVERR
 FIFO full                                        record dropped and counted
 Memory ring full                                 writer waits
 AXI4 error response                              writer stops, error status, interrupt

@@ -438,6 +438,8 @@ class RxdModel:
         self.banks = [Bank(b.det_bands), Bank(b.det_bands)]
         self.active = 0
         self.upload_ew = 0
+        self.upload_open = False
+        self.dropped_pending = 0
         self.line_num = 0
         self.block_line = 0
         self.epoch = 0
@@ -492,16 +494,32 @@ class RxdModel:
 
     def host_upload(self, wm, ew, mu):
         """host writes of a whole bank followed by UPLOAD_DONE"""
-        if not self.host_mode:
+        if not self.upload_write():
             return False
         bank = self.banks[1 - self.active]
         bank.wm = list(wm)
         bank.mu = list(mu)
         bank.ew = ew
+        return self.upload_done()
+
+    def upload_write(self):
+        """a host bank write; the first of an upload withdraws the inactive bank"""
+        if not self.host_mode:
+            return False
+        if not self.upload_open:
+            bank = self.banks[1 - self.active]
+            bank.valid = False
+            bank.pending = False
+            self.upload_open = True
+        return True
+
+    def upload_done(self):
+        bank = self.banks[1 - self.active]
         bank.valid = True
         bank.host = True
         bank.pending = True
         bank.window = 0
+        self.upload_open = False
         return True
 
     # ------------------------------------------------------------------
@@ -623,9 +641,11 @@ class RxdModel:
         stats = self.blocks.setdefault(block, BlockStats(b.det_bands))
         stats.add(x[~excluded])
 
+        # The host bit needs valid coefficients, so it never meets no_stats
         result = LineResult(line, block, last_cycle, ctx["time_tag"], x, sat,
                             masked, scores, flagged, excluded, no_stats,
-                            bank.host, self.epoch, ctx["excl_thr"], uncorr=uncorr)
+                            bank.host and not no_stats, self.epoch, ctx["excl_thr"],
+                            uncorr=uncorr)
         host = int(result.host)
         for p in range(b.pixels):
             if flagged[p]:
@@ -636,10 +656,12 @@ class RxdModel:
                 result.records.append((last_cycle + b.t_rec(p), record))
         summary = pack_summary_record(
             line, ctx["time_tag"], no_stats=int(no_stats), host=host,
+            dropped=self.dropped_pending,
             window=0 if no_stats or bank.host else bank.window,
             saturated=int(sat.sum()), excluded=int(excluded.sum()),
             flagged=int(flagged.sum()))
         result.records.append((last_cycle + b.summary_cycle, summary))
+        self.dropped_pending = 0
         self.tap.extend(result.records)
         self.lines.append(result)
         return result
@@ -675,6 +697,10 @@ class RxdModel:
     def mark_uncorrectable(self, pixels):
         """pixels of the next accepted line hit by an uncorrectable word"""
         self.uncorr_next |= set(pixels)
+
+    def record_lost(self, count=1):
+        """records lost after the tap, reported by the next summary"""
+        self.dropped_pending += count
 
     def invalidate_active_bank(self):
         self.banks[self.active].valid = False

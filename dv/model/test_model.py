@@ -403,3 +403,38 @@ def test_ring_retention():
         assert model.retained_blocks() == blocks, lines
     model.kill_block(2)
     assert model.complete_blocks() == [3] and model.held_dead_blocks() == [2]
+
+
+# ============================================================================
+# Host bank rules
+# ============================================================================
+def test_host_bit_needs_valid_bank():
+    model, scene = host_run(SMALL, 3)
+    model.set_flag_threshold(0)
+    model.invalidate_active_bank()
+    res, _ = feed(model, scene.beats(0), model.prev_last + SMALL.line_min + 5, 0x6000)
+    assert res.no_stats and not res.host
+    fields = [rm.decode_record(r) for _, r in res.records]
+    assert all(f["no_stats"] == 1 and f["host"] == 0 for f in fields)
+
+
+def test_upload_over_pending_bank():
+    model, scene = host_run(SMALL, SMALL.block_lines)
+    inactive = model.banks[1 - model.active]
+    assert model.host_upload(inactive.wm, inactive.ew, inactive.mu)
+    assert inactive.pending and inactive.valid
+    assert model.upload_write()
+    assert not inactive.pending and not inactive.valid
+    active = model.active
+    feed(model, scene.beats(0), model.prev_last + SMALL.line_min + 5, 0x6100)
+    assert model.active == active and model.lines[-1].block == 1
+    assert model.upload_done() and inactive.pending
+
+
+def test_lost_record_in_next_summary():
+    model, scene = host_run(SMALL, 3)
+    model.record_lost(2)
+    res, _ = feed(model, scene.beats(0), model.prev_last + SMALL.line_min + 5, 0x6200)
+    assert rm.decode_record(res.records[-1][1])["dropped"] == 2
+    res, _ = feed(model, scene.beats(0), model.prev_last + SMALL.line_min + 5, 0x6300)
+    assert rm.decode_record(res.records[-1][1])["dropped"] == 0

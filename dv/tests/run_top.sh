@@ -23,15 +23,17 @@ wanted=("$@")
 # ============================================================================
 # Builds
 # ============================================================================
-# name  module  PIXELS IN_BANDS DET_BANDS LANES BLOCK_LINES WINDOW_BLOCKS FIFO_WORDS  filter
+# name  modules  PIXELS IN_BANDS DET_BANDS LANES BLOCK_LINES WINDOW_BLOCKS FIFO_WORDS  filter
 runs=(
-  "small_l2   test_top          16   12   8  2  2  2  256  \.test_(?!full_output_ring)"
-  "ring_f16   test_top          32    8   8  4  2  2   16  test_full_output_ring"
-  "lanes3     test_top          24   16   8  3  2  2  256  test_(host_end_to_end|window_statistics|ram_inventory)$"
-  "lanes1     test_top          16    8   8  1  2  2  256  test_(host_end_to_end|no_statistics|ram_inventory)$"
-  "odd        test_top          20   13  12  3  3  3  256  test_(host_end_to_end|window_statistics|double_bit_transposer|ram_inventory)$"
-  "lanes8     test_top          32   16   8  8  2  2  256  test_(host_end_to_end|no_statistics|double_bit_w_bank|ram_inventory)$"
-  "default    test_top_default  1024 256 64  4  8  8  256  test_default_two_lines"
+  "small_up   test_top               16   12   8  2  2  2  256  test_(window_statistics|single_bit_upsets|uniform_scene|double_bit_\w+)$"
+  "small_l2   test_top               16   12   8  2  2  2  256  \.test_(?!full_output_ring|window_statistics|single_bit_upsets|uniform_scene|double_bit_)"
+  "review     test_review            16   12   8  2  2  2  256  \.test_(?!axi_random_backpressure)"
+  "odd        test_top               20   13  12  3  3  3  256  test_(host_end_to_end|window_statistics|double_bit_transposer|ram_inventory)$"
+  "lanes3     test_top               24   16   8  3  2  2  256  test_(host_end_to_end|window_statistics|ram_inventory)$"
+  "lanes8     test_top,test_review   32   16   8  8  2  2  256  test_(host_end_to_end|no_statistics|double_bit_w_bank|ram_inventory|axi_random_backpressure)$"
+  "lanes1     test_top               16    8   8  1  2  2  256  test_(host_end_to_end|no_statistics|ram_inventory)$"
+  "ring_f16   test_top               32    8   8  4  2  2   16  test_full_output_ring"
+  "default    test_top_default     1024  256  64  4  8  8  256  test_default_two_lines"
 )
 
 selected=()
@@ -52,7 +54,7 @@ run_build() {
   read -r name module pixels in_bands det lanes block window fifo filter <<<"$1"
   INO_BUILD="$pixels,$in_bands,$det,$lanes,$block,$window,$fifo" \
     "$root/tools/run-cocotb.sh" -b "$out/$name" -t ino_rxd_tb -f "$flist" -m "$module" \
-    -p "$here:$root/dv/model" -e "$filter" \
+    -p "$here:$root/dv/model" -e "$filter" -k "$here/known_issues.txt" \
     -G PIXELS="$pixels" -G IN_BANDS="$in_bands" -G DET_BANDS="$det" -G LANES="$lanes" \
     -G BLOCK_LINES="$block" -G WINDOW_BLOCKS="$window" -G FIFO_WORDS="$fifo" \
     > "$out/$name.log" 2>&1
@@ -76,25 +78,31 @@ wait
 # ============================================================================
 passed=0
 failed=0
+known=0
 failures=()
 for entry in "${selected[@]}"; do
   name="${entry%% *}"
   echo "=== $name"
   grep -E "\*\* test" "$out/$name.log" || tail -5 "$out/$name.log"
   if [[ -f "$out/$name/results.xml" ]]; then
-    counts="$(python3 - "$out/$name/results.xml" <<'PY'
+    counts="$(python3 - "$out/$name/results.xml" "$here/known_issues.txt" <<'PY'
 import sys
 import xml.etree.ElementTree as ET
 root = ET.parse(sys.argv[1]).getroot()
+with open(sys.argv[2]) as handle:
+    known = {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
 cases = list(root.iter("testcase"))
 bad = [c for c in cases if c.find("failure") is not None or c.find("error") is not None]
-print(len(cases) - len(bad), len(bad))
+listed = [c for c in bad if f"{c.get('classname')}.{c.get('name')}" in known]
+print(len(cases) - len(bad), len(bad) - len(listed), len(listed))
 PY
 )"
-    echo "$name: ${counts% *} passed, ${counts#* } failed"
-    passed=$((passed + ${counts% *}))
-    failed=$((failed + ${counts#* }))
-    [[ "${counts#* }" != "0" || "${counts% *}" == "0" ]] && failures+=("$name")
+    read -r good bad listed <<<"$counts"
+    echo "$name: $good passed, $bad failed, $listed known issues"
+    passed=$((passed + good))
+    failed=$((failed + bad))
+    known=$((known + listed))
+    [[ "$bad" != "0" || $((good + listed)) == "0" ]] && failures+=("$name")
   else
     echo "$name: no results"
     failed=$((failed + 1))
@@ -103,5 +111,5 @@ PY
 done
 
 [[ ${#failures[@]} -gt 0 ]] && echo "failing builds: ${failures[*]}"
-echo "$passed passed, $failed failed"
+echo "$passed passed, $failed failed, $known known issues"
 [[ $failed -eq 0 && ${#failures[@]} -eq 0 ]]

@@ -86,6 +86,10 @@ ST_WRITER_ERR      = 1 << 5
 ST_WRITER_WAIT     = 1 << 6
 ST_ACTIVE_VALID    = 1 << 7
 ST_ACTIVE_HOST     = 1 << 8
+ST_ACTIVE_BANK     = 1 << 9
+ST_PENDING         = 1 << 10
+ST_STALE           = 1 << 11
+ST_UPLOAD_OPEN     = 1 << 12
 
 IRQ_LINE_DONE      = 1 << 0
 IRQ_LINE_DROP      = 1 << 1
@@ -100,6 +104,9 @@ REG_LOG         = 0x0240
 
 RESP_OKAY   = 0
 RESP_SLVERR = 2
+
+FLAG_D = 18 << 16
+EXCL_D = 14 << 16
 
 ID_VALUE = 0x494E5244
 RECORD_BYTES = 16
@@ -355,6 +362,15 @@ class RxdEnv:
         await self.write(REG_CMD, CMD_MASK_COMMIT)
         self.model.commit_mask()
 
+    async def upload_begin(self, wm, ew, mu, mu_count=4):
+        """the first writes of an upload, W exponent, some mu and one W word"""
+        await self.write(REG_W_EXP, ew & 0xFF)
+        assert self.model.upload_write()
+        for band in range(mu_count):
+            await self.write(REG_MU + 4 * band, mu[band])
+        for entry in range(4):
+            await self.write(REG_W + 4 * entry, wm[entry] & 0xFFFFFF)
+
     async def upload(self, wm, ew, mu):
         await self.write(REG_W_EXP, ew & 0xFF)
         for band, value in enumerate(mu):
@@ -409,6 +425,61 @@ class RxdEnv:
         dut.s_axis_tuser.value = 0
         await self.cycles(2)
 
+    async def raw_write(self, addr, value, on_accept=None):
+        """drive AW and W together; returns the cycle both were accepted and BRESP
+
+        on_accept runs in the cycle of the later handshake, after the observer
+        has taken that cycle's beat, so a model update lands behind the beat.
+        """
+        dut = self.dut
+        dut.s_axil_awaddr.value = addr
+        dut.s_axil_awprot.value = 0
+        dut.s_axil_wdata.value = value & 0xFFFFFFFF
+        dut.s_axil_wstrb.value = 0xF
+        dut.s_axil_awvalid.value = 1
+        dut.s_axil_wvalid.value = 1
+        address_done = data_done = False
+        while not (address_done and data_done):
+            await RisingEdge(dut.clk)
+            if not address_done and int(dut.s_axil_awready.value):
+                address_done = True
+                dut.s_axil_awvalid.value = 0
+            if not data_done and int(dut.s_axil_wready.value):
+                data_done = True
+                dut.s_axil_wvalid.value = 0
+        accepted = self.cycle
+        if on_accept:
+            on_accept()
+        response = await self.axil.write_if.b_channel.recv()
+        return accepted, int(response.bresp)
+
+    async def drive_line(self, beats, lead=0, write=None):
+        """one line at one beat a cycle; write = (addr, value, on_accept) starts lead cycles ahead"""
+        dut = self.dut
+        self.line_done.clear()
+        await RisingEdge(dut.clk)
+        task = cocotb.start_soon(self.raw_write(*write)) if write else None
+        for _ in range(lead):
+            await RisingEdge(dut.clk)
+        first_cycle = None
+        for k, data in enumerate(beats):
+            dut.s_axis_tdata.value = data
+            dut.s_axis_tuser.value = int(k == 0)
+            dut.s_axis_tlast.value = int(k == len(beats) - 1)
+            dut.s_axis_tvalid.value = 1
+            await RisingEdge(dut.clk)
+            while not int(dut.s_axis_tready.value):
+                await RisingEdge(dut.clk)
+            if k == 0:
+                first_cycle = self.cycle
+        dut.s_axis_tvalid.value = 0
+        dut.s_axis_tlast.value = 0
+        dut.s_axis_tuser.value = 0
+        await self.line_done.wait()
+        result = await task if task else None
+        await self.cycles(2)
+        return first_cycle, result
+
     async def drain(self):
         """wait until every scheduled record of the lines sent has left the tap"""
         if self.model.tap:
@@ -427,8 +498,8 @@ class RxdEnv:
         assert not problems, f"{len(problems)} record mismatches on the {label}"
         self.dut._log.info("%s: %d records at their scheduled cycles", label, len(seen))
 
-    async def check_memory(self, count=None, timeout=50_000, mask_for=None):
-        records = [r for _, r in sorted(self.model.tap)]
+    async def check_memory(self, count=None, timeout=50_000, mask_for=None, lost=()):
+        records = [0 if r in lost else r for _, r in sorted(self.model.tap)]
         count = len(records) if count is None else count
         start = self.cycle
         while True:
@@ -550,6 +621,8 @@ def recompute_block(model, block):
         for p in range(b.pixels):
             if res.sat[p] or res.masked[p]:
                 continue
+            if res.uncorr is not None and res.uncorr[p]:
+                continue
             if not res.no_stats and res.scores[p] >= res.excl_thr:
                 continue
             vec = [int(v) for v in res.x[p]]
@@ -610,3 +683,42 @@ def make_scene(build, bandmap, lines, seed=3, cond=1e3, targets=True):
             scene.implant(line, pixel, target_spectrum(build.det_bands, kind), 900.0)
     return scene
 
+
+# ============================================================================
+# Common set-up
+# ============================================================================
+async def bring_up(dut, host=True, lines=8, mask=(5,), flag=FLAG_D, excl=EXCL_D,
+                   ring=2048, seed=3, bandmap=None):
+    env = RxdEnv(dut)
+    await env.reset()
+    b = env.build
+    await env.set_ring(ring)
+    bandmap = bandmap or small_bandmap(b)
+    accepted, status = await env.load_bandmap(bandmap)
+    assert accepted and not status & ST_BANDMAP_REFUSED
+    await env.load_mask(mask)
+    await env.set_thresholds(flag, excl)
+    await env.set_ctrl(True, host)
+    scene = make_scene(b, bandmap, lines, seed=seed)
+    scene.saturate(3, 1, bandmap[0][0])
+    scene.saturate(4, 2 % b.pixels, bandmap[-1][0] + bandmap[-1][1] - 1, 0x4001)
+    fit = None
+    if host:
+        wm, ew, mu, mean, cov = fit_host_coefficients(
+            scene.x[:2].reshape(-1, b.det_bands), load_shift=8)
+        await env.upload(wm, ew, mu)
+        fit = (mean, cov)
+    return env, scene, fit
+
+
+async def send_scene(env, scene, first, count):
+    for line in range(first, first + count):
+        await env.send_line(scene.beats(line))
+
+
+async def finish(env, memory=True):
+    await env.drain()
+    env.check_tap()
+    if memory:
+        await env.check_memory()
+    return await env.check_counters()

@@ -13,56 +13,14 @@ import rxd_env as env_mod
 import rxd_model as rm
 from ram_paths import (MEM_ID, RAM_LEAF, UpsetInjector, discover, flip_bits,
                        ram_table, ram_words, read_word)
-from rxd_env import (RxdEnv, fit_host_coefficients, float_accuracy, make_scene,
-                     small_bandmap)
+from rxd_env import (EXCL_D, FLAG_D, RxdEnv, bring_up, finish, fit_host_coefficients,
+                     float_accuracy, send_scene, small_bandmap)
 from scene import Scene
 
-FLAG_D = 18 << 16
-EXCL_D = 14 << 16
 TIMEOUT_MS = 40
 
 SCORE_FIELD = 0xFFFFFFFF << 64
 RECORD_MASK = (1 << 128) - 1
-
-
-# ============================================================================
-# Common set-up
-# ============================================================================
-async def bring_up(dut, host=True, lines=8, mask=(5,), flag=FLAG_D, excl=EXCL_D,
-                   ring=2048, seed=3, bandmap=None):
-    env = RxdEnv(dut)
-    await env.reset()
-    b = env.build
-    await env.set_ring(ring)
-    bandmap = bandmap or small_bandmap(b)
-    accepted, status = await env.load_bandmap(bandmap)
-    assert accepted and not status & env_mod.ST_BANDMAP_REFUSED
-    await env.load_mask(mask)
-    await env.set_thresholds(flag, excl)
-    await env.set_ctrl(True, host)
-    scene = make_scene(b, bandmap, lines, seed=seed)
-    scene.saturate(3, 1, bandmap[0][0])
-    scene.saturate(4, 2 % b.pixels, bandmap[-1][0] + bandmap[-1][1] - 1, 0x4001)
-    fit = None
-    if host:
-        wm, ew, mu, mean, cov = fit_host_coefficients(
-            scene.x[:2].reshape(-1, b.det_bands), load_shift=8)
-        await env.upload(wm, ew, mu)
-        fit = (mean, cov)
-    return env, scene, fit
-
-
-async def send_scene(env, scene, first, count):
-    for line in range(first, first + count):
-        await env.send_line(scene.beats(line))
-
-
-async def finish(env, memory=True):
-    await env.drain()
-    env.check_tap()
-    if memory:
-        await env.check_memory()
-    return await env.check_counters()
 
 
 # ============================================================================
@@ -678,7 +636,7 @@ async def test_double_bit_fifo(dut):
     await inject_double(env, "event FIFO", path, addr, (offset, offset + 1))
     env.ram.aw_channel.pause = False
 
-    # One record is voided in place or dropped, and counted
+    # The lost record leaves a void in its place and is counted
     env.check_tap()
     await env.cycles(2000)
     counters = await env.counters()
@@ -687,10 +645,18 @@ async def test_double_bit_fifo(dut):
     head = await env.read(env_mod.REG_RING_HEAD)
     written = [env.ram.record(k) for k in range(head)]
     voided = [0 if r == lost else r for r in records]
-    removed = [r for r in records if r != lost]
-    assert written in (voided, removed), \
+    assert written == voided, \
         (f"ring holds {[rm.decode_record(r) for r in written]}, lost record "
          f"{rm.decode_record(lost)}")
+
+    # The next summary reports the loss
+    env.model.record_lost()
+    await send_scene(env, scene, 4, 1)
+    await env.drain()
+    summary = rm.decode_record(env.model.tap[-1][1])
+    assert summary["type"] == "summary" and summary["dropped"] == 1
+    env.check_tap()
+    await env.check_memory(lost={lost})
 
 
 async def table_error_case(dut, table):

@@ -260,6 +260,8 @@ async def test_sweep_then_ready(dut):
     assert low >= env.det_bands, f"tready rose after {low} cycles, before the sweep"
     assert not int(dut.o_bandmap_busy.value)
     assert not int(dut.o_mask_busy.value)
+    assert not int(dut.o_bandmap_refused.value), "band map refused out of reset"
+    assert not int(dut.o_table_err.value), "table error out of reset"
     for b in range(env.det_bands):
         err, value = await env.host("bandmap", 4 * b)
         assert not err and value == b, f"band map {b} reads {value:#x}"
