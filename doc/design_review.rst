@@ -26,20 +26,20 @@ test or run that covers the fix.
      - An owner write to the held address cancels the write-back.
        Write-back is off for the row accumulator, the accumulating pair and
        the event FIFO.
-     - PENDING
+     - test_single_bit_upsets (top), test_edac_ram write-back and cancel cases, test_single_flip_in_pair (statistics unit)
    * - 2
      - The last ring writes of a slot meet the first reads of the next slot
        on one single-port entry.
      - high
      - SLOT_CYCLES includes the scatter read-modify-write latency.
-     - PENDING
+     - test_window_statistics (builds small_up, odd, lanes3), test_blocks_and_window (statistics unit, with the one-access-per-RAM assertion), sequencer schedule test
    * - 3
      - Back-to-back beats and short bands make the next band read a row
        accumulator word before the previous band has written it.
      - high
      - Each bank is split in two RAMs, and sums still in the pipeline are
        forwarded.
-     - PENDING
+     - test_random_binning (ingest unit, back-to-back beats, PIXELS 16 and 20), test_host_end_to_end
    * - 4
      - A factorization run overwrote the inactive bank while it still held
        coefficients waiting for their swap.
@@ -52,32 +52,32 @@ test or run that covers the fix.
      - high
      - An issue pointer advances on issue and bursts never exceed the free
        space.
-     - PENDING
+     - test_full_output_ring, test_axi_random_backpressure (top), test_full_ring (writer unit)
    * - 6
      - A band-map commit emptied the ring while the previous line was still
        in its schedule.
      - high
      - The statistics side changes at cycle 0 of the first line under the new
        configuration, and entries carry an epoch.
-     - PENDING
+     - test_bandmap_change_midstream, test_stats_restart_midstream, test_commit_at_first_beat (top), test_restart_discards_block (statistics unit)
    * - 7
      - At LANES = 7 a slot's pixels span three words of a band, but the slot
        allowed two.
      - medium
      - Words per band are the largest over slots, and SLOT_CYCLES uses it.
-     - PENDING
+     - transposer unit tests at LANES 7, sequencer schedule test at LANES 7. No top-level build uses LANES 7
    * - 8
      - One shared table made a mask change restart the statistics, and a
        second commit could restore an old band map.
      - medium
      - Separate tables and commits, and a background copy after each swap.
-     - PENDING
+     - test_mask_change_keeps_statistics, test_table_busy_refusals (top), test_busy_mask and test_bandmap_refused (ingest unit)
    * - 9
      - In host-loaded mode the banks swapped back and forth every block.
      - medium
      - A pending flag per bank, cleared by the swap. Uploads are accepted as
        soon as the mode is selected.
-     - PENDING
+     - test_upload_while_pending, test_default_two_lines (top), test_host_upload_and_swap (coefficient unit)
    * - 10
      - A 64-bit accumulator cannot hold n S - s s\ :sup:`T` at the largest
        build.
@@ -89,7 +89,7 @@ test or run that covers the fix.
        records.
      - low
      - Two 137-bit codewords per FIFO word.
-     - PENDING
+     - test_double_bit_fifo (top), test_uncorrectable_word (writer unit)
    * - 12
      - A sudden change of background makes every pixel excluded, the window
        empties, and every later run fails on a zero pivot, so the detector
@@ -104,24 +104,24 @@ test or run that covers the fix.
      - high
      - The first write of an upload clears the inactive bank's pending and
        valid flags.
-     - PENDING
+     - test_upload_while_pending (top), test_second_upload_clears_pending (coefficient unit)
    * - 14
      - An uncorrectable FIFO record inside an issued burst leaves the burst
        one beat short until new records arrive.
      - medium
      - A void record takes its place and the loss is counted.
-     - PENDING
+     - test_double_bit_fifo (top), test_uncorrectable_word (writer unit)
    * - 15
      - Host writes during the background copy are overwritten, and a write
        between commit and swap changes a checked band map.
      - medium
      - A table is busy from its commit until the copy ends, and writes and
        commits are refused while busy.
-     - PENDING
+     - test_table_busy_refusals, test_commit_at_first_beat (top), test_busy_mask (ingest unit)
    * - 16
      - With PIXELS/4 not a power of two the top address bit does not split a
        band in half, and a tail write meets a head read.
      - high
      - The split is at half the words in use, with a RAM per word where half
        a band is shorter than the write pipeline.
-     - PENDING
+     - test_random_binning (ingest unit, PIXELS 20, 36 and 1028), test_window_statistics on build odd (PIXELS 20)
