@@ -5,7 +5,9 @@
 """Run the mutant table. A mutant is killed when its test fails on a copy of
 the tree that carries the one-line fault. A copy that does not build, a line
 that no longer holds its old text, and a time-out are reported and fail the
-run, because none of them is a kill.
+run, because none of them is a kill. A survivor listed in equivalent.tsv
+passes only when eqy proves the mutated unit equal to the original for every
+parameter set given there.
 """
 
 import argparse
@@ -20,6 +22,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "mutants" / "mutants.tsv"
 WAIVERS = ROOT / "mutants" / "waivers.tsv"
+EQUIVALENT = ROOT / "mutants" / "equivalent.tsv"
 WORK = ROOT / "build" / "mutants"
 COPY_ITEMS = ["rtl", "dv", "tools", "mutants", "lint", "syn", "formal", "Makefile"]
 
@@ -47,11 +50,44 @@ def make_copy(row):
     lines = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].split("//")[0].strip() != row["old"]:
-        return None
+        # the line moved: take the one line that still holds the old text
+        places = [i for i, text in enumerate(lines)
+                  if text.split("//")[0].strip() == row["old"]]
+        if len(places) != 1:
+            return None
+        index = places[0]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
     return dest
+
+
+EQY_SIDE = """[{side}]
+read_slang -D SYNTHESIS {params} {files} --top {top}
+prep -top {top}
+memory_map
+flatten
+"""
+
+
+def prove_equivalent(row, dest, proof, jobs):
+    """Run eqy on the original and the mutated unit, once per parameter set."""
+    for index, params in enumerate(proof["params"].split(";")):
+        words = " ".join(f"-G {p}" for p in params.split())
+        gold = " ".join(str(ROOT / f) for f in proof["files"].split())
+        gate = " ".join(str(dest / f) for f in proof["files"].split())
+        config = dest / f"eqy_{index}.eqy"
+        config.write_text(
+            EQY_SIDE.format(side="gold", params=words, files=gold, top=proof["top"])
+            + "\n"
+            + EQY_SIDE.format(side="gate", params=words, files=gate, top=proof["top"])
+            + "\n[strategy sat]\nuse sat\ndepth 5\n")
+        result = subprocess.run(["eqy", "-f", "-j", str(jobs), "-d",
+                                 str(dest / f"eqy_{index}"), str(config)],
+                                capture_output=True, text=True)
+        if result.returncode != 0:
+            return False
+    return True
 
 
 def run_one(row, timeout):
@@ -88,6 +124,7 @@ def main():
         print("mutants: no rows selected")
         sys.exit(1)
     waived = {w["id"]: w["reason"] for w in load(WAIVERS)}
+    proofs = {p["id"]: p for p in load(EQUIVALENT)}
     if len(waived) > 2:
         sys.exit("mutants: more than two waivers")
 
@@ -99,9 +136,15 @@ def main():
             results.append(future.result())
 
     results.sort(key=lambda item: item[0]["id"])
+    for index, (row, verdict, log) in enumerate(results):
+        if verdict == "survived" and row["id"] in proofs:
+            proved = prove_equivalent(row, WORK / row["id"], proofs[row["id"]],
+                                      args.jobs)
+            results[index] = (row, "equivalent" if proved else "survived", log)
     failed = 0
     for row, verdict, log in results:
-        ok = verdict == "killed" or (verdict == "survived" and row["id"] in waived)
+        ok = verdict in ("killed", "equivalent") or (
+            verdict == "survived" and row["id"] in waived)
         note = f" (waived: {waived[row['id']]})" if row["id"] in waived else ""
         print(f"{row['id']} {row['unit']:<10} {row['file']}:{row['line']} "
               f"{verdict}{note}")
