@@ -29,3 +29,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/ino_rxd_top.sv" -match "*'cfg_min_c
 // record former (the summary record carries it)
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/ino_rxd_top.sv" -match "*'err_corr'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/ino_rxd_top.sv" -match "*'line_flags'*"
+
+// Read through the package import in ino_ram_sp, which Verilator does not
+// count as a use of the package parameter
+lint_off -rule UNUSEDPARAM -file "*/rtl/prim/ino_ram_pkg.sv" -match "*'RAM_FLOP_MAX_BITS'*"

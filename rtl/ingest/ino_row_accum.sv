@@ -215,8 +215,8 @@ module ino_row_accum
         .DATA_W    (ROW_W),
         .MEM       (MEM_ROWACC),
         .INST      (r),
-        .WRITE_BACK(1'b0),
-        .SWEEP     (1'b0),
+        .WRITE_BACK(0),
+        .SWEEP     (0),
         .SPLIT     (1)
     ) u_edac (
         .i_clk      (i_clk),

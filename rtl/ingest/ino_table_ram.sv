@@ -94,7 +94,6 @@ module ino_table_ram
   logic      [         AW-1:0] cp_addr_p1_r;
   logic      [         AW-1:0] cp_addr_p2_r;
   logic                        cp_wr_v_r;
-  logic      [         AW-1:0] cp_wr_addr_r;
   logic      [     DATA_W-1:0] cp_wr_data_r;
   logic      [      CNT_W-1:0] cp_wr_count_r;
   logic                        cp_done;
@@ -282,8 +281,8 @@ module ino_table_ram
         .DATA_W    (DATA_W),
         .MEM       (MEM),
         .INST      (j),
-        .WRITE_BACK(1'b1),
-        .SWEEP     (1'b1),
+        .WRITE_BACK(1),
+        .SWEEP     (1),
         .SPLIT     (1)
     ) u_edac (
         .i_clk      (i_clk),
@@ -407,7 +406,6 @@ module ino_table_ram
   end
 
   always_ff @(posedge i_clk) begin
-    cp_wr_addr_r <= cp_addr_p2_r;
     cp_wr_data_r <= ram_rdata[active_q];
   end
 

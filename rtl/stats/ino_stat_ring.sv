@@ -253,7 +253,6 @@ module ino_stat_ring
   // Scatter access
   // ==========================================================================
   logic [    ENTRY_W-1:0]              scat_rd_entry;
-  logic [    ENTRY_W-1:0]              scat_wr_entry;
   logic [EDAC_RD_LAT-1:0][ENTRY_W-1:0] scat_rd_entry_d;
 
   logic [ENTRIES-1:0] first_hot_nxt;
@@ -282,7 +281,6 @@ module ino_stat_ring
 
   always_comb begin
     scat_rd_entry = i_scat_rd_sel ? pair_r.second : pair_r.first;
-    scat_wr_entry = i_scat_wr_sel ? pair_r.second : pair_r.first;
     for (int e = 0; e < ENTRIES; e++) begin
       scat_rd_hit[e] = i_scat_rd && (i_scat_rd_sel ? second_hot_r[e] : first_hot_r[e]);
       scat_wr_hit[e] = i_scat_wr && (i_scat_wr_sel ? second_hot_r[e] : first_hot_r[e]);
