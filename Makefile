@@ -27,11 +27,22 @@ gflags = $(foreach p,$(BUILD_$(1)),-G $(p))
 vflags = $(foreach p,$(BUILD_$(1)),-G$(p))
 
 .PHONY: all ci lint lint-verilator lint-slang test test-model test-units \
-        test-top elab mutants compile-check formal synth clean
+        test-top elab mutants compile-check formal synth coverage clean
 
 all: ci
 
-ci: lint test elab mutants
+# Two phases: the checks and tests side by side, then mutants and coverage
+CI_PHASE1 := lint elab formal test
+CI_PHASE2 := mutants coverage
+
+ci:
+	@echo "=== ci: $(CI_PHASE1)"
+	@$(MAKE) --no-print-directory -j$(NPROC) $(CI_PHASE1) || { \
+	  echo "ci: $(CI_PHASE1) failed"; exit 1; }
+	@echo "=== ci: $(CI_PHASE2)"
+	@$(MAKE) --no-print-directory -j2 $(CI_PHASE2) || { \
+	  echo "ci: $(CI_PHASE2) failed"; exit 1; }
+	@echo "ci: $(words $(CI_PHASE1) $(CI_PHASE2)) passed, 0 failed"
 
 # ============================================================================
 # Lint
@@ -66,8 +77,9 @@ elab-%:
 # Tests
 # ============================================================================
 include $(ROOT)/dv/tests.mk
+include $(ROOT)/dv/cov/coverage.mk
 
-test: test-model test-units test-top
+test: test-model test-units test-top test-top-default
 
 test-model:
 	cd $(ROOT)/dv/model && python3 -m pytest -q -p no:cacheprovider test_model.py

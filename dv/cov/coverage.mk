@@ -1,0 +1,222 @@
+# ============================================================================
+# coverage.mk : line and branch coverage of the cocotb suites on Verilator
+# ============================================================================
+# make -f dv/cov/coverage.mk coverage, or include it from the Makefile
+
+COV_ROOT      := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+COV_DIR       := $(COV_ROOT)/dv/cov
+COV_BUILD     := $(COV_ROOT)/build/cov
+COV_RUNNER    := $(COV_DIR)/run-verilator.sh
+COV_REPORT    := $(COV_DIR)/cov_report.py
+COV_EXCLUDE   := $(COV_DIR)/exclusions.txt
+COV_THRESHOLD ?= 90
+COV_UNIT      := $(COV_ROOT)/dv/unit
+
+# Builds side by side, and compile jobs of one build
+COV_JOBS ?= $(shell nproc)
+export VERILATOR_JOBS ?= 2
+
+# ============================================================================
+# Runs
+# ============================================================================
+# One entry per build, each a word list of runner options. The entries
+# follow the top-level and unit runners, keeping the small builds.
+
+# Top level (run_top.sh)
+TOP_KNOWN = $(COV_ROOT)/dv/tests/known_issues.txt
+TOP_OPTS  = -t ino_rxd_tb -f $(COV_ROOT)/dv/tb/tb.f -k $(TOP_KNOWN) \
+            -p $(COV_ROOT)/dv/tests:$(COV_ROOT)/dv/model
+top_build = $(TOP_OPTS) -G PIXELS=$(1) -G IN_BANDS=$(2) -G DET_BANDS=$(3) \
+            -G LANES=$(4) -G BLOCK_LINES=$(5) -G WINDOW_BLOCKS=$(6) -G FIFO_WORDS=$(7)
+top_env   = INO_BUILD=$(1),$(2),$(3),$(4),$(5),$(6),$(7)
+
+RUN_top_odd      = $(call top_build,20,13,12,3,3,3,256) -m test_top \
+                   -e 'test_(host_end_to_end|window_statistics|double_bit_transposer|ram_inventory)$$'
+RUN_top_lanes3   = $(call top_build,24,16,8,3,2,2,256) -m test_top \
+                   -e 'test_(host_end_to_end|window_statistics|ram_inventory)$$'
+RUN_top_lanes8   = $(call top_build,32,16,8,8,2,2,256) -m test_top$(comma)test_review \
+                   -e 'test_(host_end_to_end|no_statistics|double_bit_w_bank|ram_inventory|axi_random_backpressure)$$'
+RUN_top_lanes1   = $(call top_build,16,8,8,1,2,2,256) -m test_top \
+                   -e 'test_(host_end_to_end|no_statistics|ram_inventory)$$'
+RUN_top_ring_f16 = $(call top_build,32,8,8,4,2,2,16) -m test_top -e 'test_full_output_ring'
+ENV_top_odd      = $(call top_env,20,13,12,3,3,3,256)
+ENV_top_lanes3   = $(call top_env,24,16,8,3,2,2,256)
+ENV_top_lanes8   = $(call top_env,32,16,8,8,2,2,256)
+ENV_top_lanes1   = $(call top_env,16,8,8,1,2,2,256)
+ENV_top_ring_f16 = $(call top_env,32,8,8,4,2,2,16)
+
+# The small build carries most tests. They run one per process on one
+# shared compile, taken from the test files so that new tests join.
+comma      := ,
+top_tests   = $(shell sed -nE 's/^async def (test_[a-z0-9_]+).*/\1/p' $(COV_ROOT)/dv/tests/$(1).py)
+SMALL_TOP    := $(filter-out test_full_output_ring,$(call top_tests,test_top))
+SMALL_REVIEW := $(filter-out test_axi_random_backpressure,$(call top_tests,test_review))
+SMALL_RUNS   := $(addprefix top_small.test_top.,$(SMALL_TOP)) \
+                $(addprefix top_small.test_review.,$(SMALL_REVIEW))
+RUN_top_small_compile = $(call top_build,16,12,8,2,2,2,256) -m test_top
+$(foreach r,$(SMALL_RUNS),$(eval RUN_$(r) = $(call top_build,16,12,8,2,2,2,256) \
+  -m $(word 2,$(subst ., ,$(r))) \
+  -e '$(word 2,$(subst ., ,$(r)))\.$(word 3,$(subst ., ,$(r)))$$$$'))
+$(foreach r,$(SMALL_RUNS),$(eval ENV_$(r) = $(call top_env,16,12,8,2,2,2,256) \
+  VERILATOR_OBJ=$(COV_BUILD)/top_small/obj))
+$(foreach r,$(SMALL_RUNS),$(eval $(COV_BUILD)/$(r)/status: $(COV_BUILD)/top_small/compiled))
+
+COV_TOP_RUNS := $(SMALL_RUNS) top_odd top_lanes3 top_lanes8 top_lanes1 top_ring_f16
+
+# Primitives (run_prim.sh)
+PRIM = $(COV_UNIT)/prim
+SECDED_WIDTHS := 4 10 32 68 76 96 128 192 256
+MUL_SHAPES    := 25_25_1 25_25_0 16_16_1 16_16_0 16_25_1
+
+$(foreach w,$(SECDED_WIDTHS),$(eval RUN_prim_secded_$(w) = \
+  -t tb_secded -f $(PRIM)/secded.f -m test_secded -p $(PRIM) -G DATA_W=$(w)))
+$(foreach s,$(MUL_SHAPES),$(eval RUN_prim_mul_$(s) = \
+  -t ino_mul -f $(PRIM)/mul.f -m test_mul -p $(PRIM) \
+  $(addprefix -G ,A_W=$(word 1,$(subst _, ,$(s))) B_W=$(word 2,$(subst _, ,$(s))) \
+  SIGNED=$(word 3,$(subst _, ,$(s))))))
+
+EDAC = -t ino_edac_ram -f $(PRIM)/edac_ram.f -m test_edac_ram -p $(PRIM)
+RUN_prim_edac_sweep        = $(EDAC) -G WORDS=64 -G DATA_W=32 -G WRITE_BACK=1 \
+                             -G SWEEP=1 -G INST=5
+RUN_prim_edac_no_writeback = $(EDAC) -G WORDS=64 -G DATA_W=32 -G WRITE_BACK=0 \
+                             -G SWEEP=0 -G INST=2
+RUN_prim_edac_split        = $(EDAC) -G WORDS=32 -G DATA_W=256 -G WRITE_BACK=1 \
+                             -G SWEEP=1 -G SPLIT=2
+RUN_prim_edac_ring_word    = $(EDAC) -G WORDS=40 -G DATA_W=192 -G WRITE_BACK=1 -G SWEEP=1
+RUN_prim_edac_macros       = -t ino_edac_ram -f $(PRIM)/edac_ram_macros.f \
+                             -m test_edac_ram -p $(PRIM) -D SYNTHESIS -G WORDS=536 \
+                             -G DATA_W=192 -G SWEEP=0 -e clean_latency
+RAM_SHAPES    := 536_201 256_84 4160_39 64_39
+ram_shape      = -G WORDS=$(word 1,$(subst _, ,$(1))) -G WIDTH=$(word 2,$(subst _, ,$(1)))
+$(foreach s,$(RAM_SHAPES),$(eval RUN_prim_ram_$(s) = -t ino_ram_sp -f $(PRIM)/ram_sp.f \
+  -m test_ram_sp -p $(PRIM) $(call ram_shape,$(s))))
+$(foreach s,$(RAM_SHAPES),$(eval RUN_prim_ram_$(s)_macros = -t ino_ram_sp \
+  -f $(PRIM)/ram_sp_macros.f -m test_ram_sp -p $(PRIM) -D SYNTHESIS $(call ram_shape,$(s))))
+RUN_prim_tmr_reg           = -t ino_tmr_reg -f $(PRIM)/tmr_reg.f -m test_tmr_reg -p $(PRIM) \
+                             -G WIDTH=12 -G RESET_VALUE=2741
+RUN_prim_error_log         = -t ino_error_log -f $(PRIM)/error_log.f -m test_error_log \
+                             -p $(PRIM) -G N_SRC=12
+
+COV_PRIM_RUNS := $(addprefix prim_secded_,$(SECDED_WIDTHS)) \
+                 $(addprefix prim_mul_,$(MUL_SHAPES)) \
+                 prim_edac_sweep prim_edac_no_writeback prim_edac_split \
+                 prim_edac_ring_word prim_edac_macros $(addprefix prim_ram_,$(RAM_SHAPES)) \
+                 $(addsuffix _macros,$(addprefix prim_ram_,$(RAM_SHAPES))) \
+                 prim_tmr_reg prim_error_log
+
+# Coefficient bank (run_coef.sh)
+$(foreach d,8 12 64,$(eval RUN_coef_d$(d) = -t ino_coef_bank \
+  -f $(COV_UNIT)/coef/coef.f -m test_coef_bank -p $(COV_UNIT)/coef -G DET_BANDS=$(d)))
+COV_COEF_RUNS := coef_d8 coef_d12 coef_d64
+
+# Ingest (ingest/run.sh), PIXELS_IN_BANDS_DET_BANDS
+INGEST_BUILDS := 16_24_8 20_40_12 36_16_8
+$(foreach b,$(INGEST_BUILDS),$(eval RUN_ingest_$(b) = -t ino_ingest \
+  -f $(COV_DIR)/ingest.f -m test_ingest -p $(COV_UNIT)/ingest \
+  $(addprefix -G ,PIXELS=$(word 1,$(subst _, ,$(b))) IN_BANDS=$(word 2,$(subst _, ,$(b))) \
+  DET_BANDS=$(word 3,$(subst _, ,$(b))))))
+COV_INGEST_RUNS := $(addprefix ingest_,$(INGEST_BUILDS))
+
+# Record former (run_record.sh), PIXELS_DET_BANDS_LANES
+RECORD_BUILDS := 16_8_4 20_12_3 16_8_1 24_8_8 36_16_5
+RUN_record_fp32_conv = -t ino_fp32_conv -f $(COV_UNIT)/record/record.f \
+                       -m test_fp32_conv -p $(COV_UNIT)/record
+$(foreach b,$(RECORD_BUILDS),$(eval RUN_record_$(b) = -t ino_record_former \
+  -f $(COV_UNIT)/record/record.f -m test_record_former -p $(COV_UNIT)/record \
+  $(addprefix -G ,PIXELS=$(word 1,$(subst _, ,$(b))) DET_BANDS=$(word 2,$(subst _, ,$(b))) \
+  LANES=$(word 3,$(subst _, ,$(b))))))
+COV_RECORD_RUNS := record_fp32_conv $(addprefix record_,$(RECORD_BUILDS))
+
+# Score engine (score/run.sh), DET_BANDS_LANES_PIXELS
+SCORE_BUILDS := 8_1_16 8_4_16 12_3_16 16_8_20
+$(foreach b,$(SCORE_BUILDS),$(eval RUN_score_$(b) = -t ino_score_engine \
+  -f $(COV_UNIT)/score/score.f -m test_score_engine -p $(COV_UNIT)/score \
+  $(addprefix -G ,DET_BANDS=$(word 1,$(subst _, ,$(b))) LANES=$(word 2,$(subst _, ,$(b))) \
+  PIXELS=$(word 3,$(subst _, ,$(b))))))
+$(foreach b,$(SCORE_BUILDS),$(eval ENV_score_$(b) = \
+  SCORE_DET_BANDS=$(word 1,$(subst _, ,$(b))) SCORE_LANES=$(word 2,$(subst _, ,$(b))) \
+  SCORE_PIXELS=$(word 3,$(subst _, ,$(b)))))
+COV_SCORE_RUNS := $(addprefix score_,$(SCORE_BUILDS))
+
+# Sequencer (seq/run.sh), PIXELS_DET_BANDS_LANES_BLOCK_LINES
+SEQ_BUILDS := 16_8_4_2 20_12_3_3 36_8_7_5 16_8_1_16
+$(foreach b,$(SEQ_BUILDS),$(eval RUN_seq_$(b) = -t ino_sequencer_tb \
+  -f $(COV_DIR)/seq.f -m test_sequencer -p $(COV_UNIT)/seq \
+  $(addprefix -G ,PIXELS=$(word 1,$(subst _, ,$(b))) DET_BANDS=$(word 2,$(subst _, ,$(b))) \
+  LANES=$(word 3,$(subst _, ,$(b))) BLOCK_LINES=$(word 4,$(subst _, ,$(b))))))
+COV_SEQ_RUNS := $(addprefix seq_,$(SEQ_BUILDS))
+
+# Scatter and ring (stats/run.sh), PIXELS_DET_BANDS_LANES_BLOCK_LINES_WINDOW_BLOCKS
+STATS_BUILDS := 16_8_1_2_2 20_8_3_2_3 32_24_7_3_2 24_24_8_2_4
+stats_word = $(word $(2),$(subst _, ,$(1)))
+$(foreach b,$(STATS_BUILDS),$(eval RUN_stats_$(b) = -t tb_stats \
+  -f $(COV_DIR)/stats.f -m test_stats -p $(COV_UNIT)/stats \
+  $(addprefix -G ,PIXELS=$(call stats_word,$(b),1) DET_BANDS=$(call stats_word,$(b),2) \
+  LANES=$(call stats_word,$(b),3) BLOCK_LINES=$(call stats_word,$(b),4) \
+  WINDOW_BLOCKS=$(call stats_word,$(b),5))))
+$(foreach b,$(STATS_BUILDS),$(eval ENV_stats_$(b) = \
+  PIXELS=$(call stats_word,$(b),1) DET_BANDS=$(call stats_word,$(b),2) \
+  LANES=$(call stats_word,$(b),3) BLOCK_LINES=$(call stats_word,$(b),4) \
+  WINDOW_BLOCKS=$(call stats_word,$(b),5)))
+COV_STATS_RUNS := $(addprefix stats_,$(STATS_BUILDS))
+
+# Transposer (transposer/run.sh), PIXELS_DET_BANDS_LANES
+TRANSPOSER_BUILDS := 16_8_1 20_12_1 20_8_2 36_12_3 16_8_4 20_12_5 36_8_7 20_8_8
+$(foreach b,$(TRANSPOSER_BUILDS),$(eval RUN_transposer_$(b) = -t ino_transposer_tb \
+  -f $(COV_DIR)/transposer.f -m test_transposer \
+  -p $(COV_UNIT)/transposer:$(COV_UNIT)/seq \
+  $(addprefix -G ,PIXELS=$(word 1,$(subst _, ,$(b))) DET_BANDS=$(word 2,$(subst _, ,$(b))) \
+  LANES=$(word 3,$(subst _, ,$(b))))))
+COV_TRANSPOSER_RUNS := $(addprefix transposer_,$(TRANSPOSER_BUILDS))
+
+# Register file and event writer, at their bench defaults
+RUN_regs   = -t tb_ino_regs -f $(COV_UNIT)/regs/tb.f -m test_regs -p $(COV_UNIT)/regs
+RUN_writer = -t tb_ino_event_writer -f $(COV_UNIT)/writer/tb.f -m test_event_writer \
+             -p $(COV_UNIT)/writer
+
+COV_UNIT_RUNS := $(COV_PRIM_RUNS) $(COV_COEF_RUNS) $(COV_INGEST_RUNS) \
+                 $(COV_RECORD_RUNS) $(COV_SCORE_RUNS) $(COV_SEQ_RUNS) \
+                 $(COV_STATS_RUNS) $(COV_TRANSPOSER_RUNS) regs writer
+COV_RUNS      := $(COV_TOP_RUNS) $(COV_UNIT_RUNS)
+
+# ============================================================================
+# Rules
+# ============================================================================
+.PHONY: coverage coverage-runs coverage-report coverage-clean cov-force
+
+coverage:
+	@$(MAKE) -f $(COV_DIR)/coverage.mk --no-print-directory -j$(COV_JOBS) coverage-runs
+	@$(MAKE) -f $(COV_DIR)/coverage.mk --no-print-directory coverage-report
+
+coverage-runs: $(foreach r,$(COV_RUNS),$(COV_BUILD)/$(r)/status)
+
+# Builds run every time, because the RTL and the tests change beneath them.
+# Verilator skips the compile of an unchanged build. A failed build records
+# its status and leaves the report to fail, so every build still counts.
+$(COV_BUILD)/%/status: cov-force
+	@mkdir -p $(COV_BUILD)/$*
+	@echo "coverage: $*"
+	@cd $(COV_ROOT) && status=0; \
+	  $(ENV_$*) $(COV_RUNNER) -b $(COV_BUILD)/$* $(RUN_$*) \
+	    > $(COV_BUILD)/$*.log 2>&1 || status=$$?; \
+	  echo $$status > $@; \
+	  grep -E '^run-verilator: ([0-9]+ passed|FAIL|compile|no |simulator)' \
+	    $(COV_BUILD)/$*.log | sed 's/^/  $*: /'
+
+# Compile without running, for the runs that share the build
+$(COV_BUILD)/%/compiled: cov-force
+	@mkdir -p $(COV_BUILD)/$*
+	@echo "coverage: compile $*"
+	@cd $(COV_ROOT) && VERILATOR_COMPILE_ONLY=1 VERILATOR_OBJ=$(COV_BUILD)/$*/obj \
+	  $(COV_RUNNER) -b $(COV_BUILD)/$* $(RUN_$*_compile) > $(COV_BUILD)/$*.log 2>&1 \
+	  || echo "  $*: compile failed, see $*.log"
+	@touch $@
+
+coverage-report:
+	@python3 $(COV_REPORT) --root $(COV_ROOT) --build $(COV_BUILD) \
+	  --exclusions $(COV_EXCLUDE) --threshold $(COV_THRESHOLD) $(COV_RUNS)
+
+coverage-clean:
+	rm -rf $(COV_BUILD)
+
+cov-force:

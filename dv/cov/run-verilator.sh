@@ -1,0 +1,136 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run-verilator.sh : one cocotb regression on Verilator with coverage
+# ============================================================================
+# Usage: run-verilator.sh -b BUILD_DIR -t TOPLEVEL -f FILELIST -m TEST_MODULES
+#                         [-p PYTHONPATH] [-G NAME=VALUE]... [-D MACRO]...
+#                         [-s SEED] [-e TESTCASE_FILTER] [-k KNOWN_ISSUES]
+# Writes BUILD_DIR/coverage.dat. Fails unless the results file exists, ran
+# at least one test and records no failure or error. A failure of a test
+# named in the known-issues file is reported and does not fail the run.
+set -euo pipefail
+
+here="$(cd "$(dirname "$0")" && pwd)"
+root="$(cd "$here/../.." && pwd)"
+
+build=""; top=""; flist=""; modules=""; pypath=""; seed="1"; filter=""; known=""
+params=(); defines=()
+while getopts "b:t:f:m:p:G:D:s:e:k:" opt; do
+  case "$opt" in
+    b) build="$OPTARG" ;;
+    t) top="$OPTARG" ;;
+    f) flist="$OPTARG" ;;
+    m) modules="$OPTARG" ;;
+    p) pypath="$OPTARG" ;;
+    G) params+=("-G$OPTARG") ;;
+    D) defines+=("-D$OPTARG") ;;
+    s) seed="$OPTARG" ;;
+    e) filter="$OPTARG" ;;
+    k) known="$OPTARG" ;;
+    *) echo "run-verilator: bad option" >&2; exit 2 ;;
+  esac
+done
+[[ -n "$build" && -n "$top" && -n "$flist" && -n "$modules" ]] || {
+  echo "run-verilator: -b, -t, -f and -m are required" >&2; exit 2; }
+
+mkdir -p "$build"
+build="$(cd "$build" && pwd)"
+flist="$(cd "$(dirname "$flist")" && pwd)/$(basename "$flist")"
+results="$build/results.xml"
+coverage="$build/coverage.dat"
+rm -f "$results" "$coverage"
+
+# File lists of the unit benches name the repository as ${INO_ROOT}
+export INO_ROOT="${INO_ROOT:-$root}"
+
+# ============================================================================
+# Compile
+# ============================================================================
+# C++ is built at -O1 to keep the large builds short to compile. The jobs of
+# one build are capped so that several builds can share the machine. Runs of
+# one build with different test filters can share a compile folder
+# (VERILATOR_OBJ), and the lock lets the first of them compile it.
+jobs="${VERILATOR_JOBS:-2}"
+opt="${VERILATOR_OPT:--O1}"
+libdir="$(python3 -m cocotb_tools.config --lib-dir)"
+main_cpp="$(python3 -m cocotb_tools.config --share)/lib/verilator/verilator.cpp"
+obj="${VERILATOR_OBJ:-$build/obj}"
+mkdir -p "$obj"
+
+status=0
+flock "$obj/.lock" verilator --cc --exe --build -j "$jobs" --vpi --public-flat-rw \
+  --prefix Vtop -o Vtop -Mdir "$obj" --top-module "$top" \
+  --timescale 1ns/1ps --timing --assert \
+  --coverage-line --coverage-user --no-coverage-toggle \
+  -Wno-fatal -Wno-lint -Wno-style \
+  -F "$flist" "${params[@]}" "${defines[@]}" \
+  -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=-O0 OPT_GLOBAL=$opt" \
+  -LDFLAGS "-Wl,-rpath,$libdir -L$libdir -lcocotbvpi_verilator" \
+  "$main_cpp" > "$build/compile.log" 2>&1 || status=$?
+if [[ $status -ne 0 ]]; then
+  tail -n 40 "$build/compile.log"
+  echo "run-verilator: compile failed (status $status)"
+  echo "run-verilator: 0 passed, 1 failed"
+  exit 1
+fi
+[[ "${VERILATOR_COMPILE_ONLY:-0}" == 1 ]] && exit 0
+
+# ============================================================================
+# Simulate
+# ============================================================================
+export COCOTB_TEST_MODULES="$modules"
+export COCOTB_TOPLEVEL="$top"
+export COCOTB_RESULTS_FILE="$results"
+export COCOTB_RANDOM_SEED="$seed"
+export PYGPI_PYTHON_BIN="$(command -v python3)"
+export GPI_USERS="$(cocotb-config --libpython);$(python3 -m cocotb_tools.config --pygpi-entry-point)"
+# Relative entries are taken from the calling folder
+abs_path=""
+IFS=: read -r -a entries <<< "$pypath"
+for entry in "${entries[@]}"; do
+  [[ -z "$entry" ]] && continue
+  [[ "$entry" == /* ]] || entry="$PWD/$entry"
+  abs_path="${abs_path:+$abs_path:}$entry"
+done
+export PYTHONPATH="${abs_path}${PYTHONPATH:+:$PYTHONPATH}"
+[[ -n "$filter" ]] && export COCOTB_TEST_FILTER="$filter"
+
+cd "$build"
+"$obj/Vtop" +verilator+seed+"$seed" +verilator+coverage+file+"$coverage" \
+  > "$build/sim.log" 2>&1 || status=$?
+tail -n 40 "$build/sim.log"
+
+python3 - "$results" "$status" "$coverage" "$known" <<'PY'
+import os
+import sys
+import xml.etree.ElementTree as ET
+path, status, coverage, known_path = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+known = {}
+if known_path:
+    with open(known_path) as handle:
+        for line in handle:
+            words = line.split(None, 1)
+            if words and not words[0].startswith("#"):
+                known[words[0]] = words[1].strip() if len(words) > 1 else ""
+try:
+    root = ET.parse(path).getroot()
+except (OSError, ET.ParseError) as exc:
+    print(f"run-verilator: no results file ({exc})")
+    sys.exit(1)
+cases = list(root.iter("testcase"))
+failing = [c for c in cases if c.find("failure") is not None or c.find("error") is not None]
+name = lambda c: f"{c.get('classname')}.{c.get('name')}"
+bad = [c for c in failing if name(c) not in known]
+for case in failing:
+    if name(case) in known:
+        print(f"run-verilator: known issue {name(case)}: {known[name(case)]}")
+    else:
+        print(f"run-verilator: FAIL {name(case)}")
+print(f"run-verilator: {len(cases) - len(failing)} passed, {len(bad)} failed"
+      + (f", {len(failing) - len(bad)} known issues" if len(failing) > len(bad) else ""))
+if status != 0:
+    print(f"run-verilator: simulator exit status {status}")
+if not os.path.exists(coverage):
+    print("run-verilator: no coverage file")
+sys.exit(1 if (not cases or bad or status != 0 or not os.path.exists(coverage)) else 0)
+PY
