@@ -19,7 +19,7 @@ UNIT_RUN_regs       := INO_ROOT=$(ROOT) $(SIM_COCOTB) -b $(BUILD)/regs/sim \
                        -t tb_ino_regs -f dv/unit/regs/tb.f \
                        -m test_regs -p $(ROOT)/dv/unit/regs
 
-.PHONY: test-units test-top $(addprefix test-,$(UNITS))
+.PHONY: test-units test-top test-top-default $(addprefix test-,$(UNITS))
 
 test-units: $(addprefix test-,$(UNITS))
 
@@ -30,4 +30,7 @@ $(addprefix test-,$(UNITS)): test-%:
 	  exit $$status
 
 test-top:
-	@cd $(ROOT) && BUILD_DIR=$(BUILD)/top dv/tests/run_top.sh
+	@cd $(ROOT) && BUILD_DIR=$(BUILD)/top dv/tests/run_top.sh -j 6
+
+test-top-default:
+	@cd $(ROOT) && BUILD_DIR=$(BUILD)/top dv/tests/run_top.sh default
