@@ -8,31 +8,7 @@ set -uo pipefail
 here="$(cd "$(dirname "$0")" && pwd)"
 root="$(cd "$here/../../.." && pwd)"
 build="${1:-$root/build/prim}"
-runner="$root/tools/run-cocotb.sh"
-passed=0
-failed=0
-
-# run NAME TOP FILELIST MODULE [runner options]
-run() {
-  local name="$1" top="$2" flist="$3" module="$4"
-  shift 4
-  local log="$build/$name.log"
-  mkdir -p "$build"
-  "$runner" -b "$build/$name" -t "$top" -f "$here/$flist" -m "$module" -p "$here" "$@" \
-    > "$log" 2>&1
-  local line
-  line="$(grep -E '^run-cocotb: [0-9]+ passed' "$log" | tail -n 1)"
-  local p f
-  p="$(sed -E 's/^run-cocotb: ([0-9]+) passed, ([0-9]+) failed/\1/' <<< "$line")"
-  f="$(sed -E 's/^run-cocotb: ([0-9]+) passed, ([0-9]+) failed/\2/' <<< "$line")"
-  if [[ -z "$line" ]]; then
-    p=0
-    f=1
-  fi
-  passed=$((passed + p))
-  failed=$((failed + f))
-  printf '%-24s %3d passed, %3d failed\n' "$name" "$p" "$f"
-}
+source "$here/../run_lib.sh"
 
 # SECDED codec
 for width in 4 10 32 68 76 96 128 192 256; do
@@ -68,5 +44,4 @@ done
 run error_log_12 ino_error_log error_log.f test_error_log -G N_SRC=12
 run error_log_40 ino_error_log error_log.f test_error_log -G N_SRC=40
 
-echo "$passed passed, $failed failed"
-[[ $failed -eq 0 && $passed -gt 0 ]]
+finish
