@@ -41,6 +41,26 @@ and sequencer state are triplicated.
   banks and the tables, per-memory error counters and a 16-entry error log.
 * AXI4-Lite register file, C header in `sw/ino_rxd_regs.h`.
 
+## Record timing
+
+The record of pixel p of a line leaves the core on the record tap at
+
+    T_rec(p) = REC_BASE + SLOT_CYCLES x floor(p / LANES) + (p mod LANES)
+
+cycles after the cycle of the line's last beat, and the line summary at
+T_SUM = REC_BASE + SLOT_CYCLES x (ceil(PIXELS / LANES) - 1) + LANES + 2.
+Both depend on build parameters only. Data, reconfiguration, corrections,
+scrubs and the event writer never move them. The registers SLOT_CYCLES,
+REC_BASE and LINE_MIN read back the values of the build.
+
+| Build (PIXELS / IN_BANDS / DET_BANDS / LANES) | SLOT_CYCLES | REC_BASE | LINE_MIN |
+|---|---|---|---|
+| default (1024 / 256 / 64 / 4) | 541 | 1,642 | 140,141 |
+| small (16 / 16 / 8 / 4) | 18 | 71 | 4,842 |
+| odd (20 / 13 / 12 / 3) | 34 | 115 | 5,920 |
+| min (16 / 8 / 8 / 1) | 18 | 71 | 4,842 |
+| max (2048 / 256 / 64 / 8) | 541 | 1,642 | 140,145 |
+
 ## Documents
 
 * `doc/specification.rst`: design, schedule, formats, memories, errors.
