@@ -64,6 +64,12 @@ LINE_MIN            max(SCHED_CYCLES, FACTOR_CYCLES)                         140
 T_SUM               REC_BASE + SC x (SLOTS - 1) + LANES + 2                  139,603
 =================== ======================================================== ===========
 
+The lane count is sized with the throughput inequality for parallel
+processing-element groups of "Scalable VLSI Architecture for Variable Block
+Size Integer Motion Estimation in H.264/AVC", section 5.2: LANES must be at
+least PIXELS x SC / 177,667, the line period in cycles. At the default build
+that is 3.12, so 4 lanes are used.
+
 WPB is 1 for LANES of 1, 2 and 4, 2 for 3, 5, 6 and 8, and 3 for 7. The
 three terms of SC are the score lane (transform, norm and four cycles of
 slack), the scatter read-modify-write (every ring word once per slot plus
