@@ -102,7 +102,10 @@ builds (table in `doc/test_plan.rst`) and the default build.
 | Sequencer fixed latency | bounded proof to depth 180 (one line) | pass | `make formal` |
 | Line and branch coverage | 99.1 % lines, 98.4 % branches | 90 % | `make coverage` |
 | Mutants | 30 of 30: 25 killed, 3 proved equivalent, 2 waived | all accounted for | `make mutants` |
-SYNTH_ROWS
+| Synthesis, default build, slow corner | 404,512 cells, 316,039 µm² with SRAM macros | | `make synth` |
+| Timing at 1,875 ps, synthesis estimate with wires and buffering | worst slack +21.9 ps | 0 or more | `make synth` |
+| Timing at 1,875 ps, static timing of the unbuffered netlist | worst slack -226.7 ps (score-lane multiplier stage 1) | 0 or more, after layout | `make synth` |
+| Triplicated registers kept by synthesis | 1,269 bits in each of three copies | every copy | `make synth` |
 
 ## Known issues
 
