@@ -65,7 +65,7 @@ test or run that covers the fix.
        allowed two.
      - medium
      - Words per band are the largest over slots, and SLOT_CYCLES uses it.
-     - transposer unit tests at LANES 7, sequencer schedule test at LANES 7. No top-level build uses LANES 7
+     - transposer unit tests at LANES 7, sequencer schedule test at LANES 7, test_host_end_to_end and test_window_statistics on build lanes7
    * - 8
      - One shared table made a mask change restart the statistics, and a
        second commit could restore an old band map.

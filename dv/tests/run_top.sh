@@ -32,6 +32,7 @@ runs=(
   "lanes3     test_top               24   16   8  3  2  2  256  test_(host_end_to_end|window_statistics|ram_inventory)$"
   "lanes8     test_top,test_review   32   16   8  8  2  2  256  test_(host_end_to_end|no_statistics|double_bit_w_bank|ram_inventory|axi_random_backpressure)$"
   "lanes1     test_top               16    8   8  1  2  2  256  test_(host_end_to_end|no_statistics|ram_inventory)$"
+  "lanes7     test_top               28   16   8  7  2  2  256  test_(host_end_to_end|window_statistics)$"
   "ring_f16   test_top               32    8   8  4  2  2   16  test_full_output_ring"
   "default    test_top_default     1024  256  64  4  8  8  256  test_default_two_lines"
 )

@@ -84,7 +84,7 @@ it. Tools and their commands are kept in `tools/`.
 ## Measured results
 
 The figures below were measured on this repository with the make target
-named in the last column. `make test` runs the top-level suite on seven
+named in the last column. `make test` runs the top-level suite on eight
 builds (table in `doc/test_plan.rst`) and the default build.
 
 | Result | Measured | Target | Make target |
@@ -138,5 +138,5 @@ Each item is a missing feature, a missed target or a known weakness.
    every sweep until the table is rewritten by a commit.
 9. The line summary carries only the low 7 bits of the line number, because
    the counts, the window mask and the time tag fill the other bits.
-10. CI takes about 35 minutes on 8 cores. On a 2-core machine it may take
-    three times as long.
+10. CI took 24 minutes on 8 cores in a clean clone. On a 2-core machine it
+    may take three times as long.
