@@ -84,7 +84,7 @@ it. Tools and their commands are kept in `tools/`.
 ## Measured results
 
 The figures below were measured on this repository with the make target
-named in the last column. `make test` runs the top-level suite on eight
+named in the last column. `make test` runs the top-level suite on seven small
 builds (table in `doc/test_plan.rst`) and the default build.
 
 | Result | Measured | Target | Make target |
