@@ -67,6 +67,7 @@ REC_BASE and LINE_MIN read back the values of the build.
 * `doc/interface.rst`: ports, records, registers, ring protocol, concurrent
   requests.
 * `doc/design_review.rst`: review findings and the tests that cover them.
+* `doc/test_plan.rst`: builds, features, cover points and planned cases.
 * `tools/README.rst`: tool versions and which tool runs each step.
 
 ## Test command
