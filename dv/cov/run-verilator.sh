@@ -100,37 +100,5 @@ cd "$build"
   > "$build/sim.log" 2>&1 || status=$?
 tail -n 40 "$build/sim.log"
 
-python3 - "$results" "$status" "$coverage" "$known" <<'PY'
-import os
-import sys
-import xml.etree.ElementTree as ET
-path, status, coverage, known_path = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-known = {}
-if known_path:
-    with open(known_path) as handle:
-        for line in handle:
-            words = line.split(None, 1)
-            if words and not words[0].startswith("#"):
-                known[words[0]] = words[1].strip() if len(words) > 1 else ""
-try:
-    root = ET.parse(path).getroot()
-except (OSError, ET.ParseError) as exc:
-    print(f"run-verilator: no results file ({exc})")
-    sys.exit(1)
-cases = list(root.iter("testcase"))
-failing = [c for c in cases if c.find("failure") is not None or c.find("error") is not None]
-name = lambda c: f"{c.get('classname')}.{c.get('name')}"
-bad = [c for c in failing if name(c) not in known]
-for case in failing:
-    if name(case) in known:
-        print(f"run-verilator: known issue {name(case)}: {known[name(case)]}")
-    else:
-        print(f"run-verilator: FAIL {name(case)}")
-print(f"run-verilator: {len(cases) - len(failing)} passed, {len(bad)} failed"
-      + (f", {len(failing) - len(bad)} known issues" if len(failing) > len(bad) else ""))
-if status != 0:
-    print(f"run-verilator: simulator exit status {status}")
-if not os.path.exists(coverage):
-    print("run-verilator: no coverage file")
-sys.exit(1 if (not cases or bad or status != 0 or not os.path.exists(coverage)) else 0)
-PY
+python3 "$root/dv/check_results.py" run-verilator "$results" "$status" \
+  ${known:+--known "$known"} --require "$coverage"
