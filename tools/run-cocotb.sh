@@ -30,6 +30,7 @@ done
 [[ -n "$build" && -n "$top" && -n "$flist" && -n "$modules" ]] || {
   echo "run-cocotb: -b, -t, -f and -m are required" >&2; exit 2; }
 
+root="$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)"
 mkdir -p "$build"
 build="$(cd "$build" && pwd)"
 flist="$(cd "$(dirname "$flist")" && pwd)/$(basename "$flist")"
@@ -52,32 +53,4 @@ poppy sim -F "$flist" --top "$top" "${params[@]}" "${defines[@]}" \
   -vpi "$(cocotb-config --lib-name-path vpi icarus)" > "$build/sim.log" 2>&1 || status=$?
 tail -n 40 "$build/sim.log"
 
-python3 - "$results" "$status" "$known" <<'PY'
-import sys
-import xml.etree.ElementTree as ET
-path, status, known_path = sys.argv[1], int(sys.argv[2]), sys.argv[3]
-known = {}
-if known_path:
-    with open(known_path) as handle:
-        for line in handle:
-            words = line.split(None, 1)
-            if words and not words[0].startswith("#"):
-                known[words[0]] = words[1].strip() if len(words) > 1 else ""
-try:
-    root = ET.parse(path).getroot()
-except (OSError, ET.ParseError) as exc:
-    print(f"run-cocotb: no results file ({exc})")
-    sys.exit(1)
-cases = list(root.iter("testcase"))
-failing = [c for c in cases if c.find("failure") is not None or c.find("error") is not None]
-name = lambda c: f"{c.get('classname')}.{c.get('name')}"
-bad = [c for c in failing if name(c) not in known]
-for case in failing:
-    if name(case) in known:
-        print(f"run-cocotb: known issue {name(case)}: {known[name(case)]}")
-print(f"run-cocotb: {len(cases) - len(failing)} passed, {len(bad)} failed"
-      + (f", {len(failing) - len(bad)} known issues" if len(failing) > len(bad) else ""))
-if status != 0:
-    print(f"run-cocotb: simulator exit status {status}")
-sys.exit(1 if (not cases or bad or status != 0) else 0)
-PY
+python3 "$root/dv/check_results.py" run-cocotb "$results" "$status" ${known:+--known "$known"}
