@@ -57,8 +57,9 @@ module ino_score_engine
   localparam int HAND_CYC  = HAND_U + LANE_BASE - 1;
   localparam int NORM_CYC  = NORM_U + LANE_BASE - 1;
   // Row ends of word u are decoded with its columns and reach the lane at
-  // u + 2. Every lane keeps its own registered copy for u + 3.
-  localparam int ACC_DELAY = 2;
+  // u + MUL_LAT. Every lane keeps its own registered copy for the products
+  // at u + MUL_LAT + 1.
+  localparam int ACC_DELAY = MUL_LAT;
 
   localparam logic [SLOT_W-1:0] SLOT_LAST  = SLOT_W'(SLOTS);
   localparam logic [SLOT_W-1:0] SLOT_FINAL = SLOT_W'(SLOTS + 1);
@@ -118,24 +119,36 @@ module ino_score_engine
   logic [WORD_ENTRIES-1:0]            track_end;
   logic [WORD_ENTRIES-1:0]            track_live;
 
+  // Entry n places after (row, col) in row order. Every entry is placed on
+  // its own, without a chain through the entries ahead of it. A step of up
+  // to four entries ends at most two rows further on, and two only from
+  // row 0 or 1.
+  function automatic logic [ROW_W+COL_W-1:0] track_step(input logic [ROW_W-1:0] row,
+                                                        input logic [COL_W-1:0] col,
+                                                        input logic [2:0] n);
+    logic [ROW_W-1:0] left;
+    logic [      2:0] over;
+    left = row - ROW_W'(col);
+    if ((left[ROW_W-1:2] != '0) || (n <= {1'b0, left[1:0]})) begin
+      return {row, col + COL_W'(n)};
+    end
+    over = n - {1'b0, left[1:0]} - 3'd1;
+    if ((row >= ROW_W'(2)) || (ROW_W'(over) <= row + 1'b1)) begin
+      return {row + 1'b1, COL_W'(over)};
+    end
+    return {row + ROW_W'(2), COL_W'(over) - COL_W'(row) - COL_W'(2)};
+  endfunction
+
   always_comb begin
-    logic [ROW_W-1:0] row;
-    logic [COL_W-1:0] col;
-    row = track_row_r;
-    col = track_col_r;
     for (int n = 0; n < WORD_ENTRIES; n++) begin
+      logic [ROW_W-1:0] row;
+      logic [COL_W-1:0] col;
+      {row, col}    = track_step(track_row_r, track_col_r, 3'(n));
       track_live[n] = (row < ROW_W'(DET_BANDS));
       track_cols[n] = track_live[n] ? col : '0;
       track_end[n]  = track_live[n] && (ROW_W'(col) == row);
-      if (ROW_W'(col) == row) begin
-        row = row + 1'b1;
-        col = '0;
-      end else begin
-        col = col + 1'b1;
-      end
     end
-    track_row_nxt = row;
-    track_col_nxt = col;
+    {track_row_nxt, track_col_nxt} = track_step(track_row_r, track_col_r, 3'(WORD_ENTRIES));
   end
 
   // The tracker is cleared the cycle before word 0, which always follows a

@@ -35,12 +35,12 @@ module ino_score_lane
   localparam int AMOUNT_W    = $clog2(TERM_W + 1);
 
   // Norm flag pipeline, stages counted from the ym operand load
-  localparam int NP_SCALE = 3;
-  localparam int NP_PAIR  = 4;
-  localparam int NP_GROUP = 5;
-  localparam int NP_TOTAL = 6;
-  localparam int NP_SAT   = 7;
-  localparam int NP_OUT   = 8;
+  localparam int NP_SCALE = MUL_LAT + 1;
+  localparam int NP_PAIR  = NP_SCALE + 1;
+  localparam int NP_GROUP = NP_SCALE + 2;
+  localparam int NP_TOTAL = NP_SCALE + 3;
+  localparam int NP_SAT   = NP_SCALE + 4;
+  localparam int NP_OUT   = NP_SCALE + 5;
 
   localparam logic [TERM_W-1:0] TERM_MAX = '1;
 
@@ -242,9 +242,10 @@ module ino_score_lane
 
   for (genvar n = 0; n < WORD_ENTRIES; n++) begin : g_mul
     ino_mul #(
-      .A_W   (MUL_W),
-      .B_W   (MUL_W),
-      .SIGNED(1)
+      .A_W    (MUL_W),
+      .B_W    (MUL_W),
+      .SIGNED (1),
+      .LATENCY(MUL_LAT)
     ) u_mul (
       .i_clk(i_clk),
       .i_a  (opa_r[n]),
@@ -502,7 +503,7 @@ module ino_score_lane
   // ==========================================================================
   // Norm, terms ym^2 * 2^e summed with saturation
   // ==========================================================================
-  logic        [     T_W-1:0] t_mid_r       [WORD_ENTRIES];
+  logic        [     T_W-1:0] t_mid_r       [MUL_LAT-1][WORD_ENTRIES];
   logic signed [     E_W-1:0] e_base;
   logic signed [     E_W-1:0] scale_e       [WORD_ENTRIES];
   logic        [     E_W-1:0] scale_mag     [WORD_ENTRIES];
@@ -532,14 +533,20 @@ module ino_score_lane
 
   always_comb begin
     for (int n = 0; n < WORD_ENTRIES; n++) begin
-      scale_e[n]   = e_base + E_W'({t_mid_r[n], 1'b0});
+      scale_e[n]   = e_base + E_W'({t_mid_r[MUL_LAT-2][n], 1'b0});
       scale_mag[n] = scale_e[n][E_W-1] ? E_W'(-scale_e[n]) : E_W'(scale_e[n]);
     end
   end
 
   always_ff @(posedge i_clk) begin
+    t_mid_r[0] <= t_mul_r;
+    for (int i = 1; i < MUL_LAT - 1; i++) begin
+      t_mid_r[i] <= t_mid_r[i-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     for (int n = 0; n < WORD_ENTRIES; n++) begin
-      t_mid_r[n]        <= t_mul_r[n];
       scale_left_r[n]   <= !scale_e[n][E_W-1];
       scale_over_r[n]   <= scale_mag[n] > E_W'(TERM_W);
       scale_amount_r[n] <= scale_mag[n][AMOUNT_W-1:0];
@@ -612,6 +619,10 @@ module ino_score_lane
   // ==========================================================================
   // Assertions
   // ==========================================================================
+  if (NP_OUT != LANE_NORM_LAT) begin : g_norm_lat_mismatch
+    $error("norm pipeline of %0d stages differs from LANE_NORM_LAT", NP_OUT);
+  end
+
 `ifndef SYNTHESIS
   localparam int D_DELAY = NORM_CYCLES + LANE_NORM_LAT;
 

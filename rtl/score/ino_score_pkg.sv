@@ -32,7 +32,7 @@ package ino_score_pkg;
     logic                               norm_first;
     logic                               sel_valid;   // columns of word u
     logic [WORD_ENTRIES-1:0][COL_W-1:0] sel_col;
-    logic                               acc_valid;   // row ends of word u-2
+    logic                               acc_valid;   // row ends of word u-MUL_LAT
     logic                               acc_first;
     logic [WORD_ENTRIES-1:0]            acc_end;
     logic [WORD_ENTRIES-1:0]            acc_live;

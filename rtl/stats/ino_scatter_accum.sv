@@ -57,10 +57,11 @@ module ino_scatter_accum
   localparam int LANE_CNT_W = $clog2(LANES + 1);
 
   // Pipeline taps, counted from the word counter stage. The word counter is
-  // followed by the index register, the operand register and two multiplier
-  // stages, then the adder tree. Read data is registered once on arrival.
-  localparam int READ_DELAY = 1 + TREE_STAGES;
-  localparam int ADD_DELAY = READ_DELAY + EDAC_RD_LAT + 1;
+  // followed by the index register, the operand register, MUL_LAT
+  // multiplier stages and the adder tree. Read data is registered once on
+  // arrival.
+  localparam int ADD_DELAY = 2 + MUL_LAT + TREE_STAGES;
+  localparam int READ_DELAY = ADD_DELAY - EDAC_RD_LAT - 1;
   localparam int WRITE_DELAY = ADD_DELAY + 1;
 
   // ==========================================================================

@@ -80,9 +80,10 @@ module ino_scatter_lane
     end
 
     ino_mul #(
-        .A_W   (X_W),
-        .B_W   (X_W),
-        .SIGNED(0)
+        .A_W    (X_W),
+        .B_W    (X_W),
+        .SIGNED (0),
+        .LATENCY(MUL_LAT)
     ) u_mul (
         .i_clk(i_clk),
         .i_a  (operand_a_r[n]),

@@ -1,1 +1,2 @@
+../../../rtl/pkg/ino_pkg.sv
 ../../../rtl/prim/ino_mul.sv

@@ -29,7 +29,7 @@ and sequencer state are triplicated.
   after the reset table sweep.
 * Run-time band map (bins of 1 to 4 input bands) and bad-column mask, each
   with an active and a shadow copy, checked commits and a background copy.
-* Score engine of LANES lanes with four 25 x 25 two-stage multipliers each,
+* Score engine of LANES lanes with four 25 x 25 three-stage multipliers each,
   bit-exact block floating point as the specification defines it.
 * Record tap and AXI4 event writer with a SECDED FIFO, 16-beat bursts, up to
   four bursts in flight, and a ring that never overwrites unread records.
@@ -55,11 +55,11 @@ REC_BASE and LINE_MIN read back the values of the build.
 
 | Build (PIXELS / IN_BANDS / DET_BANDS / LANES) | SLOT_CYCLES | REC_BASE | LINE_MIN |
 |---|---|---|---|
-| default (1024 / 256 / 64 / 4) | 541 | 1,642 | 140,141 |
-| small (16 / 16 / 8 / 4) | 18 | 71 | 4,842 |
-| odd (20 / 13 / 12 / 3) | 34 | 115 | 5,920 |
-| min (16 / 8 / 8 / 1) | 18 | 71 | 4,842 |
-| max (2048 / 256 / 64 / 8) | 541 | 1,642 | 140,145 |
+| default (1024 / 256 / 64 / 4) | 541 | 1,643 | 140,142 |
+| small (16 / 16 / 8 / 4) | 18 | 72 | 4,842 |
+| odd (20 / 13 / 12 / 3) | 34 | 116 | 5,920 |
+| min (16 / 8 / 8 / 1) | 18 | 72 | 4,842 |
+| max (2048 / 256 / 64 / 8) | 541 | 1,643 | 140,146 |
 
 ## Documents
 
@@ -93,7 +93,7 @@ builds (table in `doc/test_plan.rst`) and the default build.
 | Record cycles against T_rec(p) | every record and summary at its scheduled cycle in every top-level test, upset tests included | never vary | `make test` |
 | Sensor port, default build, two lines | tready high throughout | never stalled | `make test` |
 | Lane utilization, default build | 78.0 % (138,496 busy of 177,667 cycles) | near 77 % | `make test` |
-| Line period, default build | LINE_MIN 140,141 cycles, REC_BASE 1,642, SLOT_CYCLES 541 | LINE_MIN below 150,000 | `make test` |
+| Line period, default build | LINE_MIN 140,142 cycles, REC_BASE 1,643, SLOT_CYCLES 541 | LINE_MIN below 150,000 | `make test` |
 | Score error against float64, condition numbers 1 to 1e5 | worst 2^-15.6 (model, bit-exact with the RTL), 2^-14.1 (small build), 2^-14.4 (default build) | within 2^-10 | `make test` |
 | Flags against float64, pixels more than 1 % from the threshold | no disagreement | all agree | `make test` |
 | Single-bit upsets in every memory kind | 203 injected, no output bit or cycle changed | invisible | `make test` |
