@@ -15,6 +15,7 @@ array set opt {
   tie_low     {}
   port_buffer {}
   reset       {}
+  units       {}
 }
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> name value]} {
@@ -113,6 +114,38 @@ report_tns -max                 >> $out/timing.rpt
 report_checks -path_count 20    >> $out/timing.rpt
 report_checks -path_count 100000 -slack_max 0 -format end > $out/failing.rpt
 report_estimate -path_count 4   > $out/estimate.rpt
+
+# ============================================================================
+# Timing by unit
+# ============================================================================
+# Worst setup endpoint of each unit, given as NAME=PATTERN on the flat
+# instance names. A unit that matches nothing is listed without a slack.
+proc report_units {units report paths} {
+  set channel [open $report w]
+  puts $channel [format "%-16s %10s  %-60s %s" unit slack endpoint startpoint]
+  file delete $paths
+  foreach unit $units {
+    set split [string first = $unit]
+    set name [string range $unit 0 [expr {$split - 1}]]
+    set pattern [string range $unit [expr {$split + 1}] end]
+    report_checks -to $pattern -format end -path_count 1 > $paths.part
+    set part [open $paths.part r]
+    set line [read $part]
+    close $part
+    if {[regexp {Endpoint (\S+), slack (\S+), from (\S+)} $line -> endpoint slack start]} {
+      puts $channel [format "%-16s %10.1f  %-60s %s" $name $slack $endpoint $start]
+      report_checks -to $pattern -path_count 1 >> $paths
+    } else {
+      puts $channel [format "%-16s %10s  %s" $name - "no endpoint matches $pattern"]
+    }
+  }
+  file delete $paths.part
+  close $channel
+}
+
+if {[llength $opt(units)]} {
+  report_units $opt(units) $out/units.rpt $out/units_paths.rpt
+}
 
 # ============================================================================
 # TMR copies

@@ -19,4 +19,5 @@ SYNTH         = gatesyn $(ROOT)/tools/synth.tcl top=$(1) files=$(2) \
                 'libs=$(SYN_LIBS)' 'macro_libs=$(SYN_MACRO_LIBS)' \
                 'lefs=$(SYN_LEFS)' 'dont_use=$(SYN_DONT_USE)' \
                 'tie_high=$(SYN_TIE_HIGH)' 'tie_low=$(SYN_TIE_LOW)' \
-                port_buffer=$(SYN_PORT_BUFFER) reset=$(SYN_RESET)
+                port_buffer=$(SYN_PORT_BUFFER) reset=$(SYN_RESET) \
+                'units=$(SYN_UNITS)'
