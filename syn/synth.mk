@@ -35,6 +35,22 @@ SYN_TIE_LOW     := TIELOx1_ASAP7_75t_R L
 SYN_PORT_BUFFER := BUFx2_ASAP7_75t_R
 SYN_RESET       := i_rst_n
 
+# Units timed apart, as NAME=PATTERN on the flat instance names
+SYN_UNITS := score_lane=u_score.g_lane*.u_lane.* \
+             score_engine=u_score.* \
+             scatter_lane=u_scatter.g_lane*.u_lane.* \
+             scatter_accum=u_scatter.* \
+             ingest=u_ingest.* \
+             transposer=u_transposer.* \
+             ring=u_ring.* \
+             coef_banks=u_coef.* \
+             record=u_record.* \
+             writer=u_writer.* \
+             error_log=u_errlog.* \
+             regs=u_regs.* \
+             sequencer=u_sequencer.* \
+             factor=u_factor.*
+
 # ============================================================================
 # Builds
 # ============================================================================
