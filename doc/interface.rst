@@ -158,9 +158,12 @@ Offset     Name           Access Reset        Fields
 0x0084     REC_DROP_FULL  RO     0            records dropped at a full FIFO
 0x0088     REC_DROP_UNC   RO     0            records lost to an uncorrectable FIFO word
 0x008C     RECORDS        RO     0            records written with an OKAY response
-0x0090     PIVOT_FAILS    RO     0            failed factorization runs
+0x0090     PIVOT_FAILS    RO     0            runs stopped by a pivot or range failure
 0x0094     BUSY_CYCLES    RO     0            score-lane busy cycles of the last line
 0x0098     LINE_PERIOD    RO     0            cycles between the last two accepted last beats
+0x009C     FACT_ABORTS    RO     0            runs aborted by an uncorrectable ring or work RAM word
+0x00A0     LOW_COUNTS     RO     0            runs ended on a low window count
+0x00A4     FACT_RUNS      RO     0            runs that wrote the inactive bank
 0x0100     ERR_m          RO     0            for memory m at 0x0100 + 16m: +0 corrected, +4 uncorrectable, +8 not written back
 0x0200     LOG_STATUS     RO     0            [4:0] entries, [8] overflow
 0x0240     LOG_i          RO     0            entry i at 0x0240 + 8i: +0 {[31] dbl, [30] lost, [29] sweep, [27:24] memory, [23:20] instance, [9:0] syndrome}, +4 address
@@ -196,6 +199,8 @@ Bit Name             Meaning
 10  PENDING          the inactive bank waits for its swap
 11  STALE            the active coefficients are stale
 12  UPLOAD_OPEN      a host upload has started and not ended
+13  FACT_RUN         a factorization run is in progress
+14  LOW_COUNT        the last run ended on a low window count, until the next run starts
 === ================ ============================================================
 
 4.4 Interrupts
@@ -211,10 +216,11 @@ Bit Name             Set by
 1   LINE_DROP        a short, long, overrun or table drop
 2   UNCORR           any uncorrectable memory event
 3   WRITER_ERR       an error response on the memory port
-4   PIVOT            a failed factorization run
+4   PIVOT            a pivot or range failure of a factorization run
 5   REC_DROP         a record dropped at the FIFO
 6   BANDMAP_REFUSED  a refused band-map commit
 7   TABLE_ERR        an uncorrectable table word
+8   LOW_COUNT        a factorization run ended on a low window count
 === ================ ============================================================
 
 4.5 Ring diagnostic window
@@ -267,7 +273,9 @@ the next summary.
 =====================
 
 Wherever two requests can meet on one register, memory or resource, the
-outcome is given below.
+outcome is given below. A reset ends at the first clock edge that samples
+``i_rst_n`` high, and the first cycle after reset is the cycle that follows
+that edge.
 
 ======================================================= ==============================================================
 Case                                                    Outcome
@@ -282,7 +290,10 @@ Mask commit while the mask is busy                      ignored, the table is un
 Host bank write in the cycle of a swap                  the write goes to the bank that is inactive after the swap
 Upload started while the inactive bank is pending       the pending and valid flags are cleared, nothing is swapped in
 STATS_RESTART and BANDMAP_COMMIT together               one restart, at the first line under the new band map
-Register access in the first cycle after reset          accepted and answered normally
+Statistics restart while a factorization run is going   the run is abandoned at the first line under the new configuration, nothing is written
+HOST_MODE set while a run writes the inactive bank      the remaining writes and the end of the run are ignored, the bank stays invalid
+HOST_MODE, an open upload or a pending bank at step 5   the run result is discarded without a failure (specification, section 10.9)
+Register access in the first cycle after reset          accepted at the end of that cycle and answered normally
 Register access during the table sweep                  accepted, table writes are refused while busy
 Sensor beat in the first cycle after reset              not accepted: tready stays low until the sweep ends
 ======================================================= ==============================================================

@@ -19,10 +19,9 @@ The block has one clock (``i_clk``) and one synchronous active-low reset
 single-port SRAM behind a SECDED wrapper. Records leave the block at a cycle
 fixed by build parameters and the pixel index alone.
 
-The on-board factorization engine is not part of this release. Coefficients
-reach the score engine only through the host upload (host-loaded mode,
-section 8). Block statistics are accumulated and held in the ring, and they
-can be read through the ring diagnostic window.
+Coefficients come from the on-board factorization engine, which turns the
+window of block statistics into W and mu once per block (section 10), or from
+the host in host-loaded mode (section 8).
 
 1.1 Build parameters
 --------------------
@@ -54,14 +53,14 @@ W_WORDS             ceil(T / 4)                                              520
 RING_WORDS          W_WORDS + D/4                                            536
 WPB                 largest over s of ceil(((s x LANES) mod 4 + LANES) / 4)  1
 SLOTS               ceil(PIXELS / LANES)                                     256
-SC (SLOT_CYCLES)    max(W_WORDS + D/4 + 4, RING_WORDS + 5, D x WPB + 10)     541
-LANE_D              W_WORDS + D/4 + 8                                        552
-REC_BASE            10 + 2 x SC + 3 + LANE_D + 3                             1,642
-SCAT_OFF            3 + LANE_D + LANES + 4                                   563
-SCHED_CYCLES        (SLOTS + 2) x SC + SCAT_OFF + 8                          140,141
+SC (SLOT_CYCLES)    max(W_WORDS + D/4 + 5, RING_WORDS + 5, D x WPB + 10)     541
+LANE_D              W_WORDS + D/4 + 9                                        545
+REC_BASE            10 + 2 x SC + 3 + LANE_D + 3                             1,643
+SCAT_OFF            3 + LANE_D + LANES + 4                                   556
+SCHED_CYCLES        (SLOTS + 2) x SC + SCAT_OFF + 8                          140,142
 FACTOR_CYCLES       floor(D\ :sup:`3` / 3) + 16 x T + 4096                   124,757
-LINE_MIN            max(SCHED_CYCLES, FACTOR_CYCLES)                         140,141
-T_SUM               REC_BASE + SC x (SLOTS - 1) + LANES + 2                  139,603
+LINE_MIN            max(SCHED_CYCLES, FACTOR_CYCLES)                         140,142
+T_SUM               REC_BASE + SC x (SLOTS - 1) + LANES + 2                  139,604
 =================== ======================================================== ===========
 
 The lane count is sized with the throughput inequality for parallel
@@ -71,22 +70,24 @@ least PIXELS x SC / 177,667, the line period in cycles. At the default build
 that is 3.12, so 4 lanes are used.
 
 WPB is 1 for LANES of 1, 2 and 4, 2 for 3, 5, 6 and 8, and 3 for 7. The
-three terms of SC are the score lane (transform, norm and four cycles of
+three terms of SC are the score lane (transform, norm and five cycles of
 slack), the scatter read-modify-write (every ring word once per slot plus
 five cycles of latency) and the transposer port (WPB words of every band
-plus the feed latency). FACTOR_CYCLES is the budget that the factorization
-engine must meet, including one restart.
+plus the feed latency). The lane multipliers take MUL_LAT = 3 cycles, so
+the score-lane slack is MUL_LAT + 2 = 5 cycles and the norm pipeline in
+LANE_D is MUL_LAT + 6 = 9 cycles. FACTOR_CYCLES is the budget that the
+factorization engine must meet, including one restart.
 
 The following table gives the constants for the builds that the tests use.
 
 ======================================= ===== ======== ========== ========
 Build (PIXELS/IN_BANDS/D/LANES/BL/WB)   SC    REC_BASE SCHED      LINE_MIN
 ======================================= ===== ======== ========== ========
-default (1024/256/64/4/8/8)             541   1,642    140,141    140,141
-small (16/16/8/4/2/2)                   18    71       146        4,842
-odd (20/13/12/3/3/3)                    34    115      355        5,920
-min (16/8/8/1/2/2)                      18    71       359        4,842
-max (2048/256/64/8/16/8)                541   1,642    140,145    140,145
+default (1024/256/64/4/8/8)             541   1,643    140,142    140,142
+small (16/16/8/4/2/2)                   18    72       147        4,842
+odd (20/13/12/3/3/3)                    34    116      356        5,920
+min (16/8/8/1/2/2)                      18    72       360        4,842
+max (2048/256/64/8/16/8)                541   1,643    140,146    140,146
 ======================================= ===== ======== ========== ========
 
 2 Data Flow
@@ -95,7 +96,8 @@ max (2048/256/64/8/16/8)                541   1,642    140,145    140,145
 Data flows from the sensor stream through binning and the transposer into
 the score lanes, and from there to the record former and the event writer.
 The same pixel vectors feed the scatter lanes, whose block statistics go to
-the statistics ring.
+the statistics ring. The factorization engine reads the window from the ring
+and writes W and mu to the inactive coefficient bank.
 
 .. code-block:: text
 
@@ -106,8 +108,10 @@ the statistics ring.
                                        coefficient          │
                                        banks (W, mu)        v
                                             ^         statistics ring
-   AXI4-Lite ──> register file (TMR) ───────┘         (WINDOW_BLOCKS + 2)
-                 sequencer (TMR)     error log ──> o_irq
+                                            │         (WINDOW_BLOCKS + 2)
+                                     factorization <────────┘
+                                     engine (work RAM)
+   AXI4-Lite ──> register file (TMR)   sequencer (TMR)   error log ──> o_irq
 
 3 Timing
 ========
@@ -159,7 +163,7 @@ enters the event FIFO one cycle after the tap.
 
 A line whose last beat comes less than LINE_MIN cycles after the last beat
 of the previous accepted line is dropped as an overrun and counted. Two
-schedules therefore never overlap. At the default build LINE_MIN is 140,141
+schedules therefore never overlap. At the default build LINE_MIN is 140,142
 cycles, under the 150,000-cycle limit and the 177,667-cycle line period of
 3,000 lines per second at 533 MHz.
 
@@ -298,7 +302,8 @@ of a pixel, and an uncorrectable transposer read marks the word's pixels.
 5.3 Score engine
 ----------------
 
-Each lane has four 25 x 25 signed multipliers with two pipeline stages. Every
+Each lane has four 25 x 25 signed multipliers with three pipeline stages
+(Booth recoding, partial products and carry-save tree, final add). Every
 cycle of the transform the active bank delivers one W word of four
 mantissas. The norm of the previous slot's pixel uses the same multipliers
 for D/4 cycles of each slot. The cycles of a slot in which the W bank is not
@@ -369,6 +374,7 @@ Transposer bank  2     16,384 x 76        8          yes          no
 Ring entry       10    536 x 192          9          complete     complete
 W bank           2     520 x 96           8          yes          valid
 mu bank          2     64 x 32            7          yes          valid
+Work RAM         1     4,224 x 32         7          yes          no
 Event FIFO       1     256 x 2 x 128      2 x 9      no           no
 Band map table   2     64 x 10            5          yes          yes
 Mask table       2     32 x 32            7          yes          yes
@@ -380,6 +386,56 @@ write to the held address cancels the write-back, so stale data never
 replaces newer data. A correction that finds the holding register full is
 counted as not written back. Swept memories are read word by word in free
 cycles by a walker of their own.
+
+6.1 Walker sweep
+----------------
+
+A walker reads the next word of its memory in every cycle that it owns,
+while the sweep of the memory is enabled. It advances only when it reads and
+wraps after the last word, so a full sweep is one walker read of every word.
+A held write-back takes a free cycle ahead of the walker, and the walker
+also waits while a correction is on its way into the holding register, so
+that its own findings are not lost.
+
+The table below gives the cycles that each walker owns and the full-sweep
+period, the longest time between two walker reads of one word. The periods
+hold while lines arrive back to back at LINE_MIN without host access to the
+memory. MW = ceil(PIXELS / 32) is the number of mask words.
+
+============== ============== ================================= =================================== =======
+Memory         Swept while    Walker cycles                     Full-sweep period (cycles)          Default
+============== ============== ================================= =================================== =======
+Ring entry     complete       the cycles without a window read  2 x RING_WORDS + D                  1,136
+W bank         valid          the cycles without a W read       ceil(W_WORDS / (SC - W_WORDS)) x SC 13,525
+mu bank        valid          the cycles without a mu read      ceil(D / (SC - D)) x SC             541
+Band map table reset sweep    the idle cycles of the copy       2 x D + 2                           130
+               done
+Mask table     reset sweep    the idle cycles of the copy       2 x MW + 2                          66
+               done
+============== ============== ================================= =================================== =======
+
+The transform reads the active W bank in W_WORDS consecutive cycles of
+every slot from 1 to SLOTS, and the feed reads the active mu bank in D cycles
+of every slot from 0 to SLOTS - 1. Any SC consecutive cycles therefore leave
+at least SC - W_WORDS cycles (D/4 + 4 or more) to the W walker and SC - D
+cycles to the mu walker, and the cycles outside these slots belong to the
+walker entirely. The W bank has the longest period because the transform
+takes most of each slot. An inactive bank is never read by an owner, and
+step 5 of a run writes each of its words once, so its walker needs at most
+2 x W_WORDS or 2 x D cycles, which is within the period of the active bank.
+
+A table copy is idle in every cycle without an ingest read, a host access, a
+commit check or a background copy. During a line the ingest reads the band
+map twice at the first beat and then at most once per bin, and the mask once
+at the first beat and then at most once every eight beats, so at least half
+of any window of the period is idle.
+
+The scatter accumulator uses only the accumulating pair, so a complete entry
+is read only by the window read-out of a run and by the diagnostic window.
+Steps 1 and 2 of a run read every live entry in at most RING_WORDS + D
+cycles, and runs start a block apart, so the reads of at most one run fall
+within a period. Runs also start in host-loaded mode. The restart of steps 1
+and 2 after a ring error adds up to RING_WORDS + D cycles once more.
 
 7 Errors
 ========
@@ -393,8 +449,13 @@ Event                                            Action
 ================================================ ==============================================================
 Uncorrectable row accumulator or transposer word the word's pixels are marked uncorrectable and excluded
 Uncorrectable W or mu word in the active bank    bank invalid for the rest of the block, pixels scored without statistics
+Uncorrectable W or mu word in the inactive bank  bank invalid and not pending, so it is not swapped in
 Uncorrectable word in a complete ring entry      entry dead, dropped from every window with its count
 Uncorrectable word in the accumulating entry     the block is dead
+Uncorrectable ring word read by a run            entry dead, the run restarts its collect step once (section 10.9)
+Uncorrectable work RAM word                      run aborted, active bank kept and marked stale
+Pivot at or below zero, L or W out of range      run stopped, active bank kept and marked stale
+Window pixel count below MIN_COUNT               statistics restart
 Uncorrectable FIFO word                          void record written in its place, counted as dropped
 Uncorrectable table word                         line dropped and counted, table error status until the next commit
 Short, long or overrun line                      line dropped and counted, resync at the next first beat
@@ -441,15 +502,236 @@ than completed. Host banks are kept. A line already in its schedule completes
 under its own configuration. Thresholds, SAT_LEVEL and the mask take effect
 at the next first beat without a restart.
 
-10 Planned Units
-================
+10 Factorization Engine
+=======================
 
-The following rules bind the units that are not built yet.
+10.1 Runs
+---------
 
-* The factorization engine starts a run at cycle 0 of the first line of each
-  block, after the swap, and writes the inactive bank within FACTOR_CYCLES.
-* Before factorizing, the engine compares the window's pixel count with
-  MIN_COUNT. A lower count starts the statistics restart of section 9 and
-  raises status, so a sudden change of background cannot lock the detector
-  onto its old statistics. A non-positive pivot in a populated window keeps
-  the previous W and raises status.
+The factorization engine turns the window of the statistics ring into W and
+mu for the inactive coefficient bank. Blocks are counted from the last
+statistics restart. A run starts at cycle 0 of the first line of block k when
+k >= WINDOW_BLOCKS, in the cycle of the bank swap, and reads the window of
+blocks k - WINDOW_BLOCKS to k - 1. Its result is swapped in at the first line
+of block k + 1, so block k is scored with W from blocks k - WINDOW_BLOCKS - 1
+to k - 2. LOAD_SHIFT and MIN_COUNT are sampled when a run starts.
+
+A run is a fixed sequence of steps, and the length of every step depends on
+the build parameters only. The steps are listed below.
+
+==== ========== ================================================================
+Step Name       Work
+==== ========== ================================================================
+1    Collect    window count n, band sums s and the diagonal of the triangle
+2    Form       every entry of A = n S - s s\ :sup:`T`, scaled and loaded, to the work RAM, and mu
+3    Cholesky   the loaded matrix factored in place by columns
+4    Inversion  W = L\ :sup:`-1`, row by row
+5    Output     W scaled and normalized, written with mu to the inactive bank
+==== ========== ================================================================
+
+Steps 1 and 2 run once more from step 1 after the first ring error of a run
+(section 10.9). The run start is cycle 0, and with P, C, I and O the lengths
+of a pass of steps 1 and 2 and of steps 3, 4 and 5, the steps start at the
+cycles below. A repeated pass starts at cycle 3 + P and moves every later
+cycle by P + 1.
+
+============ =======================
+Event        Cycle
+============ =======================
+Step 1       2
+Step 3       3 + P
+Step 4       4 + P + C
+Step 5       5 + P + C + I
+Run end      6 + P + C + I + O
+============ =======================
+
+In the run end cycle the inactive bank is marked valid and pending. The
+lengths depend on D alone and are computed by the package. The values for
+the tested triangles are given below.
+
+==== ====== ======= ======= ====== =========
+D    P      C       I       O      Run end
+==== ====== ======= ======= ====== =========
+8    170    654     377     49     1,256
+12   298    1,188   714     95     2,301
+36   2,140  11,336  9,495   707    23,684
+64   6,473  51,810  48,359  2,149  108,797
+==== ====== ======= ======= ====== =========
+
+A run, including a repeated pass, ends before FACTOR_CYCLES, and
+FACTOR_CYCLES is at most LINE_MIN. Consecutive lines start their schedules at
+least LINE_MIN cycles apart, so a run always ends before the next line
+begins, and a statistics restart or a block start always finds the engine
+idle. The engine still abandons a run when a restart line comes while it is
+running.
+
+10.2 Notation
+-------------
+
+All quantities below are integers. floor(v / 2\ :sup:`k`) is an arithmetic
+shift right by k for k > 0 and an exact shift left by -k for k <= 0, written
+v >> k. bitlen(0) = 0 and bitlen(v) = floor(log2 v) + 1 for v > 0. Entry (i, j)
+of a triangle has i >= j, and i and j run from 0 to D - 1.
+
+10.3 Collect and form
+---------------------
+
+The window values are the sums over the live entries of the window: the pixel
+count n, the band sums s_i and the products S_ij. A live entry is complete,
+of the current epoch and of a block in the run's window. The engine computes
+
+    A_ij = n S_ij - s_i s_j
+
+exactly in 72-bit signed arithmetic. A_ii >= 0 for every i.
+
+The shared exponent e is even. With b = bitlen(max_i A_ii),
+e = 2 floor((b - 29) / 2) when b > 0 and e = 0 when b = 0, so the largest
+diagonal entry has 29 or 30 bits after scaling. Every entry is scaled to a
+32-bit mantissa
+
+    Am_ij = A_ij >> e
+
+and the diagonal is loaded with
+
+    load = (max_i Am_ii) >> LOAD_SHIFT,   Am_ii <- Am_ii + load.
+
+Every loaded Am_ii is below 2\ :sup:`31`.
+
+10.4 Mean
+---------
+
+The mean of band j is
+
+    mu_j = floor(s_j x 2\ :sup:`16` / n)
+
+in the 16.16 format, computed by a sequential divider during step 2.
+
+10.5 Cholesky
+-------------
+
+The factor L is kept as Lq_ij, a 32-bit signed value with 15 fraction bits in
+the scale of Am. Column j, in order j = 0 to D - 1, is computed as follows.
+
+1. The pivot is P_j = Am_jj x 2\ :sup:`30` - sum over k < j of Lq_jk\ :sup:`2`,
+   exact. If P_j <= 0 the run stops with a pivot failure.
+2. With b = bitlen(P_j), the pivot shift is h_j = 2 floor((b - 31) / 2) and the
+   pivot mantissa is Pn_j = P_j >> h_j, so 2\ :sup:`30` <= Pn_j < 2\ :sup:`32`.
+   The column exponent is g_j = h_j / 2 + 1.
+3. R_j is the reciprocal square root of Pn_j / 2\ :sup:`32` with 30 fraction
+   bits (section 10.6).
+4. For every i > j:
+   N_ij = Am_ij x 2\ :sup:`30` - sum over k < j of Lq_ik x Lq_jk, exact,
+   Nm_ij = N_ij >> (g_j + 11), and Lq_ij = (Nm_ij x R_j) >> 34.
+
+The diagonal of L is never formed, because only its reciprocal, r_j =
+R_j x 2\ :sup:`-30-g_j`, is used. An Lq_ij outside the 32-bit signed range
+stops the run with a range failure. The check applies to the exact value of
+(Nm_ij x R_j) >> 34, before anything is stored.
+
+10.6 Reciprocal square root
+---------------------------
+
+The seed table has one entry for each index t from 64 to 255:
+
+    SEED(t) = floor(sqrt(2\ :sup:`41` / (2t + 1)))
+
+which is 1/sqrt((t + 1/2) / 256) with 16 fraction bits, rounded down. It is
+the only generated table of the design, and its generator is kept with the
+RTL. For the pivot mantissa Pn, the index is t = Pn >> 24 and the start value
+is Y_0 = SEED(t) x 2\ :sup:`14`. Two Newton steps follow, each computing, from
+Y_k:
+
+    Q = (Y_k x Y_k) >> 30
+    U = (Pn x Q) >> 32
+    E = 3 x 2\ :sup:`30` - U
+    Y_k+1 = (Y_k x E) >> 31
+
+and R = Y_2. For every pivot mantissa, 2\ :sup:`30` <= R < 2\ :sup:`31`.
+
+10.7 Inversion
+--------------
+
+W = L\ :sup:`-1` is kept as Wq_ij, a 32-bit signed value with F fraction bits,
+where F = gmin + 21 and gmin is the smallest g_j. The diagonal is
+
+    Wq_jj = R_j >> (9 + g_j - gmin)
+
+so every diagonal entry is below 2\ :sup:`22`. An entry of W can exceed the
+largest diagonal entry by up to the square root of the condition number, so
+the format leaves nine bits of headroom, enough for a loaded condition number
+of 1e5. Rows are computed in order
+i = 1 to D - 1, and within a row in order j = 0 to i - 1:
+
+    Qv_ij = - sum over k = j to i - 1 of Lq_ik x Wq_kj, exact,
+    Qm_ij = Qv_ij >> (g_i + 11), and Wq_ij = (Qm_ij x R_i) >> 34.
+
+An entry outside the 32-bit signed range stops the run with a range failure,
+which is handled as a pivot failure. As for Lq, the check applies to the exact
+value of (Qm_ij x R_i) >> 34.
+
+10.8 Output
+-----------
+
+With the largest magnitude M = max over all entries of \|Wq_ij\| and
+V_ij = n x Wq_ij, the output shift is sh = max(0, bitlen(n x M) - 23). The
+bank receives
+
+    wm_ij = V_ij >> sh,   ew = sh - e/2 - F
+
+as 24-bit signed mantissas and the bank exponent, and mu_j. The bank's window
+field is the window mask of the pass that produced the result, in which bit
+WINDOW_BLOCKS - a is set when the block a blocks before block k was live at
+the start of that pass (a = 1 to WINDOW_BLOCKS).
+The pending flag is set when the last word is written.
+
+10.9 Failures and modes
+-----------------------
+
+A run ends in one of the outcomes below.
+
+================================================ =====================================================================
+Event                                            Outcome
+================================================ =====================================================================
+Normal end                                       inactive bank valid and pending, swapped in at the next block
+Window count n < MIN_COUNT or n = 0 after step 1 statistics restart from the next accepted line, LOW_COUNT status and interrupt, count
+Pivot P_j <= 0, or Lq or Wq entry out of range   run stopped, PIVOT_FAILS counts, PIVOT interrupt
+Ring error in the first pass of steps 1 and 2    entry dead (ring), steps 1 and 2 run once more with the remaining entries
+Ring error in the repeated pass                  run aborted, FACT_ABORTS counts
+Uncorrectable work RAM word                      run aborted, FACT_ABORTS counts
+Statistics restart (first line of a new epoch)   run abandoned, nothing written, nothing counted
+HOST_MODE, upload or pending bank, end of step 4 run discarded without a bank write, nothing counted
+HOST_MODE or an open upload in a cycle of step 5 run ended at once, no further bank write, nothing counted
+================================================ =====================================================================
+
+A ring error is an uncorrectable word read by the engine, or a live entry
+that dies during the pass through any reader (the walker or the diagnostic
+window), because the window sums would then no longer agree with n. A pass
+always runs to its end, however many ring errors it sees, and the low-count
+check of a pass that has seen a ring error is left to the repeated pass.
+
+A stopped or aborted run leaves the inactive bank invalid, so the active bank
+stays in force, and the active bank is marked stale. A bank written by a run
+or an upload is not stale. Records scored with a stale bank carry the stale
+bit, so the bit stays until the next swap, which installs the result of the
+next good run. A
+window whose every pixel is equal gives A = 0, a zero pivot in column 0 and a
+pivot failure at every run. A singular covariance that is not zero is made
+positive definite by the loading whenever load is at least D, since the scaling
+changes each entry by less than one.
+
+While HOST_MODE is set, runs still start, and their results are discarded
+before step 5. When HOST_MODE is cleared, the host bank stays in force until
+the result of a good run is swapped in. A run never writes a bank that waits
+for its swap, and a host write never meets a run's write in one bank, because
+host writes need HOST_MODE and a run ends its step 5 as soon as HOST_MODE is
+set.
+
+10.10 Work RAM
+--------------
+
+The work RAM is a single-port SRAM of 2T + D words of 32 bits with a Hsiao
+code of 7 check bits. Words 0 to T - 1 hold Am in packed row-major order,
+overwritten in place by Lq, with R_j in the diagonal word of column j. Words T
+to 2T - 1 hold Wq in the same order, and words 2T to 2T + D - 1 hold mu.
+Corrected words are written back in cycles that the engine leaves free, and
+an engine write to the held address cancels the write-back.

@@ -14,21 +14,24 @@ lint_off -rule UNUSEDSIGNAL -file "*/rtl/coef/ino_coef_bank.sv" -match "*'i_fact
 // Outputs of shared primitives that an instance has no use for stay open
 lint_off -rule PINCONNECTEMPTY -file "*/rtl/*"
 
+// Step units of the factorization engine take the full common port list so
+// the engine connects them alike, and a unit that reads neither the work RAM
+// nor the row cache leaves those inputs open
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/factor/ino_factor_*.sv" -match "*'i_ram_rvalid'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/factor/ino_factor_*.sv" -match "*'i_ram_rdata'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/factor/ino_factor_*.sv" -match "*'i_cache_rdata'*"
+
 // Units take the full build-parameter list so the top connects them alike
 lint_off -rule UNUSEDPARAM -file "*/rtl/stats/*" -match "*'BLOCK_LINES'*"
 lint_off -rule UNUSEDPARAM -file "*/rtl/stats/*" -match "*'WINDOW_BLOCKS'*"
 
-// The factorization engine is not part of this build, so the window port of
-// the ring, LOAD_SHIFT and MIN_COUNT have no reader yet
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/ino_rxd_top.sv" -match "*'win_*"
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/ino_rxd_top.sv" -match "*'cfg_load_shift'*"
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/ino_rxd_top.sv" -match "*'cfg_min_count'*"
-
 // Observation outputs with no reader at the top: the corrected-event pulse of
-// the error log (corrections raise no interrupt) and the flag count of the
-// record former (the summary record carries it)
+// the error log (corrections raise no interrupt), the flag count of the
+// record former (the summary record carries it) and the live block count of
+// the ring window (the engine takes the window mask instead)
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/ino_rxd_top.sv" -match "*'err_corr'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/ino_rxd_top.sv" -match "*'line_flags'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/ino_rxd_top.sv" -match "*'win_blocks'*"
 
 // Read through the package import in ino_ram_sp, which Verilator does not
 // count as a use of the package parameter

@@ -3,6 +3,7 @@ prim/ino_secded_pkg.sv
 prim/ino_ram_pkg.sv
 ingest/ino_ingest_pkg.sv
 score/ino_score_pkg.sv
+factor/ino_factor_pkg.sv
 prim/ino_secded_enc.sv
 prim/ino_secded_dec.sv
 prim/ino_ram_macro.sv
@@ -30,4 +31,11 @@ writer/ino_event_fifo.sv
 writer/ino_event_writer.sv
 regs/ino_regs_window.sv
 regs/ino_regs.sv
+factor/ino_factor_mul.sv
+factor/ino_factor_seed.sv
+factor/ino_factor_form.sv
+factor/ino_factor_chol.sv
+factor/ino_factor_inv.sv
+factor/ino_factor_out.sv
+factor/ino_factor_engine.sv
 top/ino_rxd_top.sv

@@ -47,6 +47,9 @@
 #define INO_PIVOT_FAILS         0x0090u
 #define INO_BUSY_CYCLES         0x0094u
 #define INO_LINE_PERIOD         0x0098u
+#define INO_FACT_ABORTS         0x009Cu
+#define INO_LOW_COUNTS          0x00A0u
+#define INO_FACT_RUNS           0x00A4u
 
 /* Error log */
 #define INO_ERR(m)              (0x0100u + 16u * (uint32_t)(m))
@@ -117,6 +120,8 @@
 #define INO_STATUS_PENDING             (1u << 10)
 #define INO_STATUS_STALE               (1u << 11)
 #define INO_STATUS_UPLOAD_OPEN         (1u << 12)
+#define INO_STATUS_FACT_RUN            (1u << 13)
+#define INO_STATUS_LOW_COUNT           (1u << 14)
 
 /* Value registers */
 #define INO_SAT_LEVEL_MASK             0x0000FFFFu
@@ -139,7 +144,8 @@
 #define INO_IRQ_REC_DROP               (1u << 5)
 #define INO_IRQ_BANDMAP_REFUSED        (1u << 6)
 #define INO_IRQ_TABLE_ERR              (1u << 7)
-#define INO_IRQ_ALL                    0x000000FFu
+#define INO_IRQ_LOW_COUNT              (1u << 8)
+#define INO_IRQ_ALL                    0x000001FFu
 
 /* LOG_STATUS */
 #define INO_LOG_STATUS_ENTRIES_MASK    0x0000001Fu

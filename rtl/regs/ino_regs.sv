@@ -87,6 +87,7 @@ module ino_regs
     input logic i_pending,
     input logic i_stale,
     input logic i_upload_open,
+    input logic i_fact_running,
 
     // Event pulses
     input logic i_line_acc,
@@ -98,6 +99,10 @@ module ino_regs
     input logic i_rec_drop_uncorr,
     input logic i_rec_written,
     input logic i_pivot_fail,
+    input logic i_fact_start,
+    input logic i_low_count,
+    input logic i_fact_abort,
+    input logic i_fact_run_done,
     input logic i_line_done,
     input logic i_log_uncorr,
 
@@ -137,6 +142,9 @@ module ino_regs
   localparam logic [AXIL_ADDR_W-1:0] REG_COUNTERS = 16'h0070;
   localparam logic [AXIL_ADDR_W-1:0] REG_BUSY_CYCLES = 16'h0094;
   localparam logic [AXIL_ADDR_W-1:0] REG_LINE_PERIOD = 16'h0098;
+  localparam logic [AXIL_ADDR_W-1:0] REG_FACT_ABORTS = 16'h009C;
+  localparam logic [AXIL_ADDR_W-1:0] REG_LOW_COUNTS = 16'h00A0;
+  localparam logic [AXIL_ADDR_W-1:0] REG_FACT_RUNS = 16'h00A4;
   localparam logic [AXIL_ADDR_W-1:0] REG_W_EXP = 16'h0400;
 
   // Window bases and ends (exclusive)
@@ -161,10 +169,10 @@ module ino_regs
   localparam int WIN_DIAG = 3;
   localparam int WIN_LOG = 4;
   localparam int TIMEOUT = 64;
-  localparam int COUNTERS = 9;
-  localparam int IRQ_W = 8;
+  localparam int COUNTERS = 12;
+  localparam int IRQ_W = 9;
   localparam int CMD_W = 6;
-  localparam int STATUS_W = 13;
+  localparam int STATUS_W = 15;
   localparam int BASE_LSB = 4;
 
   localparam logic [31:0] ID_VALUE = 32'h494E_5244;
@@ -194,6 +202,9 @@ module ino_regs
   localparam int CNT_REC_DROP_UNC = 6;
   localparam int CNT_RECORDS = 7;
   localparam int CNT_PIVOT_FAILS = 8;
+  localparam int CNT_FACT_ABORTS = 9;
+  localparam int CNT_LOW_COUNTS = 10;
+  localparam int CNT_FACT_RUNS = 11;
 
   // Interrupt bits
   localparam int IRQ_LINE_DONE = 0;
@@ -204,6 +215,7 @@ module ino_regs
   localparam int IRQ_REC_DROP = 5;
   localparam int IRQ_REFUSED = 6;
   localparam int IRQ_TABLE_ERR = 7;
+  localparam int IRQ_LOW_COUNT = 8;
 
   typedef enum logic [1:0] {
     WR_IDLE,
@@ -307,6 +319,7 @@ module ino_regs
   logic                                writer_err_r;
   logic                                table_err_r;
   logic                                refused_r;
+  logic                                low_count_r;
 
   logic      [                   31:0] count_r        [COUNTERS];
   logic      [           COUNTERS-1:0] count_inc;
@@ -665,6 +678,7 @@ module ino_regs
     irq_set[IRQ_REC_DROP]   = i_rec_drop_full | i_rec_drop_uncorr;
     irq_set[IRQ_REFUSED]    = i_bandmap_refused & ~refused_r;
     irq_set[IRQ_TABLE_ERR]  = i_table_err & ~table_err_r;
+    irq_set[IRQ_LOW_COUNT]  = i_low_count;
   end
 
   // A hardware set wins over a host clear in the same cycle
@@ -690,6 +704,20 @@ module ino_regs
   assign o_irq = irq_r;
 
   // ==========================================================================
+  // Factorization outcome
+  // ==========================================================================
+  // Set by a run that ends on a low count, cleared when the next run starts
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      low_count_r <= 1'b0;
+    end else if (i_low_count) begin
+      low_count_r <= 1'b1;
+    end else if (i_fact_start) begin
+      low_count_r <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
   // Counters
   // ==========================================================================
   always_comb begin
@@ -703,6 +731,9 @@ module ino_regs
     count_inc[CNT_REC_DROP_UNC]   = i_rec_drop_uncorr;
     count_inc[CNT_RECORDS]        = i_rec_written;
     count_inc[CNT_PIVOT_FAILS]    = i_pivot_fail;
+    count_inc[CNT_FACT_ABORTS]    = i_fact_abort;
+    count_inc[CNT_LOW_COUNTS]     = i_low_count;
+    count_inc[CNT_FACT_RUNS]      = i_fact_run_done;
   end
 
   always_ff @(posedge i_clk) begin
@@ -725,6 +756,8 @@ module ino_regs
   assign counter_index = 4'((ar_addr_r - REG_COUNTERS) >> 2);
 
   assign status = {
+    low_count_r,
+    i_fact_running,
     i_upload_open,
     i_stale,
     i_pending,
@@ -771,6 +804,9 @@ module ino_regs
         REG_IRQ_ENABLE:  local_rdata = 32'(irq_enable_q);
         REG_BUSY_CYCLES: local_rdata = i_busy_cycles;
         REG_LINE_PERIOD: local_rdata = i_line_period;
+        REG_FACT_ABORTS: local_rdata = count_r[CNT_FACT_ABORTS];
+        REG_LOW_COUNTS:  local_rdata = count_r[CNT_LOW_COUNTS];
+        REG_FACT_RUNS:   local_rdata = count_r[CNT_FACT_RUNS];
         default:         local_rvalid = 1'b0;
       endcase
     end

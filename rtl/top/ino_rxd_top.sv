@@ -83,7 +83,7 @@ module ino_rxd_top
   localparam int COUNT_W    = $clog2(MAX_BLOCK_LINES * MAX_PIXELS + 1);
   localparam int WIN_W      = STAT_W + 4;
   localparam int N_EVT_ING  = ino_ingest_pkg::ingest_evt_count(PIXELS);
-  localparam int N_EVT      = N_EVT_ING + 2 + 4 + RING_ENTRIES + 2;
+  localparam int N_EVT      = N_EVT_ING + 2 + 4 + RING_ENTRIES + 2 + 1;
 
   initial begin
     if (PIXELS < 16 || PIXELS > MAX_PIXELS || PIXELS % 4 != 0)
@@ -120,6 +120,7 @@ module ino_rxd_top
   logic                   cmd_upload_done;
   logic                   cmd_writer_clear;
   logic                   cmd_log_clear;
+  logic                   stats_restart;
 
   // Host windows
   host_req_t              bandmap_req;
@@ -231,22 +232,47 @@ module ino_rxd_top
   logic [MAX_WINDOW_BLOCKS-1:0] win_mask;
   logic [3:0]             win_blocks;
 
+  // Factorization engine
+  logic                   win_start;
+  logic                   win_rd;
+  logic [RING_AW-1:0]     win_addr;
+  logic                   fact_wr;
+  logic [W_AW-1:0]        fact_w_addr;
+  logic [W_WORD_W-1:0]    fact_w_data;
+  logic                   fact_mu_wr;
+  logic [5:0]             fact_mu_addr;
+  logic [MU_W-1:0]        fact_mu_data;
+  logic                   fact_done;
+  logic [WE_W-1:0]        fact_exp;
+  logic [MAX_WINDOW_BLOCKS-1:0] fact_window;
+  logic                   fact_fail;
+  logic                   fact_restart;
+  logic                   fact_running;
+  logic                   fact_low_count;
+  logic                   fact_pivot_fail;
+  logic                   fact_abort;
+  logic                   fact_run_done;
+
   // Error events and log
   edac_evt_t [N_EVT_ING-1:0]    evt_ingest;
   edac_evt_t [1:0]              evt_transp;
   edac_evt_t [3:0]              evt_coef;
   edac_evt_t [RING_ENTRIES-1:0] evt_ring;
   edac_evt_t [1:0]              evt_fifo;
+  edac_evt_t                    evt_work;
   edac_evt_t [N_EVT-1:0]        evt_all;
   logic                   err_uncorr;
   logic                   err_corr;
   logic [11:0]            line_flags;
 
-  assign evt_all = {evt_fifo, evt_ring, evt_coef, evt_transp, evt_ingest};
+  assign evt_all = {evt_work, evt_fifo, evt_ring, evt_coef, evt_transp, evt_ingest};
 
   // ==========================================================================
   // Ingest
   // ==========================================================================
+  // A low window count restarts the statistics like the host command
+  assign stats_restart = cmd_stats_restart | fact_restart;
+
   ino_ingest #(
     .PIXELS   (PIXELS),
     .IN_BANDS (IN_BANDS),
@@ -264,7 +290,7 @@ module ino_rxd_top
     .i_sat_level      (cfg_sat_level),
     .i_flag_thr       (cfg_flag_thr),
     .i_excl_thr       (cfg_excl_thr),
-    .i_stats_restart  (cmd_stats_restart),
+    .i_stats_restart  (stats_restart),
     .i_bandmap_commit (cmd_bandmap_commit),
     .i_mask_commit    (cmd_mask_commit),
     .i_bandmap_host   (bandmap_req),
@@ -369,17 +395,16 @@ module ino_rxd_top
     .i_upload_done   (cmd_upload_done),
     .i_host          (coef_req),
     .o_host          (coef_rsp),
-    // The on-board factorization engine is not part of this build
-    .i_fact_wr       (1'b0),
-    .i_fact_w_addr   ('0),
-    .i_fact_w_data   ('0),
-    .i_fact_mu_wr    (1'b0),
-    .i_fact_mu_addr  ('0),
-    .i_fact_mu_data  ('0),
-    .i_fact_done     (1'b0),
-    .i_fact_exp      ('0),
-    .i_fact_window   ('0),
-    .i_fact_fail     (1'b0),
+    .i_fact_wr       (fact_wr),
+    .i_fact_w_addr   (fact_w_addr),
+    .i_fact_w_data   (fact_w_data),
+    .i_fact_mu_wr    (fact_mu_wr),
+    .i_fact_mu_addr  (fact_mu_addr),
+    .i_fact_mu_data  (fact_mu_data),
+    .i_fact_done     (fact_done),
+    .i_fact_exp      (fact_exp),
+    .i_fact_window   (fact_window),
+    .i_fact_fail     (fact_fail),
     .o_active_valid  (active_valid),
     .o_active_host   (active_host),
     .o_active_stale  (active_stale),
@@ -507,10 +532,9 @@ module ino_rxd_top
     .i_block_done  (block_done),
     .i_block_sel   (block_sel),
     .i_block_count (block_count),
-    // Window port of the factorization engine, which this build lacks
-    .i_win_start   (1'b0),
-    .i_win_rd      (1'b0),
-    .i_win_addr    ('0),
+    .i_win_start   (win_start),
+    .i_win_rd      (win_rd),
+    .i_win_addr    (win_addr),
     .o_win_valid   (win_valid),
     .o_win_data    (win_data),
     .o_win_err     (win_err),
@@ -520,6 +544,49 @@ module ino_rxd_top
     .i_host_req    (diag_req),
     .o_host_rsp    (diag_rsp),
     .o_evt         (evt_ring)
+  );
+
+  // ==========================================================================
+  // Factorization engine
+  // ==========================================================================
+  ino_factor_engine #(
+    .DET_BANDS    (DET_BANDS),
+    .WINDOW_BLOCKS(WINDOW_BLOCKS)
+  ) u_factor (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_sched       (sched),
+    .i_ctx         (seq_ctx),
+    .i_load_shift  (cfg_load_shift),
+    .i_min_count   (cfg_min_count),
+    .i_host_mode   (cfg_host_mode),
+    .i_bank_pending(bank_pending),
+    .i_upload_open (upload_open),
+    .o_win_start   (win_start),
+    .o_win_rd      (win_rd),
+    .o_win_addr    (win_addr),
+    .i_win_valid   (win_valid),
+    .i_win_data    (win_data),
+    .i_win_err     (win_err),
+    .i_win_count   (win_count),
+    .i_win_mask    (win_mask),
+    .o_fact_wr     (fact_wr),
+    .o_fact_w_addr (fact_w_addr),
+    .o_fact_w_data (fact_w_data),
+    .o_fact_mu_wr  (fact_mu_wr),
+    .o_fact_mu_addr(fact_mu_addr),
+    .o_fact_mu_data(fact_mu_data),
+    .o_fact_done   (fact_done),
+    .o_fact_exp    (fact_exp),
+    .o_fact_window (fact_window),
+    .o_fact_fail   (fact_fail),
+    .o_restart_req (fact_restart),
+    .o_running     (fact_running),
+    .o_low_count   (fact_low_count),
+    .o_pivot_fail  (fact_pivot_fail),
+    .o_abort       (fact_abort),
+    .o_run_done    (fact_run_done),
+    .o_evt         (evt_work)
   );
 
   // ==========================================================================
@@ -661,8 +728,12 @@ module ino_rxd_top
     .i_rec_drop_full  (rec_drop_full),
     .i_rec_drop_uncorr(rec_drop_uncorr),
     .i_rec_written    (rec_written),
-    // No factorization engine in this build, so no pivot failures
-    .i_pivot_fail     (1'b0),
+    .i_pivot_fail     (fact_pivot_fail),
+    .i_fact_start     (win_start),
+    .i_fact_running   (fact_running),
+    .i_low_count      (fact_low_count),
+    .i_fact_abort     (fact_abort),
+    .i_fact_run_done  (fact_run_done),
     .i_line_done      (line_done),
     .i_log_uncorr     (err_uncorr),
     .i_line_period    (line_period),

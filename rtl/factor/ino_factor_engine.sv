@@ -1,0 +1,727 @@
+// ============================================================================
+// ino_factor_engine.sv : factorization run control and shared resources
+// ============================================================================
+
+module ino_factor_engine
+  import ino_pkg::*;
+  import ino_factor_pkg::*;
+#(
+    parameter  int DET_BANDS     = 64,
+    parameter  int WINDOW_BLOCKS = 8,
+    localparam int RING_AW       = $clog2(ring_words(DET_BANDS)),
+    localparam int W_AW          = $clog2(w_words(DET_BANDS))
+) (
+    input logic     i_clk,
+    input logic     i_rst_n,
+    input sched_t   i_sched,
+    input seq_ctx_t i_ctx,
+
+    // Configuration and bank state
+    input logic [SHIFT_W-1:0] i_load_shift,
+    input logic [       31:0] i_min_count,
+    input logic               i_host_mode,
+    input logic               i_bank_pending,
+    input logic               i_upload_open,
+
+    // Ring window
+    output logic                                    o_win_start,
+    output logic                                    o_win_rd,
+    output logic [          RING_AW-1:0]            o_win_addr,
+    input  logic                                    i_win_valid,
+    input  logic [       STAT_LANES-1:0][WIN_W-1:0] i_win_data,
+    input  logic                                    i_win_err,
+    input  logic [                 31:0]            i_win_count,
+    input  logic [MAX_WINDOW_BLOCKS-1:0]            i_win_mask,
+
+    // Coefficient bank
+    output logic                         o_fact_wr,
+    output logic [             W_AW-1:0] o_fact_w_addr,
+    output logic [         W_WORD_W-1:0] o_fact_w_data,
+    output logic                         o_fact_mu_wr,
+    output logic [                  5:0] o_fact_mu_addr,
+    output logic [             MU_W-1:0] o_fact_mu_data,
+    output logic                         o_fact_done,
+    output logic [             WE_W-1:0] o_fact_exp,
+    output logic [MAX_WINDOW_BLOCKS-1:0] o_fact_window,
+    output logic                         o_fact_fail,
+
+    // Outcomes and status
+    output logic      o_restart_req,
+    output logic      o_running,
+    output logic      o_low_count,
+    output logic      o_pivot_fail,
+    output logic      o_abort,
+    output logic      o_run_done,
+    output edac_evt_t o_evt
+);
+
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+  localparam int WORK_WORDS = work_words(DET_BANDS);
+  localparam int WORK_AW = $clog2(WORK_WORDS);
+  localparam int CACHE_WORDS = 64;
+  localparam int CACHE_AW = $clog2(CACHE_WORDS);
+  localparam int BLOCKS_W = $clog2(MAX_WINDOW_BLOCKS + 1);
+
+  // Step units
+  localparam int UNITS = 4;
+  localparam int UNIT_FORM = 0;
+  localparam int UNIT_CHOL = 1;
+  localparam int UNIT_INV = 2;
+  localparam int UNIT_OUT = 3;
+
+  // Fixed cycles of a run besides the steps: run start to the first form
+  // start, one cycle between consecutive steps (four of them with the
+  // restarted pass), and the out unit's o_done to o_fact_done
+  localparam int START_CYCLES = 2;
+  localparam int STEP_GAP = 1;
+  localparam int END_CYCLES = 1;
+  localparam int RUN_OVERHEAD = START_CYCLES + 4 * STEP_GAP + END_CYCLES;
+  localparam int PASS_CYCLES = fact_pass_cycles(DET_BANDS);
+  localparam int CHOL_CYCLES = fact_chol_cycles(DET_BANDS);
+  localparam int INV_CYCLES = fact_inv_cycles(DET_BANDS);
+  localparam int OUT_CYCLES = fact_out_cycles(DET_BANDS);
+  localparam int RUN_CYCLES = 2 * PASS_CYCLES + CHOL_CYCLES + INV_CYCLES + OUT_CYCLES
+                              + RUN_OVERHEAD;
+  localparam int FACTOR_CYCLES = factor_cycles(DET_BANDS);
+
+  localparam logic signed [G_W-1:0] G_MAX = {1'b0, {(G_W - 1) {1'b1}}};
+
+  typedef enum logic [2:0] {
+    STEP_IDLE = 3'd0,
+    STEP_SNAP = 3'd1,  // ring snapshot settles
+    STEP_FORM = 3'd2,
+    STEP_CHOL = 3'd3,
+    STEP_INV  = 3'd4,
+    STEP_OUT  = 3'd5
+  } step_e;
+
+  typedef struct packed {
+    step_e            step;
+    logic             second_pass;  // steps 1 and 2 were restarted
+    logic [UNITS-1:0] start;        // unit start pulses
+    logic             done;         // bank written
+    logic             low_count;    // low window count
+    logic             pivot_fail;   // pivot or range failure
+    logic             aborted;      // uncorrectable word
+  } run_t;
+
+  // ==========================================================================
+  // Run state (TMR)
+  // ==========================================================================
+  run_t                run_r;
+  run_t                run_nxt;
+  logic [BLOCKS_W-1:0] blocks_r;
+  logic [BLOCKS_W-1:0] blocks_nxt;
+
+  ino_tmr_reg #(
+      .WIDTH      ($bits(run_t)),
+      .RESET_VALUE('0)
+  ) u_run_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (run_nxt),
+      .o_q    (run_r)
+  );
+
+  ino_tmr_reg #(
+      .WIDTH      (BLOCKS_W),
+      .RESET_VALUE('0)
+  ) u_blocks_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (blocks_nxt),
+      .o_q    (blocks_r)
+  );
+
+  // ==========================================================================
+  // Unit outputs
+  // ==========================================================================
+  logic        [            UNITS-1:0]               unit_done;
+  logic        [            UNITS-1:0][  FMUL_W-1:0] unit_mul_a;
+  logic        [            UNITS-1:0][  FMUL_W-1:0] unit_mul_b;
+  logic        [            UNITS-1:0]               unit_ram_req;
+  logic        [            UNITS-1:0]               unit_ram_we;
+  logic        [            UNITS-1:0][ WORK_AW-1:0] unit_ram_addr;
+  logic        [            UNITS-1:0][  WORK_W-1:0] unit_ram_wdata;
+  logic        [            UNITS-1:0]               unit_cache_we;
+  logic        [            UNITS-1:0][CACHE_AW-1:0] unit_cache_widx;
+  logic        [            UNITS-1:0][  WORK_W-1:0] unit_cache_wdata;
+  logic        [            UNITS-1:0][CACHE_AW-1:0] unit_cache_ridx;
+
+  logic                                              form_low;
+  logic                                              form_pass_bad;
+  logic        [                 31:0]               form_n;
+  logic signed [           FEXP_W-1:0]               form_e;
+  logic        [MAX_WINDOW_BLOCKS-1:0]               form_mask;
+  logic                                              chol_fail;
+  logic                                              chol_g_we;
+  logic        [                  5:0]               chol_g_idx;
+  logic signed [              G_W-1:0]               chol_g_data;
+  logic                                              inv_fail;
+  logic        [           WORK_W-1:0]               inv_max;
+  logic signed [             WE_W-1:0]               out_exp;
+
+  // ==========================================================================
+  // Shared resources, OR of the unit outputs
+  // ==========================================================================
+  // Every unit drives zeros while it is idle, and only the unit of the
+  // current step is busy.
+  logic signed [           FMUL_W-1:0]               mul_a;
+  logic signed [           FMUL_W-1:0]               mul_b;
+  logic signed [          FPROD_W-1:0]               mul_p;
+  logic                                              ram_req;
+  logic                                              ram_we;
+  logic        [          WORK_AW-1:0]               ram_addr;
+  logic        [           WORK_W-1:0]               ram_wdata;
+  logic                                              ram_rvalid;
+  logic        [           WORK_W-1:0]               ram_rdata;
+  logic        [                  0:0]               ram_rerr;
+  edac_evt_t   [                  0:0]               ram_evt;
+  logic                                              cache_we;
+  logic        [         CACHE_AW-1:0]               cache_widx;
+  logic        [           WORK_W-1:0]               cache_wdata;
+  logic        [         CACHE_AW-1:0]               cache_ridx;
+  logic        [           WORK_W-1:0]               cache_rdata_r;
+
+  always_comb begin
+    mul_a       = '0;
+    mul_b       = '0;
+    ram_req     = 1'b0;
+    ram_we      = 1'b0;
+    ram_addr    = '0;
+    ram_wdata   = '0;
+    cache_we    = 1'b0;
+    cache_widx  = '0;
+    cache_wdata = '0;
+    cache_ridx  = '0;
+    for (int u = 0; u < UNITS; u++) begin
+      mul_a |= unit_mul_a[u];
+      mul_b |= unit_mul_b[u];
+      ram_req |= unit_ram_req[u];
+      ram_we |= unit_ram_we[u];
+      ram_addr |= unit_ram_addr[u];
+      ram_wdata |= unit_ram_wdata[u];
+      cache_we |= unit_cache_we[u];
+      cache_widx |= unit_cache_widx[u];
+      cache_wdata |= unit_cache_wdata[u];
+      cache_ridx |= unit_cache_ridx[u];
+    end
+  end
+
+  // ==========================================================================
+  // Run start, abandon and block count
+  // ==========================================================================
+  logic                block_start;
+  logic                restart_line;
+  logic [BLOCKS_W-1:0] blocks_base;
+  logic                running;
+  logic                run_start;
+  logic                abandon;
+  logic                ram_error;
+  logic                unit_abort;
+  logic                discard;
+
+  // The count saturates at WINDOW_BLOCKS, so the block number can wrap
+  // without holding runs back
+  always_comb begin
+    block_start  = i_sched.line_start & i_ctx.block_first;
+    restart_line = i_sched.line_start & i_ctx.line.restart;
+    blocks_base  = restart_line ? '0 : blocks_r;
+    blocks_nxt   = blocks_base;
+    if (block_start && (int'(blocks_base) < WINDOW_BLOCKS)) begin
+      blocks_nxt = blocks_base + 1'b1;
+    end
+
+    running    = run_r.step != STEP_IDLE;
+    run_start  = block_start & ~i_ctx.line.restart & (int'(blocks_r) >= WINDOW_BLOCKS) & ~running;
+    abandon    = restart_line & running;
+    ram_error  = running & ram_rvalid & ram_rerr[0];
+    unit_abort = abandon | ram_error;
+    discard    = i_host_mode | i_upload_open | i_bank_pending;
+  end
+
+  assign o_win_start = run_start;
+
+  // ==========================================================================
+  // Step sequence
+  // ==========================================================================
+  logic form_done;
+  logic chol_done;
+  logic inv_done;
+  logic out_done;
+
+  assign form_done = unit_done[UNIT_FORM] & (run_r.step == STEP_FORM);
+  assign chol_done = unit_done[UNIT_CHOL] & (run_r.step == STEP_CHOL);
+  assign inv_done  = unit_done[UNIT_INV] & (run_r.step == STEP_INV);
+  assign out_done  = unit_done[UNIT_OUT] & (run_r.step == STEP_OUT);
+
+  always_comb begin
+    run_nxt            = run_r;
+    run_nxt.start      = '0;
+    run_nxt.done       = 1'b0;
+    run_nxt.low_count  = 1'b0;
+    run_nxt.pivot_fail = 1'b0;
+    run_nxt.aborted    = 1'b0;
+
+    unique case (run_r.step)
+      STEP_IDLE: begin
+        if (run_start) begin
+          run_nxt.step        = STEP_SNAP;
+          run_nxt.second_pass = 1'b0;
+        end
+      end
+
+      STEP_SNAP: begin
+        run_nxt.step             = STEP_FORM;
+        run_nxt.start[UNIT_FORM] = 1'b1;
+      end
+
+      // Collect and form, restarted once after a ring error
+      STEP_FORM: begin
+        if (form_low) begin
+          run_nxt.step = STEP_IDLE;
+          run_nxt.low_count = 1'b1;
+        end else if (form_done && !form_pass_bad) begin
+          run_nxt.step             = STEP_CHOL;
+          run_nxt.start[UNIT_CHOL] = 1'b1;
+        end else if (form_done && !run_r.second_pass) begin
+          run_nxt.second_pass      = 1'b1;
+          run_nxt.start[UNIT_FORM] = 1'b1;
+        end else if (form_done) begin
+          run_nxt.step = STEP_IDLE;
+          run_nxt.aborted = 1'b1;
+        end
+      end
+
+      STEP_CHOL: begin
+        if (chol_fail) begin
+          run_nxt.step = STEP_IDLE;
+          run_nxt.pivot_fail = 1'b1;
+        end else if (chol_done) begin
+          run_nxt.step            = STEP_INV;
+          run_nxt.start[UNIT_INV] = 1'b1;
+        end
+      end
+
+      // The output step is skipped without a trace when its bank is not
+      // free to take the result
+      STEP_INV: begin
+        if (inv_fail) begin
+          run_nxt.step = STEP_IDLE;
+          run_nxt.pivot_fail = 1'b1;
+        end else if (inv_done && discard) begin
+          run_nxt.step = STEP_IDLE;
+        end else if (inv_done) begin
+          run_nxt.step            = STEP_OUT;
+          run_nxt.start[UNIT_OUT] = 1'b1;
+        end
+      end
+
+      STEP_OUT: begin
+        if (out_done) begin
+          run_nxt.step = STEP_IDLE;
+          run_nxt.done = 1'b1;
+        end
+      end
+
+      default: begin
+        run_nxt.step = STEP_IDLE;
+      end
+    endcase
+
+    // Ends forced by the engine take precedence over every unit event
+    if (ram_error) begin
+      run_nxt         = '0;
+      run_nxt.aborted = 1'b1;
+    end
+    if (abandon) begin
+      run_nxt = '0;
+    end
+  end
+
+  assign o_running     = running;
+  assign o_fact_done   = run_r.done;
+  assign o_fact_fail   = run_r.pivot_fail | run_r.aborted;
+  assign o_restart_req = run_r.low_count;
+  assign o_low_count   = run_r.low_count;
+  assign o_pivot_fail  = run_r.pivot_fail;
+  assign o_abort       = run_r.aborted;
+
+  // The bank takes no result while HOST_MODE is set, so neither is it counted
+  assign o_run_done    = run_r.done & ~i_host_mode;
+
+  // ==========================================================================
+  // Run values
+  // ==========================================================================
+  logic        [          SHIFT_W-1:0] load_shift_r;
+  logic        [                 31:0] min_count_r;
+  logic        [                 31:0] n_r;
+  logic signed [           FEXP_W-1:0] e_r;
+  logic        [MAX_WINDOW_BLOCKS-1:0] mask_r;
+  logic        [           WORK_W-1:0] max_r;
+  logic        [             WE_W-1:0] exp_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_shift_r <= '0;
+      min_count_r  <= '0;
+      n_r          <= '0;
+      e_r          <= '0;
+      mask_r       <= '0;
+      max_r        <= '0;
+      exp_r        <= '0;
+    end else begin
+      if (run_start) begin
+        load_shift_r <= i_load_shift;
+        min_count_r  <= i_min_count;
+      end
+      if (form_done && !form_pass_bad) begin
+        n_r    <= form_n;
+        e_r    <= form_e;
+        mask_r <= form_mask;
+      end
+      if (inv_done) begin
+        max_r <= inv_max;
+      end
+      if (out_done) begin
+        exp_r <= out_exp;
+      end
+    end
+  end
+
+  assign o_fact_exp    = exp_r;
+  assign o_fact_window = mask_r;
+
+  // ==========================================================================
+  // Column exponents
+  // ==========================================================================
+  // gmin follows the writes, so it is final in the cycle after the last
+  // one and ready when the inversion starts
+  logic signed [          G_W-1:0]          g_r       [DET_BANDS];
+  logic        [MAX_DET_BANDS-1:0][G_W-1:0] g_array;
+  logic signed [          G_W-1:0]          gmin_r;
+  logic signed [          G_W-1:0]          gmin_base;
+
+  always_ff @(posedge i_clk) begin
+    for (int j = 0; j < DET_BANDS; j++) begin
+      if (chol_g_we && (int'(chol_g_idx) == j)) begin
+        g_r[j] <= chol_g_data;
+      end
+    end
+  end
+
+  always_comb begin
+    g_array = '0;
+    for (int j = 0; j < DET_BANDS; j++) begin
+      g_array[j] = g_r[j];
+    end
+  end
+
+  assign gmin_base = run_r.start[UNIT_CHOL] ? G_MAX : gmin_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gmin_r <= G_MAX;
+    end else if (chol_g_we && (chol_g_data < gmin_base)) begin
+      gmin_r <= chol_g_data;
+    end else begin
+      gmin_r <= gmin_base;
+    end
+  end
+
+  // ==========================================================================
+  // Row cache
+  // ==========================================================================
+  logic [WORK_W-1:0] cache_r[CACHE_WORDS];
+
+  always_ff @(posedge i_clk) begin
+    if (cache_we) begin
+      cache_r[cache_widx] <= cache_wdata;
+    end
+    cache_rdata_r <= cache_r[cache_ridx];
+  end
+
+  // ==========================================================================
+  // Work RAM
+  // ==========================================================================
+  // Corrections are written back in cycles without a unit request
+  ino_edac_ram #(
+      .WORDS     (WORK_WORDS),
+      .DATA_W    (WORK_W),
+      .MEM       (MEM_WORK),
+      .INST      (0),
+      .WRITE_BACK(1),
+      .SWEEP     (0),
+      .SPLIT     (1)
+  ) u_work_ram (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (ram_req),
+      .i_we       (ram_we),
+      .i_addr     (ram_addr),
+      .i_wdata    (ram_wdata),
+      .i_free     (~ram_req),
+      .i_sweep_en (1'b1),
+      .o_rvalid   (ram_rvalid),
+      .o_rdata    (ram_rdata),
+      .o_rerr     (ram_rerr),
+      .o_evt      (ram_evt),
+      .o_sweep_dbl()
+  );
+
+  assign o_evt = ram_evt[0];
+
+  // ==========================================================================
+  // Shared multiplier
+  // ==========================================================================
+  ino_factor_mul u_mul (
+      .i_clk(i_clk),
+      .i_a  (mul_a),
+      .i_b  (mul_b),
+      .o_p  (mul_p)
+  );
+
+  // ==========================================================================
+  // Step 1 and 2: collect, form and mean
+  // ==========================================================================
+  ino_factor_form #(
+      .DET_BANDS(DET_BANDS)
+  ) u_form (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (run_r.start[UNIT_FORM]),
+      .i_abort      (unit_abort),
+      .o_done       (unit_done[UNIT_FORM]),
+      .o_mul_a      (unit_mul_a[UNIT_FORM]),
+      .o_mul_b      (unit_mul_b[UNIT_FORM]),
+      .i_mul_p      (mul_p),
+      .o_ram_req    (unit_ram_req[UNIT_FORM]),
+      .o_ram_we     (unit_ram_we[UNIT_FORM]),
+      .o_ram_addr   (unit_ram_addr[UNIT_FORM]),
+      .o_ram_wdata  (unit_ram_wdata[UNIT_FORM]),
+      .i_ram_rvalid (ram_rvalid),
+      .i_ram_rdata  (ram_rdata),
+      .o_cache_we   (unit_cache_we[UNIT_FORM]),
+      .o_cache_widx (unit_cache_widx[UNIT_FORM]),
+      .o_cache_wdata(unit_cache_wdata[UNIT_FORM]),
+      .o_cache_ridx (unit_cache_ridx[UNIT_FORM]),
+      .i_cache_rdata(cache_rdata_r),
+      .i_load_shift (load_shift_r),
+      .i_min_count  (min_count_r),
+      .o_win_rd     (o_win_rd),
+      .o_win_addr   (o_win_addr),
+      .i_win_valid  (i_win_valid),
+      .i_win_data   (i_win_data),
+      .i_win_err    (i_win_err),
+      .i_win_count  (i_win_count),
+      .i_win_mask   (i_win_mask),
+      .o_low_count  (form_low),
+      .o_pass_bad   (form_pass_bad),
+      .o_n          (form_n),
+      .o_e          (form_e),
+      .o_mask       (form_mask)
+  );
+
+  // ==========================================================================
+  // Step 3: Cholesky
+  // ==========================================================================
+  ino_factor_chol #(
+      .DET_BANDS(DET_BANDS)
+  ) u_chol (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (run_r.start[UNIT_CHOL]),
+      .i_abort      (unit_abort),
+      .o_done       (unit_done[UNIT_CHOL]),
+      .o_mul_a      (unit_mul_a[UNIT_CHOL]),
+      .o_mul_b      (unit_mul_b[UNIT_CHOL]),
+      .i_mul_p      (mul_p),
+      .o_ram_req    (unit_ram_req[UNIT_CHOL]),
+      .o_ram_we     (unit_ram_we[UNIT_CHOL]),
+      .o_ram_addr   (unit_ram_addr[UNIT_CHOL]),
+      .o_ram_wdata  (unit_ram_wdata[UNIT_CHOL]),
+      .i_ram_rvalid (ram_rvalid),
+      .i_ram_rdata  (ram_rdata),
+      .o_cache_we   (unit_cache_we[UNIT_CHOL]),
+      .o_cache_widx (unit_cache_widx[UNIT_CHOL]),
+      .o_cache_wdata(unit_cache_wdata[UNIT_CHOL]),
+      .o_cache_ridx (unit_cache_ridx[UNIT_CHOL]),
+      .i_cache_rdata(cache_rdata_r),
+      .o_fail       (chol_fail),
+      .o_g_we       (chol_g_we),
+      .o_g_idx      (chol_g_idx),
+      .o_g_data     (chol_g_data)
+  );
+
+  // ==========================================================================
+  // Step 4: inversion
+  // ==========================================================================
+  ino_factor_inv #(
+      .DET_BANDS(DET_BANDS)
+  ) u_inv (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (run_r.start[UNIT_INV]),
+      .i_abort      (unit_abort),
+      .o_done       (unit_done[UNIT_INV]),
+      .o_mul_a      (unit_mul_a[UNIT_INV]),
+      .o_mul_b      (unit_mul_b[UNIT_INV]),
+      .i_mul_p      (mul_p),
+      .o_ram_req    (unit_ram_req[UNIT_INV]),
+      .o_ram_we     (unit_ram_we[UNIT_INV]),
+      .o_ram_addr   (unit_ram_addr[UNIT_INV]),
+      .o_ram_wdata  (unit_ram_wdata[UNIT_INV]),
+      .i_ram_rvalid (ram_rvalid),
+      .i_ram_rdata  (ram_rdata),
+      .o_cache_we   (unit_cache_we[UNIT_INV]),
+      .o_cache_widx (unit_cache_widx[UNIT_INV]),
+      .o_cache_wdata(unit_cache_wdata[UNIT_INV]),
+      .o_cache_ridx (unit_cache_ridx[UNIT_INV]),
+      .i_cache_rdata(cache_rdata_r),
+      .i_g          (g_array),
+      .i_gmin       (gmin_r),
+      .o_fail       (inv_fail),
+      .o_max        (inv_max)
+  );
+
+  // ==========================================================================
+  // Step 5: output
+  // ==========================================================================
+  ino_factor_out #(
+      .DET_BANDS(DET_BANDS)
+  ) u_out (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_start       (run_r.start[UNIT_OUT]),
+      .i_abort       (unit_abort),
+      .o_done        (unit_done[UNIT_OUT]),
+      .o_mul_a       (unit_mul_a[UNIT_OUT]),
+      .o_mul_b       (unit_mul_b[UNIT_OUT]),
+      .i_mul_p       (mul_p),
+      .o_ram_req     (unit_ram_req[UNIT_OUT]),
+      .o_ram_we      (unit_ram_we[UNIT_OUT]),
+      .o_ram_addr    (unit_ram_addr[UNIT_OUT]),
+      .o_ram_wdata   (unit_ram_wdata[UNIT_OUT]),
+      .i_ram_rvalid  (ram_rvalid),
+      .i_ram_rdata   (ram_rdata),
+      .o_cache_we    (unit_cache_we[UNIT_OUT]),
+      .o_cache_widx  (unit_cache_widx[UNIT_OUT]),
+      .o_cache_wdata (unit_cache_wdata[UNIT_OUT]),
+      .o_cache_ridx  (unit_cache_ridx[UNIT_OUT]),
+      .i_cache_rdata (cache_rdata_r),
+      .i_n           (n_r),
+      .i_e           (e_r),
+      .i_gmin        (gmin_r),
+      .i_max         (max_r),
+      .o_fact_wr     (o_fact_wr),
+      .o_fact_w_addr (o_fact_w_addr),
+      .o_fact_w_data (o_fact_w_data),
+      .o_fact_mu_wr  (o_fact_mu_wr),
+      .o_fact_mu_addr(o_fact_mu_addr),
+      .o_fact_mu_data(o_fact_mu_data),
+      .o_exp         (out_exp)
+  );
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+  if (RUN_CYCLES > FACTOR_CYCLES) begin : g_budget_check
+    $error(
+        "ino_factor_engine: a run takes %0d cycles, FACTOR_CYCLES is %0d", RUN_CYCLES, FACTOR_CYCLES
+    );
+  end
+
+  if (WINDOW_BLOCKS < 2 || WINDOW_BLOCKS > MAX_WINDOW_BLOCKS) begin : g_window_check
+    $error("ino_factor_engine: WINDOW_BLOCKS %0d out of range", WINDOW_BLOCKS);
+  end
+
+`ifndef SYNTHESIS
+  default clocking cb @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n);
+
+  // Cycles since the run start, which is cycle 0
+  int unsigned run_age;
+  logic [MAX_DET_BANDS-1:0] g_written;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_age   <= 0;
+      g_written <= '0;
+    end else begin
+      run_age <= run_start ? 1 : (running ? run_age + 1 : 0);
+      if (run_r.start[UNIT_CHOL]) begin
+        g_written <= '0;
+      end
+      if (chol_g_we) begin
+        g_written[chol_g_idx] <= 1'b1;
+      end
+    end
+  end
+
+  // The outcome pulse is the cycle after the last running cycle
+  a_run_length :
+  assert property (running |-> run_age < FACTOR_CYCLES)
+  else $error("run longer than %0d cycles", FACTOR_CYCLES);
+
+  a_no_block_start_in_run :
+  assert property (running && block_start |-> i_ctx.line.restart)
+  else $error("block start while a run is in progress");
+
+  a_bank_write_in_output :
+  assert property ((o_fact_wr || o_fact_mu_wr) |-> run_r.step == STEP_OUT)
+  else $error("bank write outside the output step");
+
+  a_step_valid :
+  assert property (run_r.step inside {STEP_IDLE, STEP_SNAP, STEP_FORM, STEP_CHOL, STEP_INV,
+                                      STEP_OUT});
+
+  a_one_outcome :
+  assert property ($onehot0({run_r.done, run_r.low_count, run_r.pivot_fail, run_r.aborted}));
+
+  a_done_after_output :
+  assert property (o_fact_done |-> $past(out_done));
+
+  a_one_ram_owner :
+  assert property ($onehot0(unit_ram_req));
+
+  a_g_written_once :
+  assert property (chol_g_we |-> int'(chol_g_idx) < DET_BANDS && !g_written[chol_g_idx])
+  else $error("column exponent %0d written twice", chol_g_idx);
+
+  a_g_complete :
+  assert property (run_r.start[UNIT_INV] |-> &g_written[DET_BANDS-1:0]);
+
+  // A unit is quiet outside its own step
+  step_e unit_step[UNITS];
+
+  assign unit_step[UNIT_FORM] = STEP_FORM;
+  assign unit_step[UNIT_CHOL] = STEP_CHOL;
+  assign unit_step[UNIT_INV]  = STEP_INV;
+  assign unit_step[UNIT_OUT]  = STEP_OUT;
+
+  for (genvar u = 0; u < UNITS; u++) begin : g_quiet
+    a_unit_quiet :
+    assert property (run_r.step != unit_step[u] |-> !unit_done[u] && !unit_ram_req[u]
+                     && !unit_ram_we[u] && unit_ram_addr[u] == '0 && unit_ram_wdata[u] == '0
+                     && unit_mul_a[u] == '0 && unit_mul_b[u] == '0 && !unit_cache_we[u]
+                     && unit_cache_widx[u] == '0 && unit_cache_wdata[u] == '0
+                     && unit_cache_ridx[u] == '0)
+    else $error("step unit %0d active outside its step", u);
+  end
+
+  a_form_quiet :
+  assert property (run_r.step != STEP_FORM |-> !form_low && !o_win_rd);
+
+  a_chol_quiet :
+  assert property (run_r.step != STEP_CHOL |-> !chol_fail && !chol_g_we);
+
+  a_inv_quiet :
+  assert property (run_r.step != STEP_INV |-> !inv_fail);
+`endif
+
+endmodule
