@@ -82,7 +82,7 @@ include $(ROOT)/dv/cov/coverage.mk
 test: test-model test-units test-top test-top-default
 
 test-model:
-	cd $(ROOT)/dv/model && python3 -m pytest -q -p no:cacheprovider test_model.py
+	cd $(ROOT)/dv/model && python3 -m pytest -q -p no:cacheprovider test_model.py test_factor_model.py
 
 # ============================================================================
 # Mutants

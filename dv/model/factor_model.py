@@ -1,0 +1,244 @@
+# ============================================================================
+# factor_model.py : bit-exact model of the factorization engine
+# ============================================================================
+
+from dataclasses import dataclass, field
+from math import isqrt
+
+# ============================================================================
+# Formats
+# ============================================================================
+FACC_W     = 72
+WORK_W     = 32
+WM_W       = 24
+WE_W       = 8
+MU_FRAC    = 16
+AM_FRAC    = 30
+LQ_FRAC    = 15
+R_FRAC     = 30
+PROD_SHIFT = 34
+NM_BIAS    = 11
+WQ_DIAG_SH = 4
+F_BIAS     = 26
+E_TARGET   = 29
+P_TARGET   = 31
+SEED_LO    = 64
+SEED_HI    = 255
+SEED_FRAC  = 16
+NEWTON     = 2
+
+STATUS_OK        = 'ok'
+STATUS_LOW_COUNT = 'low_count'
+STATUS_PIVOT     = 'pivot'
+STATUS_RANGE     = 'range'
+
+
+def bitlen(value):
+    return int(value).bit_length()
+
+
+def shr(value, k):
+    """floor(v / 2^k): arithmetic right for k > 0, exact left for k <= 0"""
+    return value >> k if k > 0 else value << -k
+
+
+def fits_signed(value, width):
+    return -(1 << (width - 1)) <= value < (1 << (width - 1))
+
+
+def tri_entries(det_bands):
+    return det_bands * (det_bands + 1) // 2
+
+
+def tri_index(i, j):
+    return i * (i + 1) // 2 + j
+
+
+# ============================================================================
+# Reciprocal square root
+# ============================================================================
+def seed_value(t):
+    # floor(sqrt(floor(x))) equals floor(sqrt(x)) for every real x >= 0
+    return isqrt((1 << 41) // (2 * t + 1))
+
+
+SEED_TABLE = {t: seed_value(t) for t in range(SEED_LO, SEED_HI + 1)}
+
+
+def rsqrt(pn):
+    """R, 30 fraction bits, for the pivot mantissa 2^30 <= Pn < 2^32"""
+    if not (1 << 30) <= pn < (1 << 32):
+        raise ValueError(f"pivot mantissa {pn:#x} out of range")
+    y = SEED_TABLE[pn >> 24] << (R_FRAC - SEED_FRAC)
+    for _ in range(NEWTON):
+        q = (y * y) >> 30
+        u = (pn * q) >> 32
+        e = 3 * (1 << 30) - u
+        y = (y * e) >> 31
+    return y
+
+
+# ============================================================================
+# Result
+# ============================================================================
+@dataclass
+class FactorResult:
+    status: str
+    wm: list = field(default_factory=list)
+    ew: int = 0
+    mu: list = field(default_factory=list)
+    e: int = 0
+    load: int = 0
+    n: int = 0
+    gmin: int = 0
+    sh: int = 0
+    # Intermediate values for checks, indexed as the work RAM (packed
+    # row-major); not part of the bank result
+    am: list = field(default_factory=list, repr=False)
+    lq: list = field(default_factory=list, repr=False)
+    r: list = field(default_factory=list, repr=False)
+    g: list = field(default_factory=list, repr=False)
+    wq: list = field(default_factory=list, repr=False)
+    wq_max: int = 0
+    frac: int = 0
+    fail_col: int = -1
+
+
+# ============================================================================
+# Steps 1 and 2: form and mean
+# ============================================================================
+def form(n, s, s_packed, det_bands):
+    """A = n S - s s^T, packed row-major, exact"""
+    a = [0] * tri_entries(det_bands)
+    for i in range(det_bands):
+        for j in range(i + 1):
+            v = n * s_packed[tri_index(i, j)] - s[i] * s[j]
+            if not fits_signed(v, FACC_W):
+                raise ValueError(f"A[{i},{j}] exceeds {FACC_W} bits")
+            a[tri_index(i, j)] = v
+    for i in range(det_bands):
+        if a[tri_index(i, i)] < 0:
+            raise ValueError(f"A[{i},{i}] negative: window sums disagree")
+    return a
+
+
+def shared_exponent(diag_max):
+    b = bitlen(diag_max)
+    return 2 * ((b - E_TARGET) // 2) if b > 0 else 0
+
+
+def mean(n, s):
+    return [(sj << MU_FRAC) // n for sj in s]
+
+
+# ============================================================================
+# Step 3: Cholesky
+# ============================================================================
+def cholesky(am, det_bands):
+    """Lq over Am in place; returns (lq, r, g, failing column or -1)"""
+    lq = list(am)
+    r = [0] * det_bands
+    g = [0] * det_bands
+    for j in range(det_bands):
+        p = (am[tri_index(j, j)] << AM_FRAC) \
+            - sum(lq[tri_index(j, k)] ** 2 for k in range(j))
+        if p <= 0:
+            return lq, r, g, j
+        h = 2 * ((bitlen(p) - P_TARGET) // 2)
+        pn = shr(p, h)
+        g[j] = h // 2 + 1
+        r[j] = rsqrt(pn)
+        lq[tri_index(j, j)] = r[j]
+        for i in range(j + 1, det_bands):
+            nij = (am[tri_index(i, j)] << AM_FRAC) \
+                - sum(lq[tri_index(i, k)] * lq[tri_index(j, k)] for k in range(j))
+            nm = shr(nij, g[j] + NM_BIAS)
+            v = (nm * r[j]) >> PROD_SHIFT
+            if not fits_signed(v, WORK_W):
+                raise ValueError(f"Lq[{i},{j}] exceeds {WORK_W} bits")
+            lq[tri_index(i, j)] = v
+    return lq, r, g, -1
+
+
+# ============================================================================
+# Step 4: inversion
+# ============================================================================
+def invert(lq, r, g, det_bands):
+    """Wq = Lq^-1, packed; returns (wq, gmin, failing row or -1)"""
+    gmin = min(g)
+    wq = [0] * tri_entries(det_bands)
+    for j in range(det_bands):
+        wq[tri_index(j, j)] = r[j] >> (WQ_DIAG_SH + g[j] - gmin)
+    for i in range(1, det_bands):
+        for j in range(i):
+            qv = -sum(lq[tri_index(i, k)] * wq[tri_index(k, j)] for k in range(j, i))
+            qm = shr(qv, g[i] + NM_BIAS)
+            v = (qm * r[i]) >> PROD_SHIFT
+            if not fits_signed(v, WORK_W):
+                return wq, gmin, i
+            wq[tri_index(i, j)] = v
+    return wq, gmin, -1
+
+
+# ============================================================================
+# Engine
+# ============================================================================
+def factorize(n, s, s_packed, det_bands, load_shift, min_count):
+    """One run from the window sums; s_packed holds S in packed row-major order"""
+    n = int(n)
+    s = [int(v) for v in s]
+    s_packed = [int(v) for v in s_packed]
+    if len(s) != det_bands or len(s_packed) != tri_entries(det_bands):
+        raise ValueError("window sums do not match DET_BANDS")
+
+    if n == 0 or n < min_count:
+        return FactorResult(status=STATUS_LOW_COUNT, n=n)
+
+    # Form, scale and load
+    a = form(n, s, s_packed, det_bands)
+    diag_max = max(a[tri_index(i, i)] for i in range(det_bands))
+    e = shared_exponent(diag_max)
+    am = [shr(v, e) for v in a]
+    load = max(am[tri_index(i, i)] for i in range(det_bands)) >> load_shift
+    for i in range(det_bands):
+        am[tri_index(i, i)] += load
+        if am[tri_index(i, i)] >= (1 << 31):
+            raise ValueError(f"loaded Am[{i},{i}] exceeds 31 bits")
+    mu = mean(n, s)
+
+    # Cholesky
+    lq, r, g, col = cholesky(am, det_bands)
+    if col >= 0:
+        return FactorResult(status=STATUS_PIVOT, e=e, load=load, n=n,
+                            am=am, lq=lq, r=r, g=g, fail_col=col)
+
+    # Inversion
+    wq, gmin, row = invert(lq, r, g, det_bands)
+    frac = gmin + F_BIAS
+    if row >= 0:
+        return FactorResult(status=STATUS_RANGE, e=e, load=load, n=n, gmin=gmin,
+                            am=am, lq=lq, r=r, g=g, wq=wq, frac=frac, fail_col=row)
+
+    # Output
+    wq_max = max(abs(v) for v in wq)
+    sh = max(0, bitlen(n * wq_max) - (WM_W - 1))
+    wm = [(n * v) >> sh for v in wq]
+    ew = sh - e // 2 - frac
+    if not fits_signed(ew, WE_W):
+        raise ValueError(f"bank exponent {ew} out of range")
+    return FactorResult(status=STATUS_OK, wm=wm, ew=ew, mu=mu, e=e, load=load,
+                        n=n, gmin=gmin, sh=sh, am=am, lq=lq, r=r, g=g, wq=wq,
+                        wq_max=wq_max, frac=frac)
+
+
+# ============================================================================
+# Window sums from pixels
+# ============================================================================
+def window_sums(pixels):
+    """n, s and packed S of a list of D-band integer vectors"""
+    pixels = [[int(v) for v in p] for p in pixels]
+    det_bands = len(pixels[0]) if pixels else 0
+    s = [sum(p[i] for p in pixels) for i in range(det_bands)]
+    s_packed = [sum(p[i] * p[j] for p in pixels)
+                for i in range(det_bands) for j in range(i + 1)]
+    return len(pixels), s, s_packed

@@ -1,0 +1,474 @@
+# ============================================================================
+# test_factor_engine.py : factorization engine unit tests
+# ============================================================================
+
+import random
+
+import cocotb
+import numpy as np
+from scipy.linalg import cholesky, solve_triangular
+
+import factor_model as fm
+from factor_bench import (MEM_WORK, FactorBench, binary_pixels, entry_of,
+                          factor_cycles, gain_pixels, gaussian_pixels, total)
+
+PIXELS_PER_BLOCK = 256
+SCORE_TOL        = 2.0 ** -10
+
+
+# ============================================================================
+# Helpers
+# ============================================================================
+def window(bench, rng, cond, pixels=PIXELS_PER_BLOCK, ages=None):
+    """one entry of Gaussian pixels per live block age"""
+    ages = ages or range(1, bench.window_blocks + 1)
+    rows = gaussian_pixels(rng, bench.det_bands, pixels * len(ages), cond)
+    return {age: entry_of(rows[k * pixels:(k + 1) * pixels])
+            for k, age in enumerate(ages)}
+
+
+def split(bench, rows, ages=None):
+    ages = list(ages or range(1, bench.window_blocks + 1))
+    size = len(rows) // len(ages)
+    return {age: entry_of(rows[k * size:(k + 1) * size]) for k, age in enumerate(ages)}
+
+
+def unpack(values, det_bands):
+    full = np.zeros((det_bands, det_bands))
+    for i in range(det_bands):
+        for j in range(i + 1):
+            full[i, j] = values[fm.tri_index(i, j)]
+    return full
+
+
+def score_error(bench, res, entries, rng):
+    """largest relative error of d against float64 on the loaded covariance"""
+    det_bands = bench.det_bands
+    am = unpack(res.am, det_bands)
+    am = np.tril(am) + np.tril(am, -1).T
+    cov = am * 2.0 ** res.e / float(res.n) ** 2
+    w_ref = solve_triangular(cholesky(cov, lower=True), np.eye(det_bands), lower=True)
+    w_out = unpack(res.wm, det_bands) * 2.0 ** res.ew
+    n, s, _ = total(list(entries.values()), det_bands)
+    mean_ref = np.asarray(s, dtype=np.float64) / n
+    mean_out = np.asarray(res.mu, dtype=np.float64) / 2.0 ** 16
+    probes = gaussian_pixels(rng, det_bands, 256, 10.0)
+    d_ref = np.sum(((probes - mean_ref) @ w_ref.T) ** 2, axis=1)
+    d_out = np.sum(((probes - mean_out) @ w_out.T) ** 2, axis=1)
+    return float(np.max(np.abs(d_out - d_ref) / d_ref))
+
+
+def fail_on(errors, what):
+    shown = errors[:12] + ([f"... {len(errors) - 12} more"] if len(errors) > 12 else [])
+    assert not errors, f"{what}:\n  " + "\n  ".join(shown)
+
+
+async def setup(dut):
+    bench = FactorBench(dut)
+    await bench.start()
+    await bench.fill()
+    return bench
+
+
+def report_length(bench, run, what):
+    length = run.done_cycle - run.start
+    bench.dut._log.info(f"{what}: o_fact_done {length} cycles after the start, "
+                        f"limit {factor_cycles(bench.det_bands)}")
+    assert 0 < length <= factor_cycles(bench.det_bands), \
+        f"{what}: run length {length} over {factor_cycles(bench.det_bands)}"
+    return length
+
+
+async def good_run(bench, entries, what, rng=None, during=None, mask=None,
+                   expect_entries=None):
+    res = bench.expect(expect_entries or entries)
+    assert res.status == "ok", f"{what}: model gives {res.status}"
+    run = await bench.run_block(entries, during=during)
+    fail_on(bench.check_ok(run, res, bench.mask_of(expect_entries or entries)
+                           if mask is None else mask), what)
+    length = report_length(bench, run, what)
+    if rng is not None:
+        err = score_error(bench, res, expect_entries or entries, rng)
+        bench.dut._log.info(f"{what}: largest relative score error {err:.3e}")
+        assert err < SCORE_TOL, f"{what}: score error {err}"
+    return run, res, length
+
+
+def no_stray(bench):
+    assert not bench.stray, f"outputs outside a run: {bench.stray[:8]}"
+
+
+# ============================================================================
+# Normal runs
+# ============================================================================
+@cocotb.test()
+async def test_random_windows(dut):
+    """random windows over condition numbers, bit-exact against the model"""
+    bench = await setup(dut)
+    rng = np.random.default_rng(cocotb.RANDOM_SEED + bench.det_bands)
+    lengths = set()
+    cases = [(10.0, 10, 16), (1e3, 14, 64), (1e5, 24, 16), (1e5, 20, 1000)]
+    for k, (cond, load_shift, min_count) in enumerate(cases):
+        bench.set_controls(load_shift=load_shift, min_count=min_count)
+        ages = None
+        if k == 3:
+            ages = [a for a in range(1, bench.window_blocks + 1) if a != 2]
+        entries = window(bench, rng, cond, ages=ages)
+        res = bench.expect(entries)
+
+        # Controls change after the start and must not matter
+        async def change(b, run):
+            await b.step(3)
+            b.set_controls(load_shift=(load_shift + 7) % 64, min_count=1 << 30)
+
+        run, _, length = await good_run(bench, entries, f"cond {cond:g}", rng,
+                                        during=change)
+        bench.set_controls(load_shift=load_shift, min_count=min_count)
+        lengths.add(length)
+        dut._log.info(f"cond {cond:g}: e {res.e} load {res.load} gmin {res.gmin} "
+                      f"sh {res.sh} ew {res.ew} reads {run.reads}")
+    assert len(lengths) == 1, f"run length depends on the data: {sorted(lengths)}"
+    no_stray(bench)
+
+
+@cocotb.test()
+async def test_largest_counts(dut):
+    """n = WINDOW_BLOCKS x 2^15 pixels at full scale, the exact 72-bit form"""
+    bench = await setup(dut)
+    rng = np.random.default_rng(5)
+    det_bands = bench.det_bands
+    count = bench.window_blocks * (1 << 15)
+    bench.set_controls(load_shift=10, min_count=1024)
+
+    entries = split(bench, binary_pixels(rng, det_bands, count))
+    res = bench.expect(entries)
+    assert res.e >= 30 and max(abs(v) for v in fm.form(
+        *total(list(entries.values()), det_bands), det_bands)).bit_length() >= 64
+    await good_run(bench, entries, "random full-scale window", rng)
+
+    # Half the pixels at 0 and half at 65535, A at its largest
+    rows = np.zeros((count, det_bands), dtype=np.int64)
+    rows[0::2] = 65535
+    rows[0::4, -1] = 0
+    rows[1::4, -1] = 65535
+    extreme = split(bench, rows)
+    n, s, packed = total(list(extreme.values()), det_bands)
+    assert max(abs(v) for v in fm.form(n, s, packed, det_bands)) == (65535 ** 2) * n * n // 4
+    bench.set_controls(load_shift=4)
+    await good_run(bench, extreme, "saturated window", rng)
+    no_stray(bench)
+
+
+@cocotb.test()
+async def test_negative_exponent(dut):
+    """few pixels of small spread, so e < 0 and Am is A shifted left"""
+    bench = await setup(dut)
+    rng = np.random.default_rng(13)
+    det_bands = bench.det_bands
+    for pixels, spread, load_shift in [(32, 4, 8), (8, 2, 4)]:
+        rows = 1000 + rng.integers(0, spread, size=(pixels * bench.window_blocks, det_bands))
+        entries = split(bench, rows)
+        bench.set_controls(load_shift=load_shift)
+        res = bench.expect(entries)
+        assert res.e < 0
+        _, res, _ = await good_run(bench, entries, f"{pixels} pixels a block, spread {spread}",
+                                   rng)
+        dut._log.info(f"e {res.e} load {res.load} gmin {res.gmin} sh {res.sh} ew {res.ew}")
+    no_stray(bench)
+
+
+# ============================================================================
+# Failures
+# ============================================================================
+FAIL_PULSES = {"o_pivot_fail": 1, "o_fact_fail": 1}
+ABORT_PULSES = {"o_abort": 1, "o_fact_fail": 1}
+
+
+async def check_failure(bench, entries, pulses, what):
+    run = await bench.run_block(entries)
+    fail_on(bench.check_nothing_written(run) + bench.check_pulses(run, pulses), what)
+    return run
+
+
+@cocotb.test()
+async def test_pivot_failure(dut):
+    """a uniform window stops at column 0; a gain window at column 1"""
+    bench = await setup(dut)
+    det_bands = bench.det_bands
+    rows = np.full((bench.window_blocks * 64, det_bands), 1234, dtype=np.int64)
+    uniform = split(bench, rows)
+    assert bench.expect(uniform).status == "pivot"
+    await check_failure(bench, uniform, FAIL_PULSES, "uniform window")
+
+    rng = np.random.default_rng(300)
+    column = split(bench, gain_pixels(rng, det_bands, 4096, 300, 16, 200))
+    bench.set_controls(load_shift=40)
+    res = bench.expect(column)
+    assert res.status == "pivot" and res.fail_col == 1
+    await check_failure(bench, column, FAIL_PULSES, "pivot at column 1")
+
+    bench.set_controls(load_shift=8)
+    await good_run(bench, window(bench, np.random.default_rng(1), 100.0), "after failures")
+    no_stray(bench)
+
+
+@cocotb.test()
+async def test_range_failure(dut):
+    """W[1,0] out of the 32-bit range, with a Qm inside and outside 36 bits"""
+    bench = await setup(dut)
+    det_bands = bench.det_bands
+    bench.set_controls(load_shift=40)
+    for gain in (33, 65):
+        rng = np.random.default_rng(gain)
+        entries = split(bench, gain_pixels(rng, det_bands, 4096, 1000, 500, gain))
+        res = bench.expect(entries)
+        assert res.status == "range", f"gain {gain}: model gives {res.status}"
+        await check_failure(bench, entries, FAIL_PULSES, f"range, gain {gain}")
+
+    rng = np.random.default_rng(30)
+    entries = split(bench, gain_pixels(rng, det_bands, 4096, 1000, 500, 30))
+    if bench.expect(entries).status == "ok":
+        await good_run(bench, entries, "gain 30, in range")
+    no_stray(bench)
+
+
+@cocotb.test()
+async def test_low_count(dut):
+    """n below MIN_COUNT, and an empty window"""
+    bench = await setup(dut)
+    rng = np.random.default_rng(4)
+    entries = window(bench, rng, 10.0, pixels=32)
+    n = sum(e.count for e in entries.values())
+    low = {"o_low_count": 1, "o_restart_req": 1}
+
+    bench.set_controls(min_count=n + 1)
+    assert bench.expect(entries).status == "low_count"
+    run = await bench.run_block(entries)
+    errors = bench.check_nothing_written(run)
+    errors += [e for e in bench.check_pulses(run, low) if not e.startswith("o_fact_fail")]
+    fail_on(errors, "n below MIN_COUNT")
+
+    # The statistics restart begins block 0 again
+    await bench.fill(restart=True)
+    bench.set_controls(min_count=n)
+    await good_run(bench, entries, "n equal to MIN_COUNT")
+
+    bench.set_controls(min_count=0)
+    run = await bench.run_block({})
+    errors = bench.check_nothing_written(run)
+    errors += [e for e in bench.check_pulses(run, low) if not e.startswith("o_fact_fail")]
+    fail_on(errors, "empty window")
+    no_stray(bench)
+
+
+# ============================================================================
+# Ring errors
+# ============================================================================
+@cocotb.test()
+async def test_ring_error_restart(dut):
+    """one bad ring word restarts steps 1 and 2 without its entry"""
+    bench = await setup(dut)
+    rng = np.random.default_rng(6)
+    bench.set_controls(load_shift=12, min_count=16)
+
+    entries = window(bench, rng, 100.0)
+    clean, _, clean_length = await good_run(bench, entries, "clean run")
+    reads = clean.reads
+
+    for index, age in [(3, 2), (reads - 1, bench.window_blocks)]:
+        entries = window(bench, rng, 100.0)
+        bench.err_reads = {index: age}
+        remaining = {a: e for a, e in entries.items() if a != age}
+        run, _, length = await good_run(bench, entries, f"ring error at read {index}",
+                                        rng, expect_entries=remaining)
+        assert run.reads == 2 * reads, f"reads {run.reads}, expected {2 * reads}"
+        dut._log.info(f"restart adds {length - clean_length} cycles")
+
+    # An entry that dies through another reader changes the mask alone
+    entries = window(bench, rng, 100.0)
+    remaining = {a: e for a, e in entries.items() if a != 1}
+
+    async def walker_kill(b, run):
+        await b.step(reads // 2)
+        b.kill_at[1] = b.cycle + 1
+
+    run, _, _ = await good_run(bench, entries, "live entry lost to another reader", rng,
+                               during=walker_kill, expect_entries=remaining)
+    assert run.reads == 2 * reads, f"reads {run.reads}, expected {2 * reads}"
+    no_stray(bench)
+
+
+@cocotb.test()
+async def test_ring_error_twice(dut):
+    """a second bad ring word aborts the run"""
+    bench = await setup(dut)
+    rng = np.random.default_rng(7)
+    entries = window(bench, rng, 100.0)
+    clean, _, _ = await good_run(bench, entries, "clean run")
+    reads = clean.reads
+
+    entries = window(bench, rng, 100.0)
+    bench.err_reads = {5: 1, reads + 7: 3}
+    run = await bench.run_block(entries)
+    fail_on(bench.check_nothing_written(run) + bench.check_pulses(run, ABORT_PULSES),
+            "second ring error")
+
+    await good_run(bench, window(bench, rng, 100.0), "after the abort")
+    no_stray(bench)
+
+
+# ============================================================================
+# Work RAM upsets
+# ============================================================================
+def upset_watcher(bench, mem, targets, bits_of, log):
+    """flip stored bits of each target word once it holds its expected value"""
+    pending = dict(targets)
+
+    def watch(cycle):
+        for addr, value in list(pending.items()):
+            stored = bench.stored(mem, addr)
+            if stored is not None and (stored & 0xFFFFFFFF) == (value & 0xFFFFFFFF):
+                bits = bits_of(addr)
+                bench.flip(mem, addr, bits)
+                log.append((cycle, addr, bits))
+                del pending[addr]
+
+    return watch, pending
+
+
+@cocotb.test()
+async def test_work_ram_double(dut):
+    """two flipped bits in a stored Am word abort the run with an event"""
+    bench = await setup(dut)
+    rng = np.random.default_rng(8)
+    det_bands = bench.det_bands
+    mem = bench.find_work_ram()
+    entries = window(bench, rng, 100.0)
+    res = bench.expect(entries)
+    addr = fm.tri_index(det_bands - 1, 0)
+    log = []
+    watch, pending = upset_watcher(bench, mem, {addr: res.am[addr]},
+                                   lambda a: [3, 17], log)
+    bench.watchers.append(watch)
+    run = await bench.run_block(entries)
+    bench.watchers.remove(watch)
+    assert not pending, f"work RAM word {addr} never held Am = {res.am[addr]}"
+    errors = bench.check_nothing_written(run) + bench.check_pulses(run, ABORT_PULSES)
+    dbl = [e for e in run.evts if e["dbl"]]
+    if not dbl:
+        errors.append("no uncorrectable work RAM event")
+    elif (dbl[0]["mem"], dbl[0]["addr"]) != (MEM_WORK, addr):
+        errors.append(f"event mem {dbl[0]['mem']} addr {dbl[0]['addr']}, "
+                      f"expected mem {MEM_WORK} addr {addr}")
+    fail_on(errors, f"double upset at work RAM word {addr} (cycle {log})")
+    dut._log.info(f"double upset at word {addr} in cycle {log[0][0] - run.start} of the run, "
+                  f"o_abort in cycle {run.pulses['o_abort'][0] - run.start}, event {dbl[0]}")
+
+    await good_run(bench, window(bench, rng, 100.0), "after the abort")
+    no_stray(bench)
+
+
+@cocotb.test()
+async def test_work_ram_single(dut):
+    """single flipped bits in Am, Lq, Wq and mu words change nothing"""
+    bench = await setup(dut)
+    rng = np.random.default_rng(9)
+    pick = random.Random(9)
+    det_bands = bench.det_bands
+    tri = bench.tri
+    mem = bench.find_work_ram()
+    entries = window(bench, rng, 1000.0)
+    res = bench.expect(entries)
+
+    # Am of the last row, Lq below the diagonal once Am is replaced, then Wq and mu
+    targets = {}
+    for j in range(0, det_bands - 1, max(1, det_bands // 6)):
+        targets[fm.tri_index(det_bands - 1, j)] = res.am[fm.tri_index(det_bands - 1, j)]
+    lq_words = {fm.tri_index(i, 0): res.lq[fm.tri_index(i, 0)]
+                for i in range(1, det_bands, max(1, det_bands // 4))}
+    wq_words = {tri + fm.tri_index(i, i - 1): res.wq[fm.tri_index(i, i - 1)]
+                for i in range(1, det_bands, max(1, det_bands // 4))}
+    mu_words = {2 * tri + j: res.mu[j] for j in range(0, det_bands, 5)}
+    log = []
+    bits = lambda a: [pick.randrange(39)]
+    watchers = [upset_watcher(bench, mem, t, bits, log)
+                for t in (targets, mu_words, wq_words)]
+
+    # Lq words are watched only after their Am has been replaced
+    lq_watch, lq_pending = upset_watcher(
+        bench, mem, {a: v for a, v in lq_words.items() if v != res.am[a]}, bits, log)
+    for watch, _ in watchers:
+        bench.watchers.append(watch)
+    bench.watchers.append(lq_watch)
+    await good_run(bench, entries, "single upsets", rng)
+    for watch, _ in watchers:
+        bench.watchers.remove(watch)
+    bench.watchers.remove(lq_watch)
+    left = [a for _, p in watchers for a in p] + list(lq_pending)
+    assert not left, f"work RAM words never held their value: {left}"
+    corrected = [e for _, e in bench.evts if not e["dbl"]]
+    dut._log.info(f"{len(log)} single upsets in the work RAM, {len(corrected)} corrected events")
+    no_stray(bench)
+
+
+# ============================================================================
+# Modes and interruptions
+# ============================================================================
+@cocotb.test()
+async def test_discard_modes(dut):
+    """host mode, a pending bank or an open upload: nothing written"""
+    bench = await setup(dut)
+    rng = np.random.default_rng(10)
+    for name in ("host_mode", "pending", "upload"):
+        bench.set_controls(**{name: True})
+        run = await bench.run_block(window(bench, rng, 100.0))
+        bench.set_controls(**{name: False})
+        fail_on(bench.check_nothing_written(run) + bench.check_pulses(run, {}),
+                f"{name} at step 5")
+    await good_run(bench, window(bench, rng, 100.0), "modes cleared", rng)
+    no_stray(bench)
+
+
+@cocotb.test()
+async def test_abandon(dut):
+    """a restart line while running abandons the run and restarts the count"""
+    bench = await setup(dut)
+    rng = np.random.default_rng(11)
+    entries = window(bench, rng, 100.0)
+    _, _, length = await good_run(bench, entries, "clean run")
+
+    for fraction in (0.02, 0.6):
+        async def restart_line(b, run):
+            await b.step(int(length * fraction))
+            b.block = 0
+            b.drive_line(True, restart=True)
+            await b.step(1)
+
+        run = await bench.run_block(entries, during=restart_line)
+        fail_on(bench.check_nothing_written(run) + bench.check_pulses(run, {}),
+                f"restart line at {fraction:.0%} of the run")
+        for _ in range(1, bench.window_blocks):
+            await bench.run_block({}, expect_start=False)
+    await good_run(bench, entries, "after the restart", rng)
+    no_stray(bench)
+
+
+@cocotb.test()
+async def test_reset_mid_run(dut):
+    """reset in the middle of a run, then blocks counted from the reset"""
+    bench = await setup(dut)
+    rng = np.random.default_rng(12)
+    entries = window(bench, rng, 100.0)
+    _, _, length = await good_run(bench, entries, "clean run")
+
+    async def reset(b, run):
+        await b.step(length // 3)
+        await b.reset()
+
+    run = await bench.run_block(entries, during=reset)
+    fail_on(bench.check_nothing_written(run) + bench.check_pulses(run, {}),
+            "reset during the run")
+    assert not int(dut.o_running.value), "o_running after reset"
+    await bench.fill()
+    await good_run(bench, entries, "after reset", rng)
+    no_stray(bench)
