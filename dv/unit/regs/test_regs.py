@@ -2,47 +2,64 @@
 # test_regs.py : register file unit tests
 # ============================================================================
 
+import os
 import random
+import sys
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiResp
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+
+import rxd_model as rm  # noqa: E402
+
 TIMEOUT = 64
 WINDOWS = ("bandmap", "mask", "coef", "diag", "log")
 STATUS_BITS = ("ready", "bandmap_busy", "mask_busy", "bandmap_refused", "table_err", "writer_err",
                "writer_wait", "active_valid", "active_host", "active_bank", "pending", "stale",
-               "upload_open")
-COUNTERS = ("line_acc", "drop_short", "drop_long", "drop_overrun", "drop_table", "rec_drop_full",
-            "rec_drop_uncorr", "rec_written", "pivot_fail")
+               "upload_open", "fact_running")
+COUNTERS = {  # event pulse: offset
+    "line_acc":        0x70,
+    "drop_short":      0x74,
+    "drop_long":       0x78,
+    "drop_overrun":    0x7C,
+    "drop_table":      0x80,
+    "rec_drop_full":   0x84,
+    "rec_drop_uncorr": 0x88,
+    "rec_written":     0x8C,
+    "pivot_fail":      0x90,
+    "fact_abort":      0x9C,
+    "low_count":       0xA0,
+    "fact_run_done":   0xA4,
+}
 COMMANDS = ("stats_restart", "bandmap_commit", "mask_commit", "upload_done", "writer_clear",
             "log_clear")
-PULSES = COUNTERS + ("line_done", "log_uncorr")
+PULSES = tuple(COUNTERS) + ("line_done", "log_uncorr", "fact_start")
+
+REG_STATUS     = 0x28
+REG_IRQ_STATUS = 0x60
+REG_IRQ_ENABLE = 0x64
+ST_FACT_RUN    = 1 << 13
+ST_LOW_COUNT   = 1 << 14
+IRQ_PIVOT      = 1 << 4
+IRQ_LOW_COUNT  = 1 << 8
+IRQ_ALL        = 0x1FF
+HANDSHAKE_LIMIT = 20
 
 
 # ============================================================================
-# Build constants, from the formulas of the specification
+# Build constants, from the model
 # ============================================================================
-def ceil_div(num, den):
-    return -(-num // den)
-
-
 def build(dut):
     p = {name: int(getattr(dut, name).value) for name in
          ("PIXELS", "IN_BANDS", "DET_BANDS", "LANES", "BLOCK_LINES", "WINDOW_BLOCKS")}
-    d, lanes, pixels = p["DET_BANDS"], p["LANES"], p["PIXELS"]
-    tri = d * (d + 1) // 2
-    w_words = ceil_div(tri, 4)
-    wpb = max(ceil_div((s * lanes) % 4 + lanes, 4) for s in range(4))
-    sc = max(w_words + d // 4 + 4, w_words + d // 4 + 5, d * wpb + 6 + 4)
-    lane_d = w_words + d // 4 + 8
-    rec_base = 10 + 2 * sc + 3 + lane_d + 3
-    scatter_offset = 3 + lane_d + lanes + 2 + 2
-    sched = (ceil_div(pixels, lanes) + 2) * sc + scatter_offset + 8
-    factor = d ** 3 // 3 + 16 * tri + 4096
-    p.update(TRI=tri, SC=sc, REC_BASE=rec_base, LINE_MIN=max(sched, factor),
-             MASK_WORDS=ceil_div(pixels, 32))
+    b = rm.Build(pixels=p["PIXELS"], in_bands=p["IN_BANDS"], det_bands=p["DET_BANDS"],
+                 lanes=p["LANES"], block_lines=p["BLOCK_LINES"],
+                 window_blocks=p["WINDOW_BLOCKS"])
+    p.update(TRI=b.tri, SC=b.slot_cycles, REC_BASE=b.rec_base, LINE_MIN=b.line_min,
+             MASK_WORDS=rm.ceil_div(b.pixels, 32))
     return p
 
 
@@ -50,8 +67,10 @@ def build(dut):
 # Environment
 # ============================================================================
 class Env:
-    def __init__(self, dut):
+    def __init__(self, dut, master=True):
         self.dut = dut
+        self.master = master
+        self.axil = None
         self.requests = {name: [] for name in WINDOWS}
         self.delay = {name: 3 for name in WINDOWS}
         self.refuse = {name: False for name in WINDOWS}
@@ -59,7 +78,8 @@ class Env:
         self.pulses = {name: 0 for name in COMMANDS}
         self.cycle = 0
 
-    async def start(self, hold_reset=5):
+    def power_up(self):
+        """Clock running, reset asserted, every input idle."""
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
         dut.rst_n.value = 0
@@ -71,8 +91,19 @@ class Env:
             getattr(dut, f"{name}_ack").value = 0
             getattr(dut, f"{name}_err").value = 0
             getattr(dut, f"{name}_rdata").value = 0
-        self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n,
-                                  reset_active_level=False)
+        for channel in ("ar", "aw", "w"):
+            getattr(dut, f"s_axil_{channel}valid").value = 0
+        dut.s_axil_arprot.value = 0
+        dut.s_axil_awprot.value = 0
+        dut.s_axil_rready.value = 1
+        dut.s_axil_bready.value = 1
+        if self.master:
+            self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n,
+                                      reset_active_level=False)
+
+    async def start(self, hold_reset=5):
+        dut = self.dut
+        self.power_up()
         await ClockCycles(dut.clk, hold_reset)
         dut.rst_n.value = 1
         for name in WINDOWS:
@@ -115,6 +146,9 @@ class Env:
                 self.pulses[name] += int(getattr(dut, name).value)
 
     async def write(self, addr, value, strobe_bytes=None):
+        if self.axil is None:
+            assert strobe_bytes is None
+            return (await self.raw_write(addr, value))[0]
         if strobe_bytes is None:
             result = await self.axil.write(addr, value.to_bytes(4, "little"))
         else:
@@ -123,8 +157,102 @@ class Env:
         return result.resp
 
     async def read(self, addr):
+        if self.axil is None:
+            data, resp, _ = await self.raw_read(addr)
+            return data, resp
         result = await self.axil.read(addr, 4)
         return int.from_bytes(result.data, "little"), result.resp
+
+    # ------------------------------------------------------------------------
+    # Pin-level accesses, for tests that hold the port across a reset
+    # ------------------------------------------------------------------------
+    async def handshake(self, channels):
+        """Holds each valid until the edge that takes it; returns that edge's number."""
+        dut = self.dut
+        taken = {}
+        edge = 0
+        while len(taken) < len(channels):
+            ready = [c for c in channels
+                     if c not in taken and int(getattr(dut, f"s_axil_{c}ready").value)]
+            await RisingEdge(dut.clk)
+            edge += 1
+            for channel in ready:
+                taken[channel] = edge
+            await FallingEdge(dut.clk)
+            for channel in ready:
+                getattr(dut, f"s_axil_{channel}valid").value = 0
+            assert edge < HANDSHAKE_LIMIT, f"{channels} not taken, ready never seen"
+        return taken
+
+    async def response(self, channel):
+        dut = self.dut
+        for _ in range(HANDSHAKE_LIMIT + 2 * TIMEOUT):
+            if int(getattr(dut, f"s_axil_{channel}valid").value):
+                break
+            await RisingEdge(dut.clk)
+            await FallingEdge(dut.clk)
+        else:
+            raise AssertionError(f"no {channel} response")
+        if channel == "r":
+            payload = int(dut.s_axil_rdata.value), AxiResp(int(dut.s_axil_rresp.value))
+        else:
+            payload = AxiResp(int(dut.s_axil_bresp.value))
+        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        return payload
+
+    def drive_read(self, addr):
+        self.dut.s_axil_araddr.value = addr
+        self.dut.s_axil_arvalid.value = 1
+
+    def drive_write(self, addr, value):
+        dut = self.dut
+        dut.s_axil_awaddr.value = addr
+        dut.s_axil_awvalid.value = 1
+        dut.s_axil_wdata.value = value
+        dut.s_axil_wstrb.value = 0xF
+        dut.s_axil_wvalid.value = 1
+
+    async def raw_read(self, addr, driven=False):
+        """Read with ready held high; starts and ends on a falling edge."""
+        if not driven:
+            await FallingEdge(self.dut.clk)
+            self.drive_read(addr)
+        taken = await self.handshake(("ar",))
+        data, resp = await self.response("r")
+        return data, resp, taken["ar"]
+
+    async def raw_write(self, addr, value, driven=False):
+        if not driven:
+            await FallingEdge(self.dut.clk)
+            self.drive_write(addr, value)
+        taken = await self.handshake(("aw", "w"))
+        resp = await self.response("b")
+        return resp, max(taken.values())
+
+    async def reset_with_access(self, read_addr, write_addr, value, cycles=4):
+        """Reset with a read and a write held on the port, then release it.
+
+        Edge 1 samples the release and leaves the reset state, so an access in
+        the first cycle after reset is taken at edge 2 at the latest.
+        """
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        self.drive_read(read_addr)
+        self.drive_write(write_addr, value)
+        for _ in range(cycles):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            high = [name for name in ("arready", "awready", "wready", "rvalid", "bvalid")
+                    if int(getattr(dut, f"s_axil_{name}").value)]
+            assert not high, f"high in reset: {high}"
+            assert int(dut.irq.value) == 0, "irq high in reset"
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        read = cocotb.start_soon(self.raw_read(read_addr, driven=True))
+        write = cocotb.start_soon(self.raw_write(write_addr, value, driven=True))
+        return await read, await write
 
     async def pulse(self, name):
         await FallingEdge(self.dut.clk)
@@ -148,7 +276,7 @@ RW_REGS = {  # offset: (reset, mask)
     0x50: (0, 0xFFFFFFF0),
     0x54: (0, 0xFFFFFFFF),
     0x5C: (0, 0xFFFFFFFF),
-    0x64: (0, 0xFF),
+    0x64: (0, IRQ_ALL),
 }
 
 
@@ -174,7 +302,8 @@ async def test_reset_values(dut):
         0x60: 0,
     }
     expected.update({offset: reset for offset, (reset, _) in RW_REGS.items()})
-    expected.update({0x70 + 4 * k: 0 for k in range(11)})
+    expected.update({offset: 0 for offset in COUNTERS.values()})
+    expected.update({0x94: 0, 0x98: 0})
     for offset, value in expected.items():
         data, resp = await env.read(offset)
         assert resp == OKAY, hex(offset)
@@ -218,7 +347,8 @@ async def test_read_write_access(dut):
     dut.ring_head.value = 0x1234
     dut.busy_cycles.value = 77
     dut.line_period.value = 99
-    for offset in (0x00, 0x04, 0x0C, 0x28, 0x58, 0x70, 0x94, 0x98, 0x100, 0x200):
+    for offset in (0x00, 0x04, 0x0C, 0x28, 0x58, 0x70, 0x94, 0x98, 0x9C, 0xA0, 0xA4, 0x100,
+                   0x200):
         before = await env.read(offset)
         assert await env.write(offset, 0xFFFFFFFF) == SLVERR, hex(offset)
         assert await env.read(offset) == before
@@ -226,7 +356,7 @@ async def test_read_write_access(dut):
     assert (await env.read(0x94)) == (77, OKAY)
     assert (await env.read(0x98)) == (99, OKAY)
     assert not env.requests["log"][-1][0]
-    for offset in (0x18, 0x2C, 0x4C, 0x68, 0x9C, 0xFC, 0x404, 0x0800, 0x3000, 0xFFFC):
+    for offset in (0x18, 0x2C, 0x4C, 0x68, 0xA8, 0xAC, 0xFC, 0x404, 0x0800, 0x3000, 0xFFFC):
         assert await env.read(offset) == (0, SLVERR), hex(offset)
         assert await env.write(offset, 1) == SLVERR, hex(offset)
 
@@ -247,29 +377,101 @@ async def test_status_and_counters(dut):
     for bit, name in enumerate(STATUS_BITS):
         getattr(dut, name).value = 1
         await RisingEdge(dut.clk)
-        assert await env.read(0x28) == (1 << bit, OKAY), name
+        assert await env.read(REG_STATUS) == (1 << bit, OKAY), name
         getattr(dut, name).value = 0
+    await RisingEdge(dut.clk)
+    assert await env.read(REG_STATUS) == (0, OKAY)
 
-    counts = {}
-    for index, name in enumerate(COUNTERS):
-        count = random.randint(1, 6)
-        counts[index] = count
+    # distinct counts, so a swapped or shared counter shows
+    counts = dict(zip(COUNTERS, random.sample(range(1, 24), len(COUNTERS))))
+    for name, count in counts.items():
         for _ in range(count):
             await env.pulse(name)
-    for index, count in counts.items():
-        assert await env.read(0x70 + 4 * index) == (count, OKAY)
+    for name, count in counts.items():
+        assert await env.read(COUNTERS[name]) == (count, OKAY), name
+
+    # every counter takes its own event when all arrive together
+    await FallingEdge(dut.clk)
+    for name in COUNTERS:
+        getattr(dut, name).value = 1
+    await ClockCycles(dut.clk, 3, rising=False)
+    for name in COUNTERS:
+        getattr(dut, name).value = 0
+    for name in COUNTERS:
+        counts[name] += 3
+        assert await env.read(COUNTERS[name]) == (counts[name], OKAY), name
+
+    # counters are read-only
+    for name, offset in COUNTERS.items():
+        for value in (0, 0xFFFFFFFF):
+            assert await env.write(offset, value) == SLVERR, name
+        assert await env.read(offset) == (counts[name], OKAY), name
 
     # an increment in the cycle the read samples returns the old value
-    read = cocotb.start_soon(env.read(0x70))
-    while True:
+    for name in ("line_acc", "fact_run_done"):
+        read = cocotb.start_soon(env.read(COUNTERS[name]))
+        while True:
+            await FallingEdge(dut.clk)
+            if int(dut.u_regs.rd_state_r.value) == 1:
+                break
+        getattr(dut, name).value = 1
         await FallingEdge(dut.clk)
-        if int(dut.u_regs.rd_state_r.value) == 1:
-            break
-    dut.line_acc.value = 1
+        getattr(dut, name).value = 0
+        assert await read == (counts[name], OKAY), name
+        assert await env.read(COUNTERS[name]) == (counts[name] + 1, OKAY), name
+
+
+@cocotb.test()
+async def test_low_count_status(dut):
+    """FACT_RUN follows its input; LOW_COUNT holds from a low count to the next run start."""
+    env = Env(dut)
+    await env.start()
+
+    async def status():
+        await RisingEdge(dut.clk)
+        data, resp = await env.read(REG_STATUS)
+        assert resp == OKAY
+        return data
+
+    # run in progress, then ended on a low count
+    await env.pulse("fact_start")
+    dut.fact_running.value = 1
+    assert await status() == ST_FACT_RUN
     await FallingEdge(dut.clk)
-    dut.line_acc.value = 0
-    assert await read == (counts[0], OKAY)
-    assert await env.read(0x70) == (counts[0] + 1, OKAY)
+    dut.fact_running.value = 0
+    await env.pulse("low_count")
+    assert await status() == ST_LOW_COUNT
+
+    # nothing but a run start clears it
+    await ClockCycles(dut.clk, 10)
+    for name in ("fact_abort", "fact_run_done", "pivot_fail", "line_done", "log_uncorr"):
+        await env.pulse(name)
+    assert await env.write(0x24, 0x3F) == OKAY
+    assert await env.write(REG_IRQ_STATUS, IRQ_ALL) == OKAY
+    dut.fact_running.value = 1
+    assert await status() == ST_FACT_RUN | ST_LOW_COUNT
+    dut.fact_running.value = 0
+    assert await status() == ST_LOW_COUNT
+
+    # the next run start clears it
+    await FallingEdge(dut.clk)
+    dut.fact_start.value = 1
+    dut.fact_running.value = 1
+    await FallingEdge(dut.clk)
+    dut.fact_start.value = 0
+    assert await status() == ST_FACT_RUN
+    dut.fact_running.value = 0
+    assert await status() == 0
+
+    # a run that ends normally leaves it clear
+    await env.pulse("fact_start")
+    await env.pulse("fact_run_done")
+    assert await status() == 0
+
+    # a second low count sets it again
+    await env.pulse("fact_start")
+    await env.pulse("low_count")
+    assert await status() == ST_LOW_COUNT
 
 
 @cocotb.test()
@@ -278,7 +480,7 @@ async def test_interrupts(dut):
     env = Env(dut)
     await env.start()
     sources = ("line_done", "drop_overrun", "log_uncorr", "writer_err", "pivot_fail",
-               "rec_drop_uncorr", "bandmap_refused", "table_err")
+               "rec_drop_uncorr", "bandmap_refused", "table_err", "low_count")
     for bit, name in enumerate(sources):
         await env.pulse(name)
         await RisingEdge(dut.clk)
@@ -286,10 +488,19 @@ async def test_interrupts(dut):
         assert await env.write(0x60, 1 << bit) == OKAY
         assert await env.read(0x60) == (0, OKAY)
 
+    # run start, end and progress raise nothing
+    await env.pulse("fact_start")
+    await env.pulse("fact_run_done")
+    dut.fact_running.value = 1
+    await ClockCycles(dut.clk, 3)
+    dut.fact_running.value = 0
+    await RisingEdge(dut.clk)
+    assert await env.read(0x60) == (0, OKAY)
+
     # a level source raises its bit on the rising edge only
     dut.table_err.value = 1
     await ClockCycles(dut.clk, 3)
-    assert await env.write(0x60, 0xFF) == OKAY
+    assert await env.write(0x60, IRQ_ALL) == OKAY
     await ClockCycles(dut.clk, 3)
     assert await env.read(0x60) == (0, OKAY)
     dut.table_err.value = 0
@@ -308,21 +519,42 @@ async def test_interrupts(dut):
     assert await env.write(0x60, 0x20) == OKAY
     await ClockCycles(dut.clk, 3)
     assert int(dut.irq.value) == 0
-    assert await env.write(0x60, 0xFF) == OKAY
+    assert await env.write(0x60, IRQ_ALL) == OKAY
+
+    # LOW_COUNT raises irq through its own enable bit only
+    assert await env.write(REG_IRQ_ENABLE, IRQ_ALL & ~IRQ_LOW_COUNT) == OKAY
+    await env.pulse("low_count")
+    await ClockCycles(dut.clk, 3)
+    assert await env.read(0x60) == (IRQ_LOW_COUNT, OKAY)
+    assert int(dut.irq.value) == 0
+    assert await env.write(REG_IRQ_ENABLE, IRQ_LOW_COUNT) == OKAY
+    assert await env.read(REG_IRQ_ENABLE) == (IRQ_LOW_COUNT, OKAY)
+    await ClockCycles(dut.clk, 3)
+    assert int(dut.irq.value) == 1
+    assert await env.write(0x60, IRQ_ALL & ~IRQ_LOW_COUNT) == OKAY
+    await ClockCycles(dut.clk, 3)
+    assert int(dut.irq.value) == 1
+    assert await env.write(0x60, IRQ_LOW_COUNT) == OKAY
+    await ClockCycles(dut.clk, 3)
+    assert int(dut.irq.value) == 0
+    assert await env.read(0x60) == (0, OKAY)
+    assert await env.write(REG_IRQ_ENABLE, 0) == OKAY
 
     # hardware set in the cycle of the host clear leaves the bit set
-    await env.pulse("pivot_fail")
-    await RisingEdge(dut.clk)
-    write = cocotb.start_soon(env.write(0x60, 0x10))
-    while True:
+    for name, bit in (("pivot_fail", IRQ_PIVOT), ("low_count", IRQ_LOW_COUNT)):
+        await env.pulse(name)
+        await RisingEdge(dut.clk)
+        write = cocotb.start_soon(env.write(0x60, bit))
+        while True:
+            await FallingEdge(dut.clk)
+            if int(dut.u_regs.wr_irq_status.value):
+                break
+        getattr(dut, name).value = 1
         await FallingEdge(dut.clk)
-        if int(dut.u_regs.wr_irq_status.value):
-            break
-    dut.pivot_fail.value = 1
-    await FallingEdge(dut.clk)
-    dut.pivot_fail.value = 0
-    assert await write == OKAY
-    assert await env.read(0x60) == (0x10, OKAY)
+        getattr(dut, name).value = 0
+        assert await write == OKAY
+        assert await env.read(0x60) == (bit, OKAY), name
+        assert await env.write(0x60, bit) == OKAY
 
 
 @cocotb.test()
@@ -417,49 +649,55 @@ async def test_windows(dut):
 
 @cocotb.test()
 async def test_access_after_reset(dut):
-    """Nothing is accepted in reset; an access in the first cycle after it completes."""
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
-    dut.rst_n.value = 0
-    for name in STATUS_BITS + PULSES:
-        getattr(dut, name).value = 0
-    for name in WINDOWS:
-        getattr(dut, f"{name}_ack").value = 0
-        getattr(dut, f"{name}_err").value = 0
-        getattr(dut, f"{name}_rdata").value = 0
-    dut.s_axil_araddr.value = 0x30
-    dut.s_axil_arvalid.value = 1
-    dut.s_axil_rready.value = 1
-    dut.s_axil_awvalid.value = 1
-    dut.s_axil_awaddr.value = 0x44
-    dut.s_axil_wvalid.value = 1
-    dut.s_axil_wdata.value = 0x15
-    dut.s_axil_wstrb.value = 0xF
-    dut.s_axil_bready.value = 1
-    for _ in range(4):
-        await RisingEdge(dut.clk)
-        await ReadOnly()
-        assert int(dut.s_axil_arready.value) == 0
-        assert int(dut.s_axil_awready.value) == 0
-        assert int(dut.s_axil_wready.value) == 0
-    await FallingEdge(dut.clk)
-    dut.rst_n.value = 1
-    got_read = got_write = False
-    fired = {}
-    for _ in range(20):
-        await RisingEdge(dut.clk)
-        await ReadOnly()
-        if int(dut.s_axil_rvalid.value) and not got_read:
-            assert int(dut.s_axil_rdata.value) == 0x3FFF
-            assert int(dut.s_axil_rresp.value) == 0
-            got_read = True
-        if int(dut.s_axil_bvalid.value) and not got_write:
-            assert int(dut.s_axil_bresp.value) == 0
-            got_write = True
-        await FallingEdge(dut.clk)
-        for channel in ("ar", "aw", "w"):
-            valid = getattr(dut, f"s_axil_{channel}valid")
-            if fired.get(channel):
-                valid.value = 0
-            fired[channel] = int(valid.value) and int(getattr(dut, f"s_axil_{channel}ready").value)
-    assert got_read and got_write
+    """Nothing is accepted in reset; an access in the first cycle after it is answered."""
+    env = Env(dut, master=False)
+    env.power_up()
+    (data, rresp, read_edge), (bresp, write_edge) = await env.reset_with_access(0x30, 0x44, 0x15)
+    dut._log.info("read taken at edge %d, write at edge %d", read_edge, write_edge)
+    assert (data, rresp) == (0x3FFF, OKAY)
+    assert bresp == OKAY
+    assert read_edge <= 2 and write_edge <= 2, (read_edge, write_edge)
     assert int(dut.load_shift.value) == 0x15
+
+
+@cocotb.test()
+async def test_reset_mid_run(dut):
+    """A reset clears the engine status, counters and interrupts; the first access is answered."""
+    env = Env(dut, master=False)
+    await env.start()
+    for name in COUNTERS:
+        await env.pulse(name)
+    await env.pulse("fact_start")
+    await env.pulse("low_count")
+    dut.fact_running.value = 1
+    assert await env.write(REG_IRQ_ENABLE, IRQ_ALL) == OKAY
+    await RisingEdge(dut.clk)
+    assert await env.read(REG_STATUS) == (ST_FACT_RUN | ST_LOW_COUNT, OKAY)
+    assert await env.read(COUNTERS["low_count"]) == (2, OKAY)
+    assert (await env.read(REG_IRQ_STATUS))[0] & IRQ_LOW_COUNT
+    assert int(dut.irq.value) == 1
+
+    # the engine stops with the reset
+    await FallingEdge(dut.clk)
+    dut.fact_running.value = 0
+    reg_low = COUNTERS["low_count"]
+    (data, rresp, read_edge), (bresp, write_edge) = await env.reset_with_access(
+        reg_low, REG_IRQ_ENABLE, IRQ_LOW_COUNT)
+    dut._log.info("read taken at edge %d, write at edge %d", read_edge, write_edge)
+    assert (data, rresp) == (0, OKAY)
+    assert bresp == OKAY
+    assert read_edge <= 2 and write_edge <= 2, (read_edge, write_edge)
+
+    assert await env.read(REG_STATUS) == (0, OKAY)
+    assert await env.read(REG_IRQ_STATUS) == (0, OKAY)
+    assert await env.read(REG_IRQ_ENABLE) == (IRQ_LOW_COUNT, OKAY)
+    for name, offset in COUNTERS.items():
+        assert await env.read(offset) == (0, OKAY), name
+    assert int(dut.irq.value) == 0
+
+    # engine status and interrupt work again
+    await env.pulse("low_count")
+    await ClockCycles(dut.clk, 3)
+    assert int(dut.irq.value) == 1
+    assert await env.read(REG_STATUS) == (ST_LOW_COUNT, OKAY)
+    assert await env.read(reg_low) == (1, OKAY)
