@@ -7,6 +7,8 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
+import factor_model
+
 # ============================================================================
 # Formats and fixed latencies
 # ============================================================================
@@ -24,12 +26,13 @@ EDAC_RD_LAT   = 2
 ACC_LAT       = 2
 INGEST_LAT    = 10
 LANE_BASE     = EDAC_RD_LAT + 1
-LANE_NORM_LAT = 8
+MUL_LAT       = 3
+LANE_NORM_LAT = MUL_LAT + 6
 RECF_LAT      = 3
 EXCL_LAT      = 2
 FEED_OUT_LAT  = 6
 SCAT_RMW_LAT  = 5
-SCORE_SLACK   = 4
+SCORE_SLACK   = MUL_LAT + 2
 SUM_GAP       = 2
 
 REC_VOID      = 0
@@ -38,6 +41,8 @@ REC_SUMMARY   = 2
 
 THR_RESET     = 0xFFFF << 32
 SAT_RESET     = 0x3FFF
+LOAD_SHIFT_RESET = 8
+MIN_COUNT_RESET  = 0
 
 # Entry states of the ring diagnostic table
 ENTRY_FREE         = 0
@@ -381,6 +386,7 @@ class Bank:
     ew: int = 0
     wm: list = None
     mu: list = None
+    run: "FactorRun" = None
 
     def __post_init__(self):
         if self.wm is None:
@@ -409,6 +415,36 @@ class LineResult:
     excl_thr: int = THR_RESET
     records: list = field(default_factory=list)
     uncorr: np.ndarray = None
+    stale: bool = False
+    bank_run: "FactorRun" = None
+    stale_may_rise: bool = False
+
+
+# ============================================================================
+# Factorization run
+# ============================================================================
+@dataclass
+class FactorRun:
+    block: int
+    start: int
+    epoch: int
+    window: list
+    live: list
+    load_shift: int
+    min_count: int
+    line: LineResult = None
+    ring_errors: list = field(default_factory=list)
+    work_error: bool = False
+    outcome: str = None
+    blocks: list = None
+    result: object = None
+    mask: int = 0
+
+    def window_mask(self, window_blocks):
+        mask = 0
+        for block in self.blocks:
+            mask |= 1 << (window_blocks - (self.block - block))
+        return mask
 
 
 # ============================================================================
@@ -446,7 +482,15 @@ class RxdModel:
         self.prev_last = None
         self.period = 0
         self.counters = {"accepted": 0, "short": 0, "long": 0, "overrun": 0,
-                         "table_err": 0}
+                         "table_err": 0, "pivot_fails": 0, "fact_aborts": 0,
+                         "low_counts": 0, "fact_runs": 0}
+        self.load_shift = LOAD_SHIFT_RESET
+        self.min_count = MIN_COUNT_RESET
+        self.stale = False
+        self.run = None
+        self.runs = []
+        self.irq_events = set()
+        self.low_count_status = False
         self.table_bad = set()
         self.uncorr_next = set()
         self.dead_blocks = set()
@@ -469,6 +513,12 @@ class RxdModel:
 
     def set_excl_threshold(self, value):
         self.excl_thr = value & D_MAX
+
+    def set_load_shift(self, value):
+        self.load_shift = value & 0x3F
+
+    def set_min_count(self, value):
+        self.min_count = value & 0xFFFFFFFF
 
     def write_bandmap(self, band, first, width):
         self.bandmap_shadow[band] = (first, width)
@@ -508,6 +558,8 @@ class RxdModel:
             return False
         if not self.upload_open:
             bank = self.banks[1 - self.active]
+            if bank.pending and bank.run is not None:
+                bank.run.outcome = "withdrawn"
             bank.valid = False
             bank.pending = False
             self.upload_open = True
@@ -519,6 +571,7 @@ class RxdModel:
         bank.host = True
         bank.pending = True
         bank.window = 0
+        bank.run = None
         self.upload_open = False
         return True
 
@@ -547,6 +600,8 @@ class RxdModel:
         return None
 
     def _start_line(self, time_tag):
+        # A low count outcome arms the restart before this first beat
+        self.settle_run()
         if self.bandmap_commit:
             self.bandmap_active = list(self.bandmap_shadow)
             self.bandmap_commit = False
@@ -598,6 +653,9 @@ class RxdModel:
         line = self.line_num
         self.line_num += 1
 
+        # Every run ends before the next line's schedule starts
+        self.settle_run()
+
         # Statistics restart
         if self.restart_armed:
             self.restart_armed = False
@@ -617,7 +675,13 @@ class RxdModel:
         if first_in_block and self.banks[1 - self.active].pending:
             self.active = 1 - self.active
             self.banks[self.active].pending = False
+            self.stale = False
         bank = self.banks[self.active]
+
+        # Run start, in the cycle of the swap
+        run = None
+        if first_in_block and block >= b.window_blocks:
+            run = self._start_run(block, last_cycle + INGEST_LAT)
 
         # Scores and flags
         x, sat = bin_line(raw, ctx["bandmap"], ctx["sat_level"])
@@ -645,17 +709,22 @@ class RxdModel:
         result = LineResult(line, block, last_cycle, ctx["time_tag"], x, sat,
                             masked, scores, flagged, excluded, no_stats,
                             bank.host and not no_stats, self.epoch, ctx["excl_thr"],
-                            uncorr=uncorr)
+                            uncorr=uncorr, stale=self.stale,
+                            bank_run=None if no_stats or bank.host else bank.run)
+        if run is not None:
+            run.line = result
         host = int(result.host)
+        stale = int(self.stale)
         for p in range(b.pixels):
             if flagged[p]:
                 record = pack_pixel_record(line, p, d_to_binary32(scores[p]),
                                            ctx["time_tag"], sat=int(sat[p]),
                                            uncorr=int(uncorr[p]),
-                                           no_stats=int(no_stats), host=host)
+                                           no_stats=int(no_stats), stale=stale,
+                                           host=host)
                 result.records.append((last_cycle + b.t_rec(p), record))
         summary = pack_summary_record(
-            line, ctx["time_tag"], no_stats=int(no_stats), host=host,
+            line, ctx["time_tag"], no_stats=int(no_stats), stale=stale, host=host,
             dropped=self.dropped_pending,
             window=0 if no_stats or bank.host else bank.window,
             saturated=int(sat.sum()), excluded=int(excluded.sum()),
@@ -665,6 +734,112 @@ class RxdModel:
         self.tap.extend(result.records)
         self.lines.append(result)
         return result
+
+    # ------------------------------------------------------------------
+    # Factorization engine
+    # ------------------------------------------------------------------
+    def _start_run(self, block, cycle):
+        window = [k for k in range(block - self.build.window_blocks, block)
+                  if k in self.blocks]
+        live = [k for k in window if k not in self.dead_blocks]
+        run = FactorRun(block, cycle, self.epoch, window, live, self.load_shift,
+                        self.min_count)
+        self.run = run
+        self.low_count_status = False
+        self.runs.append(run)
+        return run
+
+    def tick(self, cycle):
+        """settle the run once its budget has passed"""
+        run = self.run
+        if run is not None and cycle >= run.start + self.build.factor_cycles:
+            self.settle_run()
+
+    def ring_error(self, block, run_pass=1):
+        """a live entry of the running window dies in steps 1 and 2 of a pass"""
+        assert self.run is not None and block in self.run.live, \
+            f"block {block} is not live in a running window"
+        self.run.ring_errors.append((block, run_pass))
+        self.dead_blocks.add(block)
+
+    def work_ram_error(self):
+        """an uncorrectable work RAM word read by the running engine"""
+        assert self.run is not None, "no run in progress"
+        self.run.work_error = True
+
+    def window_sums(self, blocks):
+        det = self.build.det_bands
+        count = 0
+        sums = [0] * det
+        packed = [0] * (det * (det + 1) // 2)
+        for k in blocks:
+            stats = self.blocks[k]
+            count += stats.count
+            for i in range(det):
+                sums[i] += int(stats.sums[i])
+            for e, (i, j) in enumerate(tri_pairs(det)):
+                packed[e] += int(stats.outer[i, j])
+        return count, sums, packed
+
+    def settle_run(self):
+        run = self.run
+        if run is None:
+            return None
+        self.run = None
+        first = {k for k, p in run.ring_errors if p == 1}
+        second = {k for k, p in run.ring_errors if p == 2}
+        assert first or not second, "a second-pass ring error needs a first"
+        run.blocks = [k for k in run.live if k not in first]
+        run.mask = run.window_mask(self.build.window_blocks)
+        count, sums, packed = self.window_sums(run.blocks)
+        if second:
+            result = None
+            run.outcome = "abort"
+        else:
+            result = factor_model.factorize(count, sums, packed, self.build.det_bands,
+                                            run.load_shift, run.min_count)
+            run.outcome = result.status
+            if result.status != "low_count" and run.work_error:
+                run.outcome = "abort"
+        run.result = result
+        self._run_outcome(run)
+        return run
+
+    def _run_outcome(self, run):
+        inactive = self.banks[1 - self.active]
+        if run.outcome == "low_count":
+            self.restart_request = True
+            self.counters["low_counts"] += 1
+            self.irq_events.add("low_count")
+            self.low_count_status = True
+        elif run.outcome in ("pivot", "range", "abort"):
+            if run.outcome == "abort":
+                self.counters["fact_aborts"] += 1
+            else:
+                self.counters["pivot_fails"] += 1
+                self.irq_events.add("pivot")
+            self.stale = True
+            if run.line is not None:
+                run.line.stale_may_rise = not run.line.stale
+        elif self.host_mode or self.upload_open or inactive.pending:
+            run.outcome = "discarded"
+        else:
+            result = run.result
+            inactive.wm = list(result.wm)
+            inactive.ew = result.ew
+            inactive.mu = list(result.mu)
+            inactive.valid = True
+            inactive.pending = True
+            inactive.host = False
+            inactive.window = run.mask
+            inactive.run = run
+            self.counters["fact_runs"] += 1
+
+    def window_vectors(self, run):
+        """the binned vectors that a run's window holds"""
+        rows = [res.x[~res.excluded] for res in self.lines
+                if res.epoch == run.epoch and res.block in run.blocks]
+        return np.concatenate(rows) if rows else np.zeros((0, self.build.det_bands))
 
     # ------------------------------------------------------------------
     # Ring view
@@ -691,7 +866,13 @@ class RxdModel:
         return [k for k in self.retained_blocks() if k in self.dead_blocks]
 
     def kill_block(self, block):
-        """an uncorrectable word in the block's complete entry"""
+        """an uncorrectable word in the block's complete entry
+
+        A block that a running window holds counts as a ring error of the
+        run's first pass; ring_error names the pass.
+        """
+        if self.run is not None and block in self.run.live and block not in self.dead_blocks:
+            self.ring_error(block)
         self.dead_blocks.add(block)
 
     def mark_uncorrectable(self, pixels):

@@ -22,6 +22,7 @@ RAM_PATHS = {
     "event FIFO":      ["u_writer.u_fifo.u_edac_ram.u_ram"],
     "band map":        ["u_ingest.u_bandmap.g_copy[*].u_edac.u_ram"],
     "mask":            ["u_ingest.u_mask.g_copy[*].u_edac.u_ram"],
+    "work RAM":        ["u_factor.u_work_ram.u_ram"],
 }
 
 # Memory identifiers of the ERR_m counters and the error log
@@ -31,6 +32,7 @@ MEM_ID = {
     "ring":            2,
     "W bank":          3,
     "mu bank":         4,
+    "work RAM":        5,
     "event FIFO":      6,
     "band map":        7,
     "mask":            8,

@@ -42,6 +42,7 @@ REG_FLAG_HI     = 0x0038
 REG_EXCL_LO     = 0x003C
 REG_EXCL_HI     = 0x0040
 REG_LOAD_SHIFT  = 0x0044
+REG_MIN_COUNT   = 0x0048
 REG_RING_BASE   = 0x0050
 REG_RING_SIZE   = 0x0054
 REG_RING_HEAD   = 0x0058
@@ -65,7 +66,10 @@ COUNTERS = {
     "accepted": 0x70, "short": 0x74, "long": 0x78, "overrun": 0x7C,
     "table_err": 0x80, "drop_full": 0x84, "drop_uncorr": 0x88,
     "records": 0x8C, "pivot_fails": 0x90, "busy": 0x94, "period": 0x98,
+    "fact_aborts": 0x9C, "low_counts": 0xA0, "fact_runs": 0xA4,
 }
+
+FACTOR_COUNTERS = ("pivot_fails", "fact_aborts", "low_counts", "fact_runs")
 
 CTRL_ENABLE     = 1 << 0
 CTRL_HOST_MODE  = 1 << 1
@@ -90,14 +94,18 @@ ST_ACTIVE_BANK     = 1 << 9
 ST_PENDING         = 1 << 10
 ST_STALE           = 1 << 11
 ST_UPLOAD_OPEN     = 1 << 12
+ST_FACT_RUN        = 1 << 13
+ST_LOW_COUNT       = 1 << 14
 
 IRQ_LINE_DONE      = 1 << 0
 IRQ_LINE_DROP      = 1 << 1
 IRQ_UNCORR         = 1 << 2
 IRQ_WRITER_ERR     = 1 << 3
+IRQ_PIVOT          = 1 << 4
 IRQ_REC_DROP       = 1 << 5
 IRQ_BANDMAP_REFUSED = 1 << 6
 IRQ_TABLE_ERR      = 1 << 7
+IRQ_LOW_COUNT      = 1 << 8
 
 REG_LOG_STATUS  = 0x0200
 REG_LOG         = 0x0240
@@ -110,6 +118,10 @@ EXCL_D = 14 << 16
 
 ID_VALUE = 0x494E5244
 RECORD_BYTES = 16
+
+# Stale bits of a pixel record and of a summary
+PIXEL_STALE_BIT   = 108
+SUMMARY_STALE_BIT = 117
 
 
 def build_from_env(dut):
@@ -225,6 +237,7 @@ class RxdEnv:
                 dut.time_tag.value = self.tag
             if self.in_reset:
                 continue
+            self.model.tick(self.cycle)
             if int(dut.s_axis_tvalid.value):
                 if int(dut.s_axis_tready.value):
                     self._beat(dut)
@@ -317,6 +330,14 @@ class RxdEnv:
         await self.write(REG_EXCL_HI, excl >> 32)
         self.model.set_flag_threshold(flag)
         self.model.set_excl_threshold(excl)
+
+    async def set_engine(self, load_shift=None, min_count=None):
+        if load_shift is not None:
+            await self.write(REG_LOAD_SHIFT, load_shift)
+            self.model.set_load_shift(load_shift)
+        if min_count is not None:
+            await self.write(REG_MIN_COUNT, min_count)
+            self.model.set_min_count(min_count)
 
     async def set_ctrl(self, enable=True, host=False):
         await self.write(REG_CTRL, (CTRL_ENABLE if enable else 0)
@@ -493,6 +514,7 @@ class RxdEnv:
         expected = sorted(self.model.tap)
         seen = sorted(self.seen)
         problems = compare_records(expected, seen, self.model, mask, mask_for)
+        problems += stale_rise_problems(seen, self.model)
         for text in problems[:12]:
             self.dut._log.error("%s: %s", label, text)
         assert not problems, f"{len(problems)} record mismatches on the {label}"
@@ -500,6 +522,7 @@ class RxdEnv:
 
     async def check_memory(self, count=None, timeout=50_000, mask_for=None, lost=()):
         records = [0 if r in lost else r for _, r in sorted(self.model.tap)]
+        rising = rising_stale_records(self.model)
         count = len(records) if count is None else count
         start = self.cycle
         while True:
@@ -513,6 +536,8 @@ class RxdEnv:
         for k in range(count):
             got = self.ram.record(k % self.ring_size)
             ignore = mask_for(records[k]) if mask_for else 0
+            if records[k] in rising:
+                ignore |= stale_bit(records[k])
             if (got & ~ignore) != (records[k] & ~ignore):
                 bad.append(f"ring record {k}: expected {rm.decode_record(records[k])}, "
                            f"seen {rm.decode_record(got)}")
@@ -524,7 +549,7 @@ class RxdEnv:
     async def check_counters(self):
         values = await self.counters()
         model = self.model.counters
-        for name in ("accepted", "short", "long", "overrun", "table_err"):
+        for name in ("accepted", "short", "long", "overrun", "table_err") + FACTOR_COUNTERS:
             assert values[name] == model[name], \
                 f"counter {name}: expected {model[name]}, seen {values[name]}"
         return values
@@ -596,15 +621,50 @@ def compare_records(expected, seen, model, mask=0, mask_for=None):
         want = expected[k] if k < len(expected) else None
         got = seen[k] if k < len(seen) else None
         ignore = mask | (mask_for(want[1]) if want and mask_for else 0)
+        res = line_of.get(want[0]) if want else None
+        if res is not None and res.stale_may_rise:
+            ignore |= stale_bit(want[1])
         if want and got and want[0] == got[0] and (want[1] & ~ignore) == (got[1] & ~ignore):
             continue
-        res = line_of.get(want[0]) if want else None
         stimulus = (f"line {res.line} (last beat at cycle {res.last_cycle}, "
                     f"tag 0x{res.time_tag:x})" if res else "none")
         problems.append(
             f"stimulus {stimulus}; expected "
             f"{(want[0], rm.decode_record(want[1])) if want else None}; seen "
             f"{(got[0], rm.decode_record(got[1])) if got else None}")
+    return problems
+
+
+def stale_bit(record):
+    kind = rm.record_type(record)
+    if kind == rm.REC_PIXEL:
+        return 1 << PIXEL_STALE_BIT
+    if kind == rm.REC_SUMMARY:
+        return 1 << SUMMARY_STALE_BIT
+    return 0
+
+
+def rising_stale_records(model):
+    return {record for res in model.lines if res.stale_may_rise
+            for _, record in res.records}
+
+
+def stale_rise_problems(seen, model):
+    """a run that fails during its own line may set the stale bit part way
+
+    The records of that line must show the bit clear and then set, never set
+    and then clear again.
+    """
+    problems = []
+    for res in model.lines:
+        if not res.stale_may_rise:
+            continue
+        last = res.last_cycle + model.build.summary_cycle
+        bits = [(cycle, int(bool(record & stale_bit(record)))) for cycle, record in seen
+                if res.last_cycle < cycle <= last and stale_bit(record)]
+        values = [v for _, v in bits]
+        if values != sorted(values):
+            problems.append(f"line {res.line}: stale bit falls within the line {bits}")
     return problems
 
 
