@@ -75,7 +75,7 @@ Bits      Field      Content
 111       sat        a sample of the pixel was saturated
 110       uncorr     an uncorrectable memory word touched the pixel's data
 109       no_stats   scored without valid coefficients, d = 0
-108       stale      the last factorization run failed
+108       stale      scored with a bank that was active when a run failed
 107       host       scored with valid coefficients from the host
 106:96    pixel      pixel index
 95:64     score      d as IEEE-754 binary32
@@ -143,7 +143,7 @@ Offset     Name           Access Reset        Fields
 0x003C     EXCL_THR_LO    RW     0            d bits 31:0
 0x0040     EXCL_THR_HI    RW     0xFFFF       d bits 47:32 in [15:0]
 0x0044     LOAD_SHIFT     RW     8            [5:0]
-0x0048     MIN_COUNT      RW     0            least window pixel count
+0x0048     MIN_COUNT      RW     0            [31:0] least window pixel count of a run
 0x0050     RING_BASE      RW     0            byte address, bits 3:0 read 0
 0x0054     RING_SIZE      RW     0            ring size in records, 0 holds the writer idle
 0x0058     RING_HEAD      RO     0            next record index to be completed
@@ -239,7 +239,8 @@ Offset     Access    Content
 0x108      RO        word bits 31:0, then 0x10C to 0x11C for bits 63:32 to 191:160
 ========== ========= ===============================================================
 
-A diagnostic read of an entry is performed in a cycle the entry is idle.
+A diagnostic read of an entry is performed in the next cycle without a
+scatter or window access to the entry, ahead of the walker.
 
 5 Memory Ring Protocol
 ======================
@@ -289,6 +290,7 @@ Band-map commit while the band map is busy              refused, BANDMAP_REFUSED
 Mask commit while the mask is busy                      ignored, the table is unchanged
 Host bank write in the cycle of a swap                  the write goes to the bank that is inactive after the swap
 Upload started while the inactive bank is pending       the pending and valid flags are cleared, nothing is swapped in
+CMD.UPLOAD_DONE in the cycle of a swap                  the upload's bank is swapped in at the next block
 STATS_RESTART and BANDMAP_COMMIT together               one restart, at the first line under the new band map
 Statistics restart while a factorization run is going   the run is abandoned at the first line under the new configuration, nothing is written
 HOST_MODE set while a run writes the inactive bank      the remaining writes and the end of the run are ignored, the bank stays invalid

@@ -334,7 +334,9 @@ block older than k - WINDOW_BLOCKS is freed and two free entries become the
 accumulating pair. At the end of the last scatter slot of the block's last
 line, the entry written last becomes complete and its partner is freed.
 Between these two points the ring can hold WINDOW_BLOCKS + 1 complete
-entries. Word w < W_WORDS holds the sums of x_i x_j for packed entries
+entries. When the accumulating block is dead, both entries of its pair are
+freed at its end. Block numbers are 16 bits wide and ages are taken modulo
+2\ :sup:`16`, so the numbering can wrap. Word w < W_WORDS holds the sums of x_i x_j for packed entries
 e = i(i+1)/2 + j at word floor(e / 4), value e mod 4. The last D/4 words hold
 the band sums. The count, block number, state (free, accumulating, complete
 or dead) and epoch of every entry are held in triplicated registers. The
@@ -344,9 +346,9 @@ window is never kept as a running sum.
 ---------------------
 
 Each of the two banks has a W RAM (W_WORDS words of four 24-bit mantissas)
-and a mu RAM (D words of 32 bits), and an exponent, a source (on-board or
-host), a valid flag, a pending flag and a stale flag in triplicated
-registers. The active bank is read only by the score engine and the feed.
+and a mu RAM (D words of 32 bits), and an exponent, a window mask, a source
+(on-board or host), a valid flag, a pending flag and a stale flag in
+triplicated registers. The active bank is read only by the score engine and the feed.
 The banks swap at cycle 0 of the first line of a block when the inactive bank
 is pending, and the swap clears the flag.
 
@@ -482,7 +484,10 @@ then swapped in at the first line of the next block, or at line 0 when the
 upload ends before the first line. A W entry e is staged, and the W word
 floor(e / 4) is written when e mod 4 = 3 or e = T - 1, so the four entries of
 a word must be written in one group. Host writes to the banks are refused
-while HOST_MODE is clear. A pixel record carries the host-loaded bit when
+while HOST_MODE is clear. Clearing HOST_MODE closes an open upload and leaves
+the inactive bank invalid and not pending, and CMD.UPLOAD_DONE is ignored
+unless HOST_MODE is set and an upload is open. An upload that ends in the
+cycle of a swap is swapped in at the next block. A pixel record carries the host-loaded bit when
 the pixel was scored with valid coefficients from the host. The bit and the
 no-statistics bit are never set together, so a host bank that turns invalid
 after an uncorrectable word gives records with no-statistics and without the
@@ -498,7 +503,10 @@ commit that takes effect, marks the next accepted line as the first under a
 new configuration. At cycle 0 of that line the ring is emptied, on-board
 banks are invalidated, block numbering restarts with that line, and the
 epoch moves on, so a block from the old configuration is discarded rather
-than completed. Host banks are kept. A line already in its schedule completes
+than completed. Host banks are kept. An on-board result that waits for its
+swap is dropped before the swap of that line is decided, so a pending host
+bank is swapped in as usual and an on-board one never is. A line already in
+its schedule completes
 under its own configuration. Thresholds, SAT_LEVEL and the mask take effect
 at the next first beat without a restart.
 
@@ -509,9 +517,9 @@ at the next first beat without a restart.
 ---------
 
 The factorization engine turns the window of the statistics ring into W and
-mu for the inactive coefficient bank. Blocks are counted from the last
-statistics restart. A run starts at cycle 0 of the first line of block k when
-k >= WINDOW_BLOCKS, in the cycle of the bank swap, and reads the window of
+mu for the inactive coefficient bank. Blocks are counted from reset or the last
+statistics restart, by a counter that stops at WINDOW_BLOCKS. A run starts at
+cycle 0 of the first line of block k when k >= WINDOW_BLOCKS, in the cycle of the bank swap, and reads the window of
 blocks k - WINDOW_BLOCKS to k - 1. Its result is swapped in at the first line
 of block k + 1, so block k is scored with W from blocks k - WINDOW_BLOCKS - 1
 to k - 2. LOAD_SHIFT and MIN_COUNT are sampled when a run starts.
