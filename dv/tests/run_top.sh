@@ -24,16 +24,26 @@ wanted=("$@")
 # Builds
 # ============================================================================
 # name  modules  PIXELS IN_BANDS DET_BANDS LANES BLOCK_LINES WINDOW_BLOCKS FIFO_WORDS  filter
+# The range builds come first because they run longest.
 runs=(
-  "small_up   test_top               16   12   8  2  2  2  256  test_(window_statistics|single_bit_upsets|uniform_scene|double_bit_\w+)$"
+  "range_d64    test_range                                     16   64  64  1  2  2  256  test_window_fill(_onboard)?$"
+  "range_mid    test_range                                   1028   40  36  7  2  2  256  test_window_fill(_onboard)?$"
+  "range_bl16   test_range,test_top,test_review                24   12   8  5 16  2  256  test_(window_fill|window_fill_onboard|single_bit_upsets|double_bit_\w+|reset_mid_traffic|reset_first_cycle|axi_backpressure|axi_random_backpressure)$"
+  "range_wb8    test_range,test_top,test_review,test_walker    24   16   8  6  2  8  256  test_(window_fill|window_fill_onboard|walker_sweep_period|single_bit_upsets|double_bit_\w+|reset_mid_traffic|reset_first_cycle|axi_backpressure|axi_random_backpressure)$"
+  "range_p2048  test_range                                   2048    8   8  8  2  2  256  test_window_fill(_onboard)?$"
+  "walker_d36   test_walker                                    64   40  36  1  2  2  256  test_walker_sweep_period$"
+  "small_up   test_top,test_walker   16   12   8  2  2  2  256  test_(window_statistics|single_bit_upsets|uniform_scene|double_bit_\w+|walker_sweep_period)$"
   "small_l2   test_top               16   12   8  2  2  2  256  \.test_(?!full_output_ring|window_statistics|single_bit_upsets|uniform_scene|double_bit_)"
   "review     test_review            16   12   8  2  2  2  256  \.test_(?!axi_random_backpressure)"
-  "odd        test_top               20   13  12  3  3  3  256  test_(host_end_to_end|window_statistics|double_bit_transposer|ram_inventory)$"
+  "odd        test_top,test_walker   20   13  12  3  3  3  256  test_(host_end_to_end|window_statistics|double_bit_transposer|ram_inventory|walker_sweep_period)$"
   "lanes3     test_top               24   16   8  3  2  2  256  test_(host_end_to_end|window_statistics|ram_inventory)$"
   "lanes8     test_top,test_review   32   16   8  8  2  2  256  test_(host_end_to_end|no_statistics|double_bit_w_bank|ram_inventory|axi_random_backpressure)$"
   "lanes1     test_top               16    8   8  1  2  2  256  test_(host_end_to_end|no_statistics|ram_inventory)$"
-  "lanes7     test_top               28   16   8  7  2  2  256  test_(host_end_to_end|window_statistics)$"
+  "lanes7     test_top,test_walker   28   16   8  7  2  2  256  test_(host_end_to_end|window_statistics|walker_sweep_period)$"
   "ring_f16   test_top               32    8   8  4  2  2   16  test_full_output_ring"
+  "factor_a   test_factor_top        16   16   8  4  2  2  256  test_(onboard_window_fill|pivot_failure_midstream|uniform_from_start|ring_error_at_swap|ring_error_restart_then_abort|double_bit_work_ram)$"
+  "factor_b   test_factor_top        16   16   8  4  2  2  256  test_(bandmap_change_onboard|background_change|host_mode_toggle|pending_bank_not_written|single_bit_work_ram|reset_mid_run|factor_targets)$"
+  "factor_odd test_factor_top        20   13  12  3  3  3  256  test_(onboard_window_fill|ring_error_at_swap|pivot_failure_midstream)$"
   "default    test_top_default     1024  256  64  4  8  8  256  test_default_two_lines"
 )
 

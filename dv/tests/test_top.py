@@ -579,7 +579,9 @@ async def test_double_bit_transposer(dut):
 
 @cocotb.test(timeout_time=2 * TIMEOUT_MS, timeout_unit="ms")
 async def test_double_bit_w_bank(dut):
-    env, scene, _ = await bring_up(dut, lines=6, flag=0)
+    # The scene covers a whole block after the two lines that fill it
+    probe = env_mod.build_from_env(dut)
+    env, scene, _ = await bring_up(dut, lines=probe.block_lines + 4, flag=0)
     b = env.build
     await env.write(env_mod.REG_IRQ_ENABLE, env_mod.IRQ_UNCORR)
     await env.send_line(scene.beats(2))
