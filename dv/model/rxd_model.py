@@ -26,12 +26,12 @@ EDAC_RD_LAT   = 2
 ACC_LAT       = 2
 INGEST_LAT    = 10
 LANE_BASE     = EDAC_RD_LAT + 1
-MUL_LAT       = 3
+MUL_LAT       = 4
 LANE_NORM_LAT = MUL_LAT + 6
 RECF_LAT      = 3
 EXCL_LAT      = 2
 FEED_OUT_LAT  = 6
-SCAT_RMW_LAT  = 5
+SCAT_RMW_LAT  = 6
 SCORE_SLACK   = MUL_LAT + 2
 SUM_GAP       = 2
 

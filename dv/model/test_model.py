@@ -20,10 +20,10 @@ SMALL = rm.Build(pixels=16, in_bands=12, det_bands=8, lanes=2,
 # ============================================================================
 def test_default_build_constants():
     b = rm.Build()
-    assert b.slot_cycles == 541
-    assert b.rec_base == 1643
-    assert b.sched_cycles == 140142
-    assert b.line_min == 140142
+    assert b.slot_cycles == 542
+    assert b.rec_base == 1646
+    assert b.sched_cycles == 140401
+    assert b.line_min == 140401
     assert b.beats_per_line == 65536
     assert b.w_words == 520 and b.ring_words == 536
 

@@ -230,43 +230,36 @@ module ino_table_ram
   // ==========================================================================
   // Access mux
   // ==========================================================================
+  // Each side picks its read first, between the registered write and the
+  // read requests, and the side of a copy is chosen last. The active-copy
+  // vote and the swap then reach the RAM address through one multiplexer.
+  logic          act_read;
+  logic [AW-1:0] act_addr;
+  logic          shd_read;
+  logic [AW-1:0] shd_addr;
+
   always_comb begin
-    for (int j = 0; j < 2; j++) begin
-      ram_req[j]   = wr_r[j];
-      ram_we[j]    = wr_r[j];
-      ram_addr[j]  = wr_addr_r;
-      ram_wdata[j] = wr_data;
-      ram_users[j] = wr_r[j] ? 3'd1 : 3'd0;
-    end
+    act_read = own_go || cp_go;
+    shd_read = (hst_go && !hst_we_r) || chk_go;
+    act_addr = own_go ? i_rd_addr : cp_addr_r;
+    shd_addr = chk_go ? chk_addr_r : hst_addr_r;
 
     for (int j = 0; j < 2; j++) begin
-      // active copy
+      logic [AW-1:0] act_port_addr;
+      logic [AW-1:0] shd_port_addr;
+      act_port_addr = act_read ? act_addr : wr_addr_r;
+      shd_port_addr = shd_read ? shd_addr : wr_addr_r;
       if (j == int'(active_now)) begin
-        if (own_go) begin
-          ram_req[j]   = 1'b1;
-          ram_addr[j]  = i_rd_addr;
-          ram_users[j] = ram_users[j] + 3'd1;
-        end
-        if (cp_go) begin
-          ram_req[j]   = 1'b1;
-          ram_addr[j]  = cp_addr_r;
-          ram_users[j] = ram_users[j] + 3'd1;
-        end
+        ram_req[j]   = wr_r[j] || act_read;
+        ram_addr[j]  = act_port_addr;
+        ram_users[j] = 3'(wr_r[j]) + 3'(own_go) + 3'(cp_go);
+      end else begin
+        ram_req[j]   = wr_r[j] || shd_read;
+        ram_addr[j]  = shd_port_addr;
+        ram_users[j] = 3'(wr_r[j]) + 3'(hst_go && !hst_we_r) + 3'(chk_go);
       end
-
-      // shadow copy
-      if (j != int'(active_now)) begin
-        if (hst_go && !hst_we_r) begin
-          ram_req[j]   = 1'b1;
-          ram_addr[j]  = hst_addr_r;
-          ram_users[j] = ram_users[j] + 3'd1;
-        end
-        if (chk_go) begin
-          ram_req[j]   = 1'b1;
-          ram_addr[j]  = chk_addr_r;
-          ram_users[j] = ram_users[j] + 3'd1;
-        end
-      end
+      ram_we[j]    = wr_r[j];
+      ram_wdata[j] = wr_data;
     end
   end
 

@@ -72,7 +72,7 @@ package ino_pkg;
   localparam int ACC_LAT       = 2;
   localparam int INGEST_LAT    = 10;
   // Lane multipliers give the product of their inputs MUL_LAT cycles later
-  localparam int MUL_LAT       = 3;
+  localparam int MUL_LAT       = 4;
   // Score path: W word 0 reaches lane 0 this long after the slot start,
   // d leaves a lane this long after its norm phase ends, and the record tap
   // follows d by RECF_LAT. The include decision follows d by EXCL_LAT.
@@ -83,7 +83,7 @@ package ino_pkg;
   // Feed: band b of slot q reaches lane 0 at q*SC + b*WPB + FEED_OUT_LAT
   localparam int FEED_OUT_LAT  = 6;
   // Scatter read-modify-write, read of word w to write of word w, plus one
-  localparam int SCAT_RMW_LAT  = 5;
+  localparam int SCAT_RMW_LAT  = 6;
   // Score slot slack for the y ping-pong turnaround. The norm tail grows
   // with the multiplier, and the next pixel's hand-over must not pass it.
   localparam int SCORE_SLACK   = MUL_LAT + 2;

@@ -99,7 +99,7 @@ module ino_mul
   // ==========================================================================
   // Radix-4 Booth recoding
   // ==========================================================================
-  // Digit d is -2 x r[2d+1] + r[2d] + r[2d-1]. At LATENCY 3 the digit
+  // Digit d is -2 x r[2d+1] + r[2d] + r[2d-1]. From LATENCY 3 on the digit
   // selects and the multiplicand are registered in a stage of their own,
   // which takes the recoding and the operand fan-out off the tree stage.
   logic [ DIGITS-1:0] one;
@@ -119,7 +119,7 @@ module ino_mul
     assign negate[d] = bits[2];
   end
 
-  if (LATENCY == 3) begin : g_recode_stage
+  if (LATENCY >= 3) begin : g_recode_stage
     logic [ DIGITS-1:0] one_r;
     logic [ DIGITS-1:0] two_r;
     logic [ DIGITS-1:0] negate_r;
@@ -214,10 +214,34 @@ module ino_mul
   // ==========================================================================
   // Final add
   // ==========================================================================
+  // At LATENCY 4 the carry-propagate add is split in two parts, one stage
+  // each, so no stage holds a carry chain of the whole product. The split
+  // sits three bits above the middle, where the low and the high chains came
+  // out about equally long in synthesis of the 25 x 25 product.
   logic [P_W-1:0] product_r;
 
-  always_ff @(posedge i_clk) begin
-    product_r <= save_r + carry_r;
+  if (LATENCY == 4) begin : g_split_add
+    localparam int LOW_W = ((P_W + 6) / 2 < P_W) ? (P_W + 6) / 2 : P_W - 1;
+    localparam int HIGH_W = P_W - LOW_W;
+
+    logic [ LOW_W-1:0] low_r;
+    logic              low_carry_r;
+    logic [HIGH_W-1:0] save_high_r;
+    logic [HIGH_W-1:0] carry_high_r;
+
+    always_ff @(posedge i_clk) begin
+      {low_carry_r, low_r} <= {1'b0, save_r[LOW_W-1:0]} + {1'b0, carry_r[LOW_W-1:0]};
+      save_high_r          <= save_r[P_W-1:LOW_W];
+      carry_high_r         <= carry_r[P_W-1:LOW_W];
+    end
+
+    always_ff @(posedge i_clk) begin
+      product_r <= {save_high_r + carry_high_r + HIGH_W'(low_carry_r), low_r};
+    end
+  end else begin : g_whole_add
+    always_ff @(posedge i_clk) begin
+      product_r <= save_r + carry_r;
+    end
   end
 
   assign o_p = product_r;
@@ -227,7 +251,7 @@ module ino_mul
   // ==========================================================================
 `ifndef SYNTHESIS
   initial begin
-    assert (A_W >= 2 && B_W >= 2 && SIGNED inside {0, 1} && LATENCY inside {2, 3})
+    assert (A_W >= 2 && B_W >= 2 && SIGNED inside {0, 1} && LATENCY inside {2, 3, 4})
     else $fatal(1, "ino_mul: bad parameters");
   end
 `endif

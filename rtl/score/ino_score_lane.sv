@@ -30,17 +30,21 @@ module ino_score_lane
   localparam int BAND_W      = $clog2(DET_BANDS);
   localparam int MAG_W       = Z_W - 1;
   localparam int TERM_W      = D_W;
-  localparam int GROUP_W     = TERM_W + 2;
-  localparam int TOTAL_W     = GROUP_W + $clog2(NORM_CYCLES);
+  localparam int TOTAL_W     = TERM_W + 2 + $clog2(NORM_CYCLES);
   localparam int AMOUNT_W    = $clog2(TERM_W + 1);
 
-  // Norm flag pipeline, stages counted from the ym operand load
+  // Copies of a wide mask or select, each for one slice of the word
+  localparam int SLICES       = 4;
+  localparam int SLICE_W      = (ACC_W + SLICES - 1) / SLICES;
+  localparam int TERM_SLICE_W = TERM_W / SLICES;
+  localparam int SEL_COPIES   = 8;
+
+  // Norm flag pipeline, stages counted from the ym operand load. The sum
+  // is resolved in the three stages from NP_SUM + 1 to NP_HIGH.
   localparam int NP_SCALE = MUL_LAT + 1;
-  localparam int NP_PAIR  = NP_SCALE + 1;
-  localparam int NP_GROUP = NP_SCALE + 2;
-  localparam int NP_TOTAL = NP_SCALE + 3;
-  localparam int NP_SAT   = NP_SCALE + 4;
-  localparam int NP_OUT   = NP_SCALE + 5;
+  localparam int NP_SUM   = NP_SCALE + 1;
+  localparam int NP_HIGH  = NP_SUM + 3;
+  localparam int NP_OUT   = NP_HIGH + 1;
 
   localparam logic [TERM_W-1:0] TERM_MAX = '1;
 
@@ -237,7 +241,7 @@ module ino_score_lane
   // Multipliers, W x zm or ym x ym
   // ==========================================================================
   logic [  NP_OUT:1] norm_pipe_r;
-  logic [NP_TOTAL:1] first_pipe_r;
+  logic [NP_SUM-1:1] first_pipe_r;
   logic [PROD_W-1:0] prod         [WORD_ENTRIES];
 
   for (genvar n = 0; n < WORD_ENTRIES; n++) begin : g_mul
@@ -284,92 +288,124 @@ module ino_score_lane
   end
 
   // The chain control also feeds the next lane, so the segment masks are
-  // decoded into lane registers one cycle ahead of the products. These and
-  // the pair flags are kept, because synthesis would otherwise merge them
-  // with the equal registers of the next lane and restore the fan-out.
-  (* keep *) logic [WORD_ENTRIES-1:0] take_a_r;
-  (* keep *) logic [WORD_ENTRIES-1:0] take_b_r;
-  (* keep *) logic [WORD_ENTRIES-1:0] take_c_r;
-  (* keep *) logic                    acc_valid_r;
-  (* keep *) logic                    acc_first_r;
-  (* keep *) logic                    acc_any_r;
-  (* keep *) logic                    acc_two_r;
+  // decoded into lane registers one cycle ahead of the products. Each mask
+  // and each select of a wide word is held in copies that drive one slice
+  // of the word apiece. All are kept, because synthesis would otherwise
+  // merge the copies with each other and with the equal registers of the
+  // next lane, which restores the fan-out.
+  (* keep *) logic [WORD_ENTRIES-1:0][SLICES-1:0] take_a_r;
+  (* keep *) logic [WORD_ENTRIES-1:0][SLICES-1:0] take_b_r;
+  (* keep *) logic [WORD_ENTRIES-1:0][SLICES-1:0] take_c_r;
+  (* keep *) logic [  2*SLICES-1:0]               acc_clear_r;
+  (* keep *) logic                                acc_valid_r;
+  (* keep *) logic                                acc_any_r;
+  (* keep *) logic                                acc_two_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       take_a_r    <= '0;
       take_b_r    <= '0;
       take_c_r    <= '0;
+      acc_clear_r <= '0;
       acc_valid_r <= 1'b0;
-      acc_first_r <= 1'b0;
       acc_any_r   <= 1'b0;
       acc_two_r   <= 1'b0;
     end else begin
-      take_a_r    <= seg_a;
-      take_b_r    <= seg_b;
-      take_c_r    <= seg_c;
+      for (int n = 0; n < WORD_ENTRIES; n++) begin
+        take_a_r[n] <= {SLICES{i_ctl.acc_valid && seg_a[n]}};
+        take_b_r[n] <= {SLICES{i_ctl.acc_valid && seg_b[n]}};
+        take_c_r[n] <= {SLICES{i_ctl.acc_valid && seg_c[n]}};
+      end
+      acc_clear_r <= {(2 * SLICES) {i_ctl.acc_first}};
       acc_valid_r <= i_ctl.acc_valid;
-      acc_first_r <= i_ctl.acc_first;
       acc_any_r   <= seg_any;
       acc_two_r   <= seg_two;
     end
   end
 
-  function automatic logic signed [PAIR_W-1:0] pair_sum(input logic [PROD_W-1:0] lo,
-                                                        input logic [PROD_W-1:0] hi,
-                                                        input logic take_lo, input logic take_hi);
-    logic signed [PAIR_W-1:0] lo_ext;
-    logic signed [PAIR_W-1:0] hi_ext;
-    lo_ext = take_lo ? PAIR_W'($signed(lo)) : '0;
-    hi_ext = take_hi ? PAIR_W'($signed(hi)) : '0;
-    return PAIR_W'(wide_add(ADD_W'(lo_ext), ADD_W'(hi_ext)));
+  // Product sign-extended to ACC_W, each slice under its own mask copy
+  function automatic logic [ACC_W-1:0] masked(input logic [PROD_W-1:0] value,
+                                              input logic [SLICES-1:0] take);
+    logic [ACC_W-1:0] wide;
+    wide = ACC_W'($signed(value));
+    for (int i = 0; i < ACC_W; i++) begin
+      wide[i] = wide[i] & take[i/SLICE_W];
+    end
+    return wide;
+  endfunction
+
+  function automatic cs_pair_t segment_sum(input logic [PROD_W-1:0] product[WORD_ENTRIES],
+                                           input logic [WORD_ENTRIES-1:0][SLICES-1:0] take);
+    cs_pair_t front;
+    cs_pair_t back;
+    front.save  = masked(product[0], take[0]);
+    front.carry = masked(product[1], take[1]);
+    back.save   = masked(product[2], take[2]);
+    back.carry  = masked(product[3], take[3]);
+    return add_pairs(front, back);
   endfunction
 
   // ==========================================================================
-  // Accumulate, pair sums then exact row sums
+  // Accumulate, segment sums then exact row sums
   // ==========================================================================
-  logic signed [PAIR_W-1:0] sum_a_r      [2];
-  logic signed [PAIR_W-1:0] sum_b_r      [2];
-  logic signed [PAIR_W-1:0] sum_c_r      [2];
-  (* keep *) logic          pair_valid_r;
-  (* keep *) logic          pair_any_r;
-  (* keep *) logic          pair_two_r;
+  // Segment sums and the open row stay in carry-save form, so the row loop
+  // is two full-adder levels deep. A closed row leaves with its low chunk
+  // resolved.
+  cs_pair_t                       seg_a_r;
+  cs_pair_t                       seg_b_r;
+  cs_pair_t                       seg_c_r;
+  (* keep *) logic                pair_valid_r;
+  (* keep *) logic                pair_two_r;
+  (* keep *) logic [2*SLICES-1:0] load_rest_r;
+  (* keep *) logic [2*SLICES-1:0] load_close_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pair_valid_r <= 1'b0;
-      pair_any_r   <= 1'b0;
       pair_two_r   <= 1'b0;
+      load_rest_r  <= '0;
+      load_close_r <= '0;
     end else begin
       pair_valid_r <= acc_valid_r;
-      pair_any_r   <= acc_any_r;
       pair_two_r   <= acc_two_r;
+      load_rest_r  <= {(2 * SLICES) {acc_valid_r && acc_any_r}};
+      load_close_r <= {(2 * SLICES) {acc_valid_r && !acc_any_r}};
     end
   end
 
+  // Masks are zero outside valid words, so the segment sums need no enable
   always_ff @(posedge i_clk) begin
-    if (acc_valid_r) begin
-      sum_a_r[0] <= pair_sum(prod[0], prod[1], take_a_r[0], take_a_r[1]);
-      sum_a_r[1] <= pair_sum(prod[2], prod[3], take_a_r[2], take_a_r[3]);
-      sum_b_r[0] <= pair_sum(prod[0], prod[1], take_b_r[0], take_b_r[1]);
-      sum_b_r[1] <= pair_sum(prod[2], prod[3], take_b_r[2], take_b_r[3]);
-      sum_c_r[0] <= pair_sum(prod[0], prod[1], take_c_r[0], take_c_r[1]);
-      sum_c_r[1] <= pair_sum(prod[2], prod[3], take_c_r[2], take_c_r[3]);
-    end
+    seg_a_r <= segment_sum(prod, take_a_r);
+    seg_b_r <= segment_sum(prod, take_b_r);
+    seg_c_r <= segment_sum(prod, take_c_r);
   end
 
-  logic signed [ACC_W-1:0] acc_r;
-  logic signed [ACC_W-1:0] close_sum;
-  logic signed [ACC_W-1:0] inner_sum;
-  logic signed [ACC_W-1:0] rest_sum;
-  logic signed [ACC_W-1:0] close1_r;
-  logic signed [ACC_W-1:0] close2_r;
-  logic                    close1_valid_r;
-  logic                    close2_valid_r;
+  cs_pair_t acc_r;
+  cs_pair_t close_pair;
+  cs_pair_t acc_nxt;
+  cs_low_t  close1_r;
+  cs_low_t  close2_r;
+  logic     close1_valid_r;
+  logic     close2_valid_r;
 
-  assign close_sum = ACC_W'(wide_add3(ADD_W'(acc_r), ADD_W'(sum_a_r[0]), ADD_W'(sum_a_r[1])));
-  assign inner_sum = ACC_W'(wide_add(ADD_W'(sum_b_r[0]), ADD_W'(sum_b_r[1])));
-  assign rest_sum  = ACC_W'(wide_add(ADD_W'(sum_c_r[0]), ADD_W'(sum_c_r[1])));
+  assign close_pair = add_pairs(acc_r, seg_a_r);
+
+  // Word 0 starts from zero. The clear may drop the update of the word
+  // ahead of it, which is the last word of a slot and leaves no open row.
+  always_comb begin
+    for (int i = 0; i < ACC_W; i++) begin
+      int copy;
+      copy = i / SLICE_W;
+      acc_nxt.save[i] = acc_clear_r[copy]  ? 1'b0
+                      : load_rest_r[copy]  ? seg_c_r.save[i]
+                      : load_close_r[copy] ? close_pair.save[i]
+                      : acc_r.save[i];
+      acc_nxt.carry[i] = acc_clear_r[SLICES+copy]  ? 1'b0
+                       : load_rest_r[SLICES+copy]  ? seg_c_r.carry[i]
+                       : load_close_r[SLICES+copy] ? close_pair.carry[i]
+                       : acc_r.carry[i];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -377,68 +413,92 @@ module ino_score_lane
       close1_valid_r <= 1'b0;
       close2_valid_r <= 1'b0;
     end else begin
-      // Word 0 starts from zero. The clear may drop the update of the word
-      // ahead of it, which is the last word of a slot and leaves no open row.
-      if (acc_first_r) begin
-        acc_r <= '0;
-      end else if (pair_valid_r) begin
-        acc_r <= pair_any_r ? rest_sum : close_sum;
-      end
-      close1_valid_r <= pair_valid_r && pair_any_r;
+      acc_r          <= acc_nxt;
+      close1_valid_r <= pair_valid_r && load_rest_r[0];
       close2_valid_r <= pair_valid_r && pair_two_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (pair_valid_r) begin
-      close1_r <= close_sum;
-      close2_r <= inner_sum;
-    end
+    close1_r <= resolve_low(close_pair);
+    close2_r <= resolve_low(seg_b_r);
   end
 
   // ==========================================================================
   // Row rounding, ym = acc >>> t
   // ==========================================================================
   // Word 0 closes rows 0 and 1 together. The second row waits in held_r and
-  // goes ahead of later rows, which arrive at most one per cycle.
-  logic signed [ACC_W-1:0] held_r;
-  logic                    held_valid_r;
-  logic signed [ACC_W-1:0] round0_acc_r;
-  logic                    round0_valid_r;
-  logic signed [ACC_W-1:0] round1_acc_r;
-  logic        [ACC_W-1:0] round1_mag_r;
-  logic                    round1_valid_r;
-  logic signed [ACC_W-1:0] round2_acc_r;
-  logic        [  T_W-1:0] round2_t_r;
-  logic                    round2_valid_r;
-  logic signed [ YM_W-1:0] round2_ym;
-  logic        [ACC_W-1:0] round0_flip;
-  score_y_t                y_work_r       [DET_BANDS];
+  // goes ahead of later rows, which arrive at most one per cycle. The middle
+  // and high chunks are resolved on the way.
+  localparam int LOW_ZERO_W = YM_W - 1;
+
+  function automatic cs_low_t pick_low(input logic [SEL_COPIES-1:0] select,
+                                       input cs_low_t when_set, input cs_low_t when_clear);
+    logic [$bits(cs_low_t)-1:0] set_bits;
+    logic [$bits(cs_low_t)-1:0] clear_bits;
+    logic [$bits(cs_low_t)-1:0] picked;
+    set_bits   = when_set;
+    clear_bits = when_clear;
+    for (int i = 0; i < $bits(cs_low_t); i++) begin
+      picked[i] = select[i*SEL_COPIES/$bits(cs_low_t)] ? set_bits[i] : clear_bits[i];
+    end
+    return picked;
+  endfunction
+
+  cs_low_t                          held_r;
+  logic                             held_valid_r;
+  (* keep *) logic [SEL_COPIES-1:0] held_pick_r;
+  cs_mid_t                          round0_r;
+  logic                             round0_valid_r;
+  logic            [     ACC_W-1:0] round0_row;
+  logic signed     [     ACC_W-1:0] round1_acc_r;
+  (* keep *) logic [    SLICES-1:0] round1_sign_r;
+  logic                             round1_valid_r;
+  logic            [     ACC_W-1:0] round1_flip;
+  logic                             round1_power;
+  logic signed     [     ACC_W-1:0] round2_acc_r;
+  logic            [       T_W-1:0] round2_t_r;
+  logic                             round2_valid_r;
+  logic signed     [      YM_W-1:0] round2_ym;
+  score_y_t                         y_work_r       [DET_BANDS];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       held_valid_r   <= 1'b0;
+      held_pick_r    <= '0;
       round0_valid_r <= 1'b0;
       round1_valid_r <= 1'b0;
       round2_valid_r <= 1'b0;
     end else begin
       held_valid_r   <= held_valid_r ? close1_valid_r : close2_valid_r;
+      held_pick_r    <= {SEL_COPIES{held_valid_r ? close1_valid_r : close2_valid_r}};
       round0_valid_r <= held_valid_r || close1_valid_r;
       round1_valid_r <= round0_valid_r;
       round2_valid_r <= round1_valid_r;
     end
   end
 
-  // |acc| = (acc ^ sign) + sign
-  assign round0_flip = round0_acc_r ^ {ACC_W{round0_acc_r[ACC_W-1]}};
+  // The sign of a row is inverted over the word, so its bit length is that
+  // of |acc| but for acc = -2^k, which is one shorter. Those rows have every
+  // bit below YM_W - 1 clear and a run of ones above.
+  always_comb begin
+    for (int i = 0; i < ACC_W; i++) begin
+      round1_flip[i] = round1_acc_r[i] ^ round1_sign_r[i/SLICE_W];
+    end
+    round1_power = round1_acc_r[ACC_W-1]
+                && (round1_acc_r[LOW_ZERO_W-1:0] == '0)
+                && ((~round1_acc_r[ACC_W-1:LOW_ZERO_W+1] & round1_acc_r[ACC_W-2:LOW_ZERO_W]) == '0);
+  end
+
+  assign round0_row = resolve_high(round0_r);
 
   always_ff @(posedge i_clk) begin
-    held_r       <= held_valid_r ? close1_r : close2_r;
-    round0_acc_r <= held_valid_r ? held_r : close1_r;
-    round1_acc_r <= round0_acc_r;
-    round1_mag_r <= ACC_W'(wide_add(ADD_W'(round0_flip), ADD_W'(round0_acc_r[ACC_W-1])));
-    round2_acc_r <= round1_acc_r;
-    round2_t_r   <= row_shift(round1_mag_r);
+    held_r        <= held_valid_r ? close1_r : close2_r;
+    round0_r      <= resolve_mid(pick_low(held_pick_r, held_r, close1_r));
+    round1_acc_r  <= round0_row;
+    round1_sign_r <= {SLICES{round0_row[ACC_W-1]}};
+    round2_acc_r  <= round1_acc_r;
+    round2_t_r    <= row_shift(round1_flip) + T_W'(round1_power);
   end
 
   assign round2_ym = YM_W'(round2_acc_r >>> round2_t_r);
@@ -503,27 +563,37 @@ module ino_score_lane
   // ==========================================================================
   // Norm, terms ym^2 * 2^e summed with saturation
   // ==========================================================================
-  logic        [     T_W-1:0] t_mid_r       [MUL_LAT-1][WORD_ENTRIES];
-  logic signed [     E_W-1:0] e_base;
-  logic signed [     E_W-1:0] scale_e       [WORD_ENTRIES];
-  logic        [     E_W-1:0] scale_mag     [WORD_ENTRIES];
-  logic                       scale_left_r  [WORD_ENTRIES];
-  logic                       scale_over_r  [WORD_ENTRIES];
-  logic        [AMOUNT_W-1:0] scale_amount_r[WORD_ENTRIES];
-  logic        [  TERM_W-1:0] term_r        [WORD_ENTRIES];
-  logic        [    TERM_W:0] pair_r        [           2];
-  logic        [ GROUP_W-1:0] group_r;
-  logic        [ TOTAL_W-1:0] total_r;
-  logic        [ TOTAL_W-1:0] total_open;
-  logic        [  TERM_W-1:0] sat_r;
+  // The shift controls are held in one copy for each slice of a term. The
+  // terms of a window are summed in carry-save form, and the three stages
+  // after the sum resolve it a chunk at a time. Those stages and the sum run
+  // freely, because the first term of a window clears the sum and d is
+  // taken at a fixed stage after the last.
+  logic            [     T_W-1:0] t_mid_r       [MUL_LAT-1][WORD_ENTRIES];
+  logic signed     [     E_W-1:0] e_base;
+  logic signed     [     E_W-1:0] scale_e       [WORD_ENTRIES];
+  logic            [     E_W-1:0] scale_mag     [WORD_ENTRIES];
+  (* keep *) logic [  SLICES-1:0] scale_left_r  [WORD_ENTRIES];
+  (* keep *) logic [  SLICES-1:0] scale_over_r  [WORD_ENTRIES];
+  (* keep *) logic [AMOUNT_W-1:0] scale_amount_r[WORD_ENTRIES][SLICES];
+  logic            [  TERM_W-1:0] term_r        [WORD_ENTRIES];
+  (* keep *) logic [2*SLICES-1:0] sum_first_r;
+  cs_pair_t                       sum_open;
+  cs_pair_t                       sum_r;
+  cs_low_t                        sum_low_r;
+  cs_mid_t                        sum_mid_r;
+  logic            [   ACC_W-1:0] sum_total;
+  logic            [  TERM_W-1:0] total_r;
+  (* keep *) logic [  SLICES-1:0] total_over_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       norm_pipe_r  <= '0;
       first_pipe_r <= '0;
+      sum_first_r  <= '0;
     end else begin
       norm_pipe_r  <= {norm_pipe_r[NP_OUT-1:1], i_ctl.norm};
-      first_pipe_r <= {first_pipe_r[NP_TOTAL-1:1], i_ctl.norm && i_ctl.norm_first};
+      first_pipe_r <= {first_pipe_r[NP_SUM-2:1], i_ctl.norm && i_ctl.norm_first};
+      sum_first_r  <= {(2 * SLICES) {first_pipe_r[NP_SUM-1]}};
     end
   end
 
@@ -547,52 +617,64 @@ module ino_score_lane
 
   always_ff @(posedge i_clk) begin
     for (int n = 0; n < WORD_ENTRIES; n++) begin
-      scale_left_r[n]   <= !scale_e[n][E_W-1];
-      scale_over_r[n]   <= scale_mag[n] > E_W'(TERM_W);
-      scale_amount_r[n] <= scale_mag[n][AMOUNT_W-1:0];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (norm_pipe_r[NP_SCALE]) begin
-      for (int n = 0; n < WORD_ENTRIES; n++) begin
-        term_r[n] <= scale_square(prod[n][SQ_W-1:0], scale_left_r[n], scale_over_r[n],
-                                  scale_amount_r[n]);
+      scale_left_r[n] <= {SLICES{!scale_e[n][E_W-1]}};
+      scale_over_r[n] <= {SLICES{scale_mag[n] > E_W'(TERM_W)}};
+      for (int q = 0; q < SLICES; q++) begin
+        scale_amount_r[n][q] <= scale_mag[n][AMOUNT_W-1:0];
       end
     end
-    if (norm_pipe_r[NP_PAIR]) begin
-      pair_r[0] <= (TERM_W + 1)'(wide_add(ADD_W'(term_r[0]), ADD_W'(term_r[1])));
-      pair_r[1] <= (TERM_W + 1)'(wide_add(ADD_W'(term_r[2]), ADD_W'(term_r[3])));
-    end
-    if (norm_pipe_r[NP_GROUP]) begin
-      group_r <= GROUP_W'(wide_add(ADD_W'(pair_r[0]), ADD_W'(pair_r[1])));
+  end
+
+  // Each slice of a term is cut from a shifter of its own
+  always_ff @(posedge i_clk) begin
+    for (int n = 0; n < WORD_ENTRIES; n++) begin
+      for (int q = 0; q < SLICES; q++) begin
+        logic [TERM_W-1:0] whole;
+        whole = scale_square(prod[n][SQ_W-1:0], scale_left_r[n][q], scale_over_r[n][q],
+                             scale_amount_r[n][q]);
+        for (int i = q * TERM_SLICE_W; i < (q + 1) * TERM_SLICE_W; i++) begin
+          term_r[n][i] <= whole[i];
+        end
+      end
     end
   end
 
-  // Terms are never negative, so saturating once after the last group gives
+  always_comb begin
+    for (int i = 0; i < ACC_W; i++) begin
+      sum_open.save[i]  = sum_r.save[i] && !sum_first_r[i/SLICE_W];
+      sum_open.carry[i] = sum_r.carry[i] && !sum_first_r[SLICES+i/SLICE_W];
+    end
+  end
+
+  // Terms are never negative, so saturating once after the last term gives
   // the same d as saturating every partial sum.
-  assign total_open = first_pipe_r[NP_TOTAL] ? '0 : total_r;
+  always_ff @(posedge i_clk) begin
+    sum_r <= add_pairs(add3(ACC_W'(term_r[0]), ACC_W'(term_r[1]), ACC_W'(term_r[2])),
+                       add3(ACC_W'(term_r[3]), sum_open.save, sum_open.carry));
+    sum_low_r <= resolve_low(sum_r);
+    sum_mid_r <= resolve_mid(sum_low_r);
+  end
+
+  assign sum_total = resolve_high(sum_mid_r);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      total_r <= '0;
-      sat_r   <= '0;
-    end else begin
-      if (norm_pipe_r[NP_TOTAL]) begin
-        total_r <= TOTAL_W'(wide_add(ADD_W'(total_open), ADD_W'(group_r)));
-      end
-      if (norm_pipe_r[NP_SAT]) begin
-        sat_r <= (total_r[TOTAL_W-1:TERM_W] != '0) ? TERM_MAX : total_r[TERM_W-1:0];
-      end
-    end
+    total_r      <= sum_total[TERM_W-1:0];
+    total_over_r <= {SLICES{sum_total[ACC_W-1:TERM_W] != '0}};
   end
 
   // ==========================================================================
   // Output
   // ==========================================================================
-  logic d_load;
+  logic              d_load;
+  logic [TERM_W-1:0] d_sat;
 
   assign d_load = norm_pipe_r[NP_OUT] && !norm_pipe_r[NP_OUT-1];
+
+  always_comb begin
+    for (int i = 0; i < TERM_W; i++) begin
+      d_sat[i] = total_r[i] || total_over_r[i/TERM_SLICE_W];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -601,7 +683,7 @@ module ino_score_lane
     end else begin
       o_d_valid <= d_load;
       if (d_load) begin
-        o_d <= (bad_out_r || !pix_out_r) ? '0 : sat_r;
+        o_d <= (bad_out_r || !pix_out_r) ? '0 : d_sat;
       end
     end
   end
@@ -625,13 +707,43 @@ module ino_score_lane
 
 `ifndef SYNTHESIS
   localparam int D_DELAY = NORM_CYCLES + LANE_NORM_LAT;
+  localparam int EXACT_W = ACC_W + 4;
 
-  logic signed [  ACC_W+1:0] close_wide;
-  logic        [  TOTAL_W:0] total_wide;
+  // Exact shadow of the open row, for the carry-save range check
+  function automatic logic signed [EXACT_W-1:0] exact_segment(
+      input logic [PROD_W-1:0] product[WORD_ENTRIES],
+      input logic [WORD_ENTRIES-1:0][SLICES-1:0] take);
+    logic signed [EXACT_W-1:0] sum;
+    sum = '0;
+    for (int n = 0; n < WORD_ENTRIES; n++) begin
+      if (take[n][0]) begin
+        sum = sum + EXACT_W'($signed(product[n]));
+      end
+    end
+    return sum;
+  endfunction
+
+  logic signed [EXACT_W-1:0] exact_seg_a_r;
+  logic signed [EXACT_W-1:0] exact_seg_c_r;
+  logic signed [EXACT_W-1:0] exact_acc_r;
+  logic signed [EXACT_W-1:0] exact_close;
+  logic        [  ACC_W-1:0] close_value;
   logic        [D_DELAY-1:0] d_due_r;
 
-  assign close_wide = (ACC_W + 2)'(acc_r) + (ACC_W + 2)'(sum_a_r[0]) + (ACC_W + 2)'(sum_a_r[1]);
-  assign total_wide = (TOTAL_W + 1)'(total_open) + (TOTAL_W + 1)'(group_r);
+  assign exact_close = exact_acc_r + exact_seg_a_r;
+  assign close_value = close_pair.save + close_pair.carry;
+
+  always_ff @(posedge i_clk) begin
+    exact_seg_a_r <= exact_segment(prod, take_a_r);
+    exact_seg_c_r <= exact_segment(prod, take_c_r);
+    if (acc_clear_r[0]) begin
+      exact_acc_r <= '0;
+    end else if (load_rest_r[0]) begin
+      exact_acc_r <= exact_seg_c_r;
+    end else if (load_close_r[0]) begin
+      exact_acc_r <= exact_close;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -654,13 +766,14 @@ module ino_score_lane
   // Exact accumulator and row rounding ranges
   a_acc_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    pair_valid_r |-> close_wide == (ACC_W + 2)'(close_sum));
+    load_rest_r[0] |-> exact_close == EXACT_W'($signed(close_value)));
   a_total_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    norm_pipe_r[NP_TOTAL] |-> !total_wide[TOTAL_W]);
+    norm_pipe_r[NP_HIGH] |-> sum_total[ACC_W-1:TOTAL_W] == '0);
   a_row_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    round1_valid_r |-> round1_mag_r[ACC_W-1:ACC_W-2] == '0);
+    round1_valid_r |-> (round1_acc_r[ACC_W-1] == round1_acc_r[ACC_W-2])
+                       && (round1_acc_r != {2'b11, {(ACC_W - 2) {1'b0}}}));
 
   // Held row never meets a second close
   a_held :

@@ -13,7 +13,6 @@ package ino_score_pkg;
   localparam int COL_W        = 6;             // column of a triangle entry
   localparam int ROW_W        = 7;             // row, one past DET_BANDS
   localparam int PROD_W       = 2 * MUL_W;     // multiplier product
-  localparam int PAIR_W       = PROD_W + 1;    // sum of two products
   localparam int SQ_W         = 2 * YM_W - 1;  // ym squared, unsigned
   // |acc| <= 64 * 2^23 * 2^24 = 2^53, so t = bitlen(|acc|) - 24 stays below 31
   localparam int T_W = 5;
@@ -72,42 +71,76 @@ package ino_score_pkg;
   } score_y_t;
 
   // ==========================================================================
-  // Wide adders
+  // Carry-save sums
   // ==========================================================================
-  // Synthesis maps + to a ripple-carry adder, which misses 533 MHz past about
-  // 40 bits. Wide sums are built from carry-select blocks instead. Callers
-  // extend their operands to ADD_W and keep the low bits they need, and the
-  // unused upper logic is removed in synthesis.
-  localparam int ADD_W      = 64;
-  localparam int ADD_BLOCK  = 16;
-  localparam int ADD_BLOCKS = ADD_W / ADD_BLOCK;
+  // Wide sums stay as a save and a carry row, and pipeline stages resolve
+  // them one chunk of CHUNK_W bits at a time. No stage then holds a carry
+  // chain longer than a chunk, whatever adder form synthesis picks for it.
+  // Rows wrap modulo 2^ACC_W, which is exact while the true sum is in range.
+  localparam int CHUNK_W  = (ACC_W + 2) / 3;
+  localparam int MID_W    = 2 * CHUNK_W;
+  localparam int REST1_W  = ACC_W - CHUNK_W;
+  localparam int REST2_W  = ACC_W - MID_W;
 
-  function automatic logic [ADD_W-1:0] wide_add(input logic [ADD_W-1:0] a,
-                                                input logic [ADD_W-1:0] b);
-    logic [ADD_W-1:0] sum;
-    logic             carry;
-    sum   = '0;
-    carry = 1'b0;
-    for (int k = 0; k < ADD_BLOCKS; k++) begin
-      logic [ADD_BLOCK:0] sum_0;
-      logic [ADD_BLOCK:0] sum_1;
-      sum_0 = {1'b0, a[k*ADD_BLOCK+:ADD_BLOCK]} + {1'b0, b[k*ADD_BLOCK+:ADD_BLOCK]};
-      sum_1 = {1'b0, a[k*ADD_BLOCK+:ADD_BLOCK]} + {1'b0, b[k*ADD_BLOCK+:ADD_BLOCK]} + 1'b1;
-      sum[k*ADD_BLOCK+:ADD_BLOCK] = carry ? sum_1[ADD_BLOCK-1:0] : sum_0[ADD_BLOCK-1:0];
-      carry = carry ? sum_1[ADD_BLOCK] : sum_0[ADD_BLOCK];
-    end
+  typedef struct packed {
+    logic [ACC_W-1:0] save;
+    logic [ACC_W-1:0] carry;
+  } cs_pair_t;
+
+  // Low chunk resolved
+  typedef struct packed {
+    logic [REST1_W-1:0] save;
+    logic [REST1_W-1:0] carry;
+    logic               cin;
+    logic [CHUNK_W-1:0] low;
+  } cs_low_t;
+
+  // Two chunks resolved
+  typedef struct packed {
+    logic [REST2_W-1:0] save;
+    logic [REST2_W-1:0] carry;
+    logic               cin;
+    logic [  MID_W-1:0] low;
+  } cs_mid_t;
+
+  function automatic cs_pair_t add3(input logic [ACC_W-1:0] a, input logic [ACC_W-1:0] b,
+                                    input logic [ACC_W-1:0] c);
+    cs_pair_t sum;
+    sum.save  = a ^ b ^ c;
+    sum.carry = ((a & b) | (a & c) | (b & c)) << 1;
     return sum;
   endfunction
 
-  // Three operands, one carry-save level ahead of the carry-select adder
-  function automatic logic [ADD_W-1:0] wide_add3(input logic [ADD_W-1:0] a,
-                                                 input logic [ADD_W-1:0] b,
-                                                 input logic [ADD_W-1:0] c);
-    logic [ADD_W-1:0] save;
-    logic [ADD_W-1:0] carry;
-    save  = a ^ b ^ c;
-    carry = ((a & b) | (a & c) | (b & c)) << 1;
-    return wide_add(save, carry);
+  function automatic cs_pair_t add_pairs(input cs_pair_t x, input cs_pair_t y);
+    cs_pair_t first;
+    first = add3(x.save, x.carry, y.save);
+    return add3(first.save, first.carry, y.carry);
+  endfunction
+
+  function automatic cs_low_t resolve_low(input cs_pair_t x);
+    cs_low_t          part;
+    logic [CHUNK_W:0] sum;
+    sum        = {1'b0, x.save[CHUNK_W-1:0]} + {1'b0, x.carry[CHUNK_W-1:0]};
+    part.low   = sum[CHUNK_W-1:0];
+    part.cin   = sum[CHUNK_W];
+    part.save  = x.save[ACC_W-1:CHUNK_W];
+    part.carry = x.carry[ACC_W-1:CHUNK_W];
+    return part;
+  endfunction
+
+  function automatic cs_mid_t resolve_mid(input cs_low_t x);
+    cs_mid_t          part;
+    logic [CHUNK_W:0] sum;
+    sum = {1'b0, x.save[CHUNK_W-1:0]} + {1'b0, x.carry[CHUNK_W-1:0]} + (CHUNK_W + 1)'(x.cin);
+    part.low   = {sum[CHUNK_W-1:0], x.low};
+    part.cin   = sum[CHUNK_W];
+    part.save  = x.save[REST1_W-1:CHUNK_W];
+    part.carry = x.carry[REST1_W-1:CHUNK_W];
+    return part;
+  endfunction
+
+  function automatic logic [ACC_W-1:0] resolve_high(input cs_mid_t x);
+    return {x.save + x.carry + REST2_W'(x.cin), x.low};
   endfunction
 
 endpackage

@@ -51,18 +51,19 @@ module ino_scatter_accum
   localparam int BAND_IDX_W = $clog2(MAX_DET_BANDS);
   localparam int IDX_W = BAND_IDX_W + 1;
   localparam int PROD_W = 2 * X_W;
-  localparam int TREE_STAGES = $clog2(LANES);
-  localparam int TREE_LEAVES = 1 << TREE_STAGES;
-  localparam int SUM_W = PROD_W + TREE_STAGES;
+  localparam int SUM_W = PROD_W + $clog2(LANES + 1);
   localparam int LANE_CNT_W = $clog2(LANES + 1);
+  localparam int LOW_W = STAT_W / 2 - 2;
+  localparam int HIGH_W = STAT_W - LOW_W;
+  localparam int FRESH_COPIES = 8;
 
   // Pipeline taps, counted from the word counter stage. The word counter is
   // followed by the index register, the operand register, MUL_LAT
-  // multiplier stages and the adder tree. Read data is registered once on
-  // arrival.
-  localparam int ADD_DELAY = 2 + MUL_LAT + TREE_STAGES;
+  // multiplier stages and the lane sum. Read data is registered once on
+  // arrival, and the ring word is then added in two halves.
+  localparam int ADD_DELAY = 2 + MUL_LAT + 1;
   localparam int READ_DELAY = ADD_DELAY - EDAC_RD_LAT - 1;
-  localparam int WRITE_DELAY = ADD_DELAY + 1;
+  localparam int WRITE_DELAY = ADD_DELAY + 2;
 
   // ==========================================================================
   // Slot timing
@@ -110,20 +111,28 @@ module ino_scatter_accum
   logic [STAT_LANES:0][IDX_W-1:0] tri_col;
   logic                           in_band_words;
 
-  function automatic logic [2*IDX_W-1:0] tri_step(input logic [IDX_W-1:0] row,
-                                                  input logic [IDX_W-1:0] col);
-    if (col == row) begin
-      return {row + 1'b1, IDX_W'(0)};
+  // Entry n places after (row, col) in row order, each found on its own
+  // rather than through a chain of single steps. A step of up to four
+  // entries ends at most two rows further on, and two only from row 0 or 1.
+  function automatic logic [2*IDX_W-1:0] tri_place(
+      input logic [IDX_W-1:0] row, input logic [IDX_W-1:0] col, input logic [2:0] n);
+    logic [IDX_W-1:0] left;
+    logic [      2:0] over;
+    left = row - col;
+    if ((left[IDX_W-1:2] != '0) || (n <= {1'b0, left[1:0]})) begin
+      return {row, col + IDX_W'(n)};
     end
-    return {row, col + 1'b1};
+    over = n - {1'b0, left[1:0]} - 3'd1;
+    if ((row >= IDX_W'(2)) || (IDX_W'(over) <= row + 1'b1)) begin
+      return {row + 1'b1, IDX_W'(over)};
+    end
+    return {row + IDX_W'(2), IDX_W'(over) - row - IDX_W'(2)};
   endfunction
 
   assign in_band_words = int'(word_r) >= W_WORDS;
-  assign tri_row[0]    = row0_r;
-  assign tri_col[0]    = col0_r;
 
-  for (genvar n = 1; n <= STAT_LANES; n++) begin : g_step
-    assign {tri_row[n], tri_col[n]} = tri_step(tri_row[n-1], tri_col[n-1]);
+  for (genvar n = 0; n <= STAT_LANES; n++) begin : g_step
+    assign {tri_row[n], tri_col[n]} = tri_place(row0_r, col0_r, 3'(n));
   end
 
   always_ff @(posedge i_clk) begin
@@ -213,27 +222,28 @@ module ino_scatter_accum
   end
 
   // ==========================================================================
-  // Adder tree over lanes
+  // Lane sum, carry-save
   // ==========================================================================
-  logic [STAT_LANES-1:0][SUM_W-1:0] tree[TREE_STAGES+1][TREE_LEAVES];
+  // The products of all lanes are compressed into a save and a carry row,
+  // which the read-modify-write adds to the ring word.
+  logic [STAT_LANES-1:0][SUM_W-1:0] lane_save_r;
+  logic [STAT_LANES-1:0][SUM_W-1:0] lane_carry_r;
 
-  for (genvar k = 0; k < TREE_LEAVES; k++) begin : g_leaf
-    for (genvar n = 0; n < STAT_LANES; n++) begin : g_value
-      if (k < LANES) begin : g_used
-        assign tree[0][k][n] = SUM_W'(lane_prod[k][n]);
-      end else begin : g_pad
-        assign tree[0][k][n] = '0;
+  always_ff @(posedge i_clk) begin
+    for (int n = 0; n < STAT_LANES; n++) begin
+      logic [SUM_W-1:0] save;
+      logic [SUM_W-1:0] carry;
+      save  = SUM_W'(lane_prod[0][n]);
+      carry = '0;
+      for (int k = 1; k < LANES; k++) begin
+        logic [SUM_W-1:0] row;
+        row = SUM_W'(lane_prod[k][n]);
+        {save, carry} = {
+          save ^ carry ^ row, SUM_W'(((save & carry) | (save & row) | (carry & row)) << 1)
+        };
       end
-    end
-  end
-
-  for (genvar s = 0; s < TREE_STAGES; s++) begin : g_tree
-    for (genvar k = 0; k < (TREE_LEAVES >> (s + 1)); k++) begin : g_node
-      always_ff @(posedge i_clk) begin
-        for (int n = 0; n < STAT_LANES; n++) begin
-          tree[s+1][k][n] <= tree[s][2*k][n] + tree[s][2*k+1][n];
-        end
-      end
+      lane_save_r[n]  <= save;
+      lane_carry_r[n] <= carry;
     end
   end
 
@@ -288,14 +298,49 @@ module ino_scatter_accum
     end
   end
 
-  logic [STAT_LANES-1:0][STAT_W-1:0] rdata_r;
-  logic [STAT_LANES-1:0][STAT_W-1:0] wdata_r;
+  // The first slot of a block adds to zero, so the read data is cleared as
+  // it arrives. The select is held in copies, each for a slice of the word,
+  // so no register drives the whole word. They are kept, because synthesis
+  // would otherwise merge them.
+  localparam int FRESH_SLICE_W = (STAT_LANES * STAT_W + FRESH_COPIES - 1) / FRESH_COPIES;
+
+  (* keep *)
+  logic [FRESH_COPIES-1:0]             fresh_r;
+
+  // Read data and the two halves of the sum
+  logic [  STAT_LANES-1:0][STAT_W-1:0] rdata_r;
+  logic [  STAT_LANES-1:0][ LOW_W-1:0] low_r;
+  logic [  STAT_LANES-1:0]             low_carry_r;
+  logic [  STAT_LANES-1:0][HIGH_W-1:0] high_save_r;
+  logic [  STAT_LANES-1:0][HIGH_W-1:0] high_carry_r;
+  logic [  STAT_LANES-1:0][STAT_W-1:0] wdata_r;
 
   always_ff @(posedge i_clk) begin
-    rdata_r <= i_scat_rdata;
+    fresh_r <= {FRESH_COPIES{ctl_r[ADD_DELAY-2].fresh}};
+    for (int i = 0; i < STAT_LANES * STAT_W; i++) begin
+      rdata_r[i/STAT_W][i%STAT_W] <= i_scat_rdata[i] && !fresh_r[i/FRESH_SLICE_W];
+    end
+  end
+
+  // Ring word plus lane sum, one carry-save level, then the low half and the
+  // high half in stages of their own
+  always_ff @(posedge i_clk) begin
     for (int n = 0; n < STAT_LANES; n++) begin
-      wdata_r[n] <= (ctl_r[ADD_DELAY].fresh ? STAT_W'(0) : rdata_r[n])
-                    + STAT_W'(tree[TREE_STAGES][0][n]);
+      logic [STAT_W-1:0] save;
+      logic [STAT_W-1:0] carry;
+      save = rdata_r[n] ^ STAT_W'(lane_save_r[n]) ^ STAT_W'(lane_carry_r[n]);
+      carry = STAT_W'(((rdata_r[n] & STAT_W'(lane_save_r[n]))
+                     | (rdata_r[n] & STAT_W'(lane_carry_r[n]))
+                     | (STAT_W'(lane_save_r[n]) & STAT_W'(lane_carry_r[n]))) << 1);
+      {low_carry_r[n], low_r[n]} <= {1'b0, save[LOW_W-1:0]} + {1'b0, carry[LOW_W-1:0]};
+      high_save_r[n] <= save[STAT_W-1:LOW_W];
+      high_carry_r[n] <= carry[STAT_W-1:LOW_W];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int n = 0; n < STAT_LANES; n++) begin
+      wdata_r[n] <= {high_save_r[n] + high_carry_r[n] + HIGH_W'(low_carry_r[n]), low_r[n]};
     end
   end
 

@@ -55,6 +55,8 @@ module ino_event_fifo
   logic                   pair;
   logic                   ram_full;
   logic                   ram_empty;
+  logic                   ram_full_r;
+  logic                   ram_empty_r;
   logic                   ram_wr;
   logic                   ram_rd;
   logic                   bypass;
@@ -72,9 +74,12 @@ module ino_event_fifo
   // ==========================================================================
   // A record waits in the low staging register for its partner. A lone
   // record leaves through the bypass once every older record has left the RAM.
+  // Full and empty are compared on the next count a cycle ahead, because the
+  // write request drives the wide data select of the RAM and the count must
+  // not wait for it.
   assign pair          = i_push & lo_valid_r;
-  assign ram_full      = (ram_words_r == COUNT_W'(FIFO_WORDS));
-  assign ram_empty     = (ram_words_r == '0);
+  assign ram_full      = ram_full_r;
+  assign ram_empty     = ram_empty_r;
   assign ram_wr        = pair & ~ram_full;
   assign o_push_drop   = pair & ram_full;
 
@@ -168,6 +173,8 @@ module ino_event_fifo
       wr_ptr_r    <= '0;
       rd_ptr_r    <= '0;
       ram_words_r <= '0;
+      ram_full_r  <= 1'b0;
+      ram_empty_r <= 1'b1;
       flight_r    <= '0;
       out_bad_r   <= '0;
       out_wr_r    <= '0;
@@ -176,6 +183,8 @@ module ino_event_fifo
     end else begin
       lo_valid_r  <= lo_valid_nxt;
       ram_words_r <= ram_words_nxt;
+      ram_full_r  <= (ram_words_nxt == COUNT_W'(FIFO_WORDS));
+      ram_empty_r <= (ram_words_nxt == '0);
       flight_r    <= flight_nxt;
       out_count_r <= out_count_nxt;
       if (ram_wr) begin
@@ -215,6 +224,9 @@ module ino_event_fifo
   assert property (ram_rd |-> !ram_empty);
   a_ram_count_range :
   assert property (ram_words_r <= COUNT_W'(FIFO_WORDS));
+  a_ram_flags :
+  assert property (ram_full == (ram_words_r == COUNT_W'(FIFO_WORDS))
+                   && ram_empty == (ram_words_r == '0));
   a_out_no_underflow :
   assert property (i_pop |-> o_pop_valid);
   a_out_no_overflow :

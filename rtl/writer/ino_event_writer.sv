@@ -79,8 +79,13 @@ module ino_event_writer
   localparam logic [2:0] SIZE_16B = 3'd4;
   localparam logic [3:0] CACHE_MODIF = 4'b0011;
 
-  typedef enum logic [1:0] {
+  localparam int HALF_W = PTR_W / 2;
+  localparam int ADDR_LOW_W = (AXI_ADDR_W - REC_BYTES_L) / 2;
+  localparam int ADDR_TOP_W = AXI_ADDR_W - REC_BYTES_L - ADDR_LOW_W;
+
+  typedef enum logic [2:0] {
     SIZE_SAMPLE,
+    SIZE_HIGH,
     SIZE_FREE,
     SIZE_LEN,
     SIZE_ISSUE
@@ -106,6 +111,21 @@ module ino_event_writer
   logic        [       PTR_W:0] to_end_r;
   logic        [     PTR_W-1:0] size_r;
   logic                         tail_over_r;
+  logic        [    HALF_W-1:0] raw_low_r;
+  logic                         raw_cin_r;
+  logic        [    HALF_W-1:0] wrap_low_r;
+  logic                         wrap_cin_r;
+  logic        [    HALF_W-1:0] wrap_save_r;
+  logic        [    HALF_W-1:0] wrap_carry_r;
+  logic        [    HALF_W-1:0] end_low_r;
+  logic                         end_cin_r;
+  logic                         over_cin_r;
+  logic        [    HALF_W-1:0] tail_high_r;
+  logic        [    HALF_W-1:0] ptr_high_r;
+  logic        [ADDR_LOW_W-1:0] addr_low_r;
+  logic                         addr_cin_r;
+  logic        [ADDR_TOP_W-1:0] base_top_r;
+  logic        [ADDR_TOP_W-1:0] offset_top_r;
   logic        [AXI_ADDR_W-1:0] addr_r;
   logic        [     LEN_W-1:0] free_len_r;
   logic        [     LEN_W-1:0] end_len_r;
@@ -115,6 +135,10 @@ module ino_event_writer
   logic                         wrap_r;
   logic                         wait_r;
 
+  logic        [      HALF_W:0] over_low;
+  logic        [      HALF_W:0] over_high;
+  logic        [     PTR_W-1:0] wrap_save;
+  logic        [     PTR_W-1:0] wrap_carry;
   logic        [     PTR_W-1:0] free_full;
   logic        [      PAGE_W:0] page_room;
   logic        [     LEN_W-1:0] avail_len;
@@ -185,8 +209,9 @@ module ino_event_writer
   // Burst sizing
   // ==========================================================================
   // Each pass samples TAIL, RING_SIZE and RING_BASE once in SIZE_SAMPLE, so a
-  // TAIL written during a pass is used by the next pass. One wide add per
-  // stage keeps the chain inside the clock period.
+  // TAIL written during a pass is used by the next pass. Every sum is formed
+  // a half word at a time, the low halves in SIZE_SAMPLE and the high halves
+  // in SIZE_HIGH, so no stage holds a carry chain of a whole word.
   function automatic logic [LEN_W-1:0] clip_len(input logic [PTR_W-1:0] value);
     return (value >= PTR_W'(MAX_BURST)) ? LEN_W'(MAX_BURST) : LEN_W'(value);
   endfunction
@@ -205,10 +230,21 @@ module ino_event_writer
   assign len_sel   = min_len(min_len(free_len_r, end_len_r), min_len(page_len_r, avail_len));
   assign issue_go  = (len_sel != '0) & (in_flight < INDEX_W'(MAX_FLIGHT)) & ~err_r & (size_r != '0);
 
+  // TAIL + RING_SIZE - ptr - 1 as a save and a carry row, and the halves of
+  // TAIL - RING_SIZE for the range check
+  always_comb begin
+    wrap_save = i_ring_tail ^ i_ring_size ^ ~issue_ptr_r;
+    wrap_carry = ((i_ring_tail & i_ring_size) | (i_ring_tail & ~issue_ptr_r)
+                  | (i_ring_size & ~issue_ptr_r)) << 1;
+    over_low = {1'b0, i_ring_tail[HALF_W-1:0]} + {1'b0, ~i_ring_size[HALF_W-1:0]} + (HALF_W + 1)'(1);
+    over_high = {1'b0, tail_high_r} + {1'b0, ~size_r[PTR_W-1:HALF_W]} + (HALF_W + 1)'(over_cin_r);
+  end
+
   always_comb begin
     state_nxt = state_r;
     unique case (state_r)
-      SIZE_SAMPLE: state_nxt = SIZE_FREE;
+      SIZE_SAMPLE: state_nxt = SIZE_HIGH;
+      SIZE_HIGH:   state_nxt = SIZE_FREE;
       SIZE_FREE:   state_nxt = SIZE_LEN;
       SIZE_LEN:    state_nxt = issue_go ? SIZE_ISSUE : SIZE_SAMPLE;
       SIZE_ISSUE:  state_nxt = i_m_axi_awready ? SIZE_SAMPLE : SIZE_ISSUE;
@@ -219,15 +255,35 @@ module ino_event_writer
   always_ff @(posedge i_clk) begin
     unique case (state_r)
       SIZE_SAMPLE: begin
-        // Both differences are formed here, so the next stage only selects
-        // and clips.
-        free_raw_r <= {1'b0, i_ring_tail} - {1'b0, issue_ptr_r} - 1'b1;
-        free_wrap_r <= i_ring_tail + i_ring_size - issue_ptr_r - 1'b1;
-        to_end_r <= {1'b0, i_ring_size} - {1'b0, issue_ptr_r};
+        // Low halves of TAIL - ptr - 1, TAIL + RING_SIZE - ptr - 1,
+        // RING_SIZE - ptr and the burst address
+        {raw_cin_r, raw_low_r} <= {1'b0, i_ring_tail[HALF_W-1:0]} + {1'b0, ~issue_ptr_r[HALF_W-1:0]};
+        {wrap_cin_r, wrap_low_r} <= {1'b0, wrap_save[HALF_W-1:0]} + {1'b0, wrap_carry[HALF_W-1:0]};
+        {end_cin_r, end_low_r} <= {1'b0, i_ring_size[HALF_W-1:0]} + {1'b0, ~issue_ptr_r[HALF_W-1:0]}
+                                  + (HALF_W + 1)'(1);
+        {addr_cin_r, addr_low_r} <= {1'b0, i_ring_base[REC_BYTES_L+:ADDR_LOW_W]}
+                                  + {1'b0, issue_ptr_r[ADDR_LOW_W-1:0]};
+        over_cin_r <= over_low[HALF_W];
+        wrap_save_r <= wrap_save[PTR_W-1:HALF_W];
+        wrap_carry_r <= wrap_carry[PTR_W-1:HALF_W];
+        tail_high_r <= i_ring_tail[PTR_W-1:HALF_W];
+        ptr_high_r <= issue_ptr_r[PTR_W-1:HALF_W];
+        base_top_r <= i_ring_base[AXI_ADDR_W-1-:ADDR_TOP_W];
+        offset_top_r <= issue_ptr_r[ADDR_LOW_W+:ADDR_TOP_W];
         size_r <= i_ring_size;
-        tail_over_r <= (i_ring_tail >= i_ring_size);
-        addr_r      <= {i_ring_base[AXI_ADDR_W-1:REC_BYTES_L], {REC_BYTES_L{1'b0}}}
-                     + {issue_ptr_r[AXI_ADDR_W-REC_BYTES_L-1:0], {REC_BYTES_L{1'b0}}};
+      end
+      SIZE_HIGH: begin
+        free_raw_r <= {
+          {1'b0, tail_high_r} + {1'b1, ~ptr_high_r} + (HALF_W + 1)'(raw_cin_r), raw_low_r
+        };
+        free_wrap_r <= {wrap_save_r + wrap_carry_r + HALF_W'(wrap_cin_r), wrap_low_r};
+        to_end_r <= {
+          {1'b0, size_r[PTR_W-1:HALF_W]} + {1'b1, ~ptr_high_r} + (HALF_W + 1)'(end_cin_r), end_low_r
+        };
+        tail_over_r <= over_high[HALF_W];
+        addr_r <= {
+          base_top_r + offset_top_r + ADDR_TOP_W'(addr_cin_r), addr_low_r, {REC_BYTES_L{1'b0}}
+        };
       end
       SIZE_FREE: begin
         // An out-of-range TAIL or issue pointer leaves no free space.

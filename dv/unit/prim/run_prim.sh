@@ -42,6 +42,7 @@ for shape in "25 25 1" "25 25 0" "16 16 1" "16 16 0" "16 25 1"; do
   run "mul_${a}x${b}_s$s" ino_mul mul.f test_mul -G A_W="$a" -G B_W="$b" -G SIGNED="$s"
 done
 run mul_25x25_s1_lat2 ino_mul mul.f test_mul -G A_W=25 -G B_W=25 -G SIGNED=1 -G LATENCY=2
+run mul_25x25_s1_lat3 ino_mul mul.f test_mul -G A_W=25 -G B_W=25 -G SIGNED=1 -G LATENCY=3
 run mul_3x2_s1 ino_mul mul.f test_mul -G A_W=3 -G B_W=2 -G SIGNED=1
 run error_log_12 ino_error_log error_log.f test_error_log -G N_SRC=12
 run error_log_40 ino_error_log error_log.f test_error_log -G N_SRC=40
