@@ -79,8 +79,8 @@ module ino_factor_chol
   localparam int NM_LEFT = G_OFFSET - NM_BIAS;
   localparam int NM_FULL_W = FACC_W + NM_LEFT;
 
-  localparam int SUM_LOW_W = FACC_W / 2;
-  localparam int SUM_HIGH_W = FACC_W - SUM_LOW_W;
+  localparam int SEG_W = 12;
+  localparam int SEGS = FACC_W / SEG_W;
   localparam int Y_SHIFT = R_FRAC + 1;
 
   localparam logic signed [FMUL_W-1:0] AM_SCALE = FMUL_W'(1) <<< AM_FRAC;
@@ -102,21 +102,22 @@ module ino_factor_chol
   typedef struct packed {
     state_e             state;
     logic [COL_W-1:0]   col;
-    logic [POS_W-1:0]   pos;         // place in the pivot row or row period
+    logic [POS_W-1:0]   pos;       // place in the pivot row or row period
     logic [COL_W-1:0]   row;
-    logic [COUNT_W-1:0] count;       // wait and drain cycles
-    logic [WORK_AW-1:0] col_base;    // tri_index(col, 0)
-    logic [WORK_AW-1:0] row_base;    // tri_index(row, 0)
-    logic [WORK_AW-1:0] write_addr;  // tri_index(write_row, col)
-    logic [COL_W-1:0]   write_row;
+    logic [COUNT_W-1:0] count;     // wait and drain cycles
+    logic [WORK_AW-1:0] col_base;  // tri_index(col, 0)
+    logic [WORK_AW-1:0] row_base;  // tri_index(row, 0)
+    logic [COL_W-1:0]   lq_row;    // row of the next Lq result
   } walk_t;
 
   typedef struct packed {
-    logic             valid;
-    logic             pivot;
-    logic             first;
-    logic             last;
-    logic [COL_W-1:0] index;
+    logic               valid;
+    logic               pivot;
+    logic               first;
+    logic               last;
+    logic               held;   // Lq of the previous column, from the row cache
+    logic [COL_W-1:0]   index;  // row cache index
+    logic [WORK_AW-1:0] addr;
   } term_tag_t;
 
   typedef enum logic [1:0] {
@@ -131,28 +132,38 @@ module ino_factor_chol
     logic       pivot;
     logic       first;
     logic       last;
+    logic       over;   // Nm outside the operand range
     logic [2:0] step;
   } mul_tag_t;
 
   // ==========================================================================
   // Column walk
   // ==========================================================================
+  // The Lq of a column are checked before any of them is stored. They go to
+  // the row cache at their rows' indices, and each is written to the work
+  // RAM during the next column, in the slot where that column would have
+  // read it, and taken from the cache instead.
   walk_t walk_r;
   walk_t walk_nxt;
   logic  pivot_fail;
+  logic  range_fail_r;
   logic  flush;
   logic  read_go;
+  logic  held_go;
+  logic  ram_read_go;
   logic  write_r_go;
-  logic  write_lq_go;
-  logic  lq_valid_r;
+  logic  write_held_go;
+  logic  held_valid_r;
+  logic  lq_store;
 
-  assign flush = i_abort || pivot_fail;
+  assign flush = i_abort || pivot_fail || range_fail_r;
 
   assign read_go = (walk_r.state == ST_PIVOT)
       || ((walk_r.state == ST_ROWS) && (walk_r.pos <= POS_W'(walk_r.col)));
+  assign held_go = read_go && (walk_r.col != '0) && (walk_r.pos == POS_W'(walk_r.col) - POS_W'(1));
+  assign ram_read_go = read_go && !held_go;
   assign write_r_go = (walk_r.state == ST_DRAIN) && (walk_r.count == COUNT_W'(DRAIN_CYCLES - 1));
-  assign write_lq_go = lq_valid_r && !read_go && !write_r_go
-      && ((walk_r.state == ST_ROWS) || (walk_r.state == ST_DRAIN));
+  assign write_held_go = held_valid_r && !ram_read_go && !write_r_go;
 
   always_comb begin
     walk_nxt = walk_r;
@@ -181,11 +192,10 @@ module ino_factor_chol
           if (walk_r.col >= COL_W'(LAST_COL)) begin
             walk_nxt.state = ST_DRAIN;
           end else begin
-            walk_nxt.state      = ST_ROWS;
-            walk_nxt.row        = walk_r.col + 1'b1;
-            walk_nxt.row_base   = walk_r.col_base + WORK_AW'(walk_r.col) + 1'b1;
-            walk_nxt.write_row  = walk_r.col + 1'b1;
-            walk_nxt.write_addr = walk_r.col_base + WORK_AW'({walk_r.col, 1'b1});
+            walk_nxt.state    = ST_ROWS;
+            walk_nxt.row      = walk_r.col + 1'b1;
+            walk_nxt.row_base = walk_r.col_base + WORK_AW'(walk_r.col) + 1'b1;
+            walk_nxt.lq_row   = walk_r.col + 1'b1;
           end
         end else begin
           walk_nxt.count = walk_r.count + 1'b1;
@@ -227,9 +237,8 @@ module ino_factor_chol
       end
     endcase
 
-    if (write_lq_go) begin
-      walk_nxt.write_row  = walk_r.write_row + 1'b1;
-      walk_nxt.write_addr = walk_r.write_addr + WORK_AW'(walk_r.write_row) + 1'b1;
+    if (lq_store) begin
+      walk_nxt.lq_row = walk_r.lq_row + 1'b1;
     end
 
     if (flush) begin
@@ -251,22 +260,34 @@ module ino_factor_chol
   // ==========================================================================
   // Work RAM requests
   // ==========================================================================
-  logic                      ram_req_r;
-  logic                      ram_we_r;
-  logic        [WORK_AW-1:0] ram_addr_r;
-  logic        [ WORK_W-1:0] ram_wdata_r;
-  logic        [ WORK_W-1:0] r_r;
-  logic signed [ WORK_W-1:0] lq_r;
-  term_tag_t                 term_tag_r   [EDAC_RD_LAT+1];
-  term_tag_t                 term_tag_nxt;
+  logic                    ram_req_r;
+  logic                    ram_we_r;
+  logic      [WORK_AW-1:0] ram_addr_r;
+  logic      [ WORK_W-1:0] ram_wdata_r;
+  logic      [ WORK_W-1:0] r_r;
+  logic      [WORK_AW-1:0] read_addr;
+  logic      [WORK_AW-1:0] held_addr_r;
+  logic      [ WORK_W-1:0] held_data_r;
+  term_tag_t               term_tag_r   [EDAC_RD_LAT+1];
+  term_tag_t               term_tag_nxt;
 
+  assign read_addr = ((walk_r.state == ST_PIVOT) ? walk_r.col_base : walk_r.row_base)
+      + WORK_AW'(walk_r.pos);
+
+  // A held Lq of the pivot row sits at the column's own index, one of a
+  // later row at that row's index.
   always_comb begin
     term_tag_nxt       = '0;
     term_tag_nxt.valid = read_go && !flush;
     term_tag_nxt.pivot = (walk_r.state == ST_PIVOT);
     term_tag_nxt.first = (walk_r.pos == '0);
     term_tag_nxt.last  = (walk_r.pos == POS_W'(walk_r.col));
+    term_tag_nxt.held  = held_go;
     term_tag_nxt.index = walk_r.pos[COL_W-1:0];
+    term_tag_nxt.addr  = read_addr;
+    if (held_go) begin
+      term_tag_nxt.index = (walk_r.state == ST_PIVOT) ? walk_r.col : walk_r.row;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -276,19 +297,18 @@ module ino_factor_chol
       ram_addr_r  <= '0;
       ram_wdata_r <= '0;
     end else begin
-      ram_req_r   <= read_go || write_r_go || write_lq_go;
-      ram_we_r    <= write_r_go || write_lq_go;
+      ram_req_r   <= ram_read_go || write_r_go || write_held_go;
+      ram_we_r    <= write_r_go || write_held_go;
       ram_addr_r  <= '0;
       ram_wdata_r <= '0;
-      if (read_go) begin
-        ram_addr_r <= ((walk_r.state == ST_PIVOT) ? walk_r.col_base : walk_r.row_base)
-            + WORK_AW'(walk_r.pos);
+      if (ram_read_go) begin
+        ram_addr_r <= read_addr;
       end else if (write_r_go) begin
         ram_addr_r  <= walk_r.col_base + WORK_AW'(walk_r.col);
         ram_wdata_r <= r_r;
-      end else if (write_lq_go) begin
-        ram_addr_r  <= walk_r.write_addr;
-        ram_wdata_r <= lq_r;
+      end else if (write_held_go) begin
+        ram_addr_r  <= held_addr_r;
+        ram_wdata_r <= held_data_r;
       end
     end
   end
@@ -316,21 +336,30 @@ module ino_factor_chol
   // Row cache
   // ==========================================================================
   // The pivot row goes into the cache as it is read, and every later row of
-  // the column reads it back in step with its own words.
+  // the column reads it back in step with its own words. The pivot row's
+  // held Lq stays in a register instead, because the rows read their own
+  // held Lq from the cache in that cycle. Checked Lq go to the cache at the
+  // indices of their rows.
   localparam int CACHE_STAGE = EDAC_RD_LAT - CACHE_LAT - 1;
 
-  logic                   cache_read;
-  logic      [ COL_W-1:0] cache_index;
-  term_tag_t              data_tag;
-  logic                   cache_we_r;
-  logic      [       5:0] cache_widx_r;
-  logic      [WORK_W-1:0] cache_wdata_r;
-  logic      [       5:0] cache_ridx_r;
+  logic                     cache_read;
+  logic        [ COL_W-1:0] cache_index;
+  term_tag_t                data_tag;
+  logic                     pivot_store;
+  logic                     cache_we_r;
+  logic        [       5:0] cache_widx_r;
+  logic        [WORK_W-1:0] cache_wdata_r;
+  logic        [       5:0] cache_ridx_r;
+  logic signed [WORK_W-1:0] lq_value;
+  logic                     lq_over;
+  logic        [WORK_W-1:0] pivot_held_r;
 
-  assign cache_read  = term_tag_r[CACHE_STAGE].valid && !term_tag_r[CACHE_STAGE].pivot
-      && !term_tag_r[CACHE_STAGE].last;
+  assign cache_read  = term_tag_r[CACHE_STAGE].valid
+      && (term_tag_r[CACHE_STAGE].held
+          || (!term_tag_r[CACHE_STAGE].pivot && !term_tag_r[CACHE_STAGE].last));
   assign cache_index = term_tag_r[CACHE_STAGE].index;
   assign data_tag = term_tag_r[EDAC_RD_LAT];
+  assign pivot_store = data_tag.valid && data_tag.pivot && !data_tag.last && !data_tag.held;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || flush) begin
@@ -339,17 +368,41 @@ module ino_factor_chol
       cache_wdata_r <= '0;
       cache_ridx_r  <= '0;
     end else begin
-      cache_we_r    <= data_tag.valid && data_tag.pivot && !data_tag.last;
+      cache_we_r    <= pivot_store || lq_store;
       cache_widx_r  <= '0;
       cache_wdata_r <= '0;
       cache_ridx_r  <= '0;
-      if (data_tag.valid && data_tag.pivot && !data_tag.last) begin
+      if (pivot_store) begin
         cache_widx_r  <= data_tag.index;
         cache_wdata_r <= i_ram_rdata;
+      end else if (lq_store) begin
+        cache_widx_r  <= walk_r.lq_row;
+        cache_wdata_r <= lq_value;
       end
       if (cache_read) begin
         cache_ridx_r <= cache_index;
       end
+    end
+  end
+
+  // Held Lq, written back in the next free port cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || flush) begin
+      held_valid_r <= 1'b0;
+    end else if (data_tag.valid && data_tag.held) begin
+      held_valid_r <= 1'b1;
+    end else if (write_held_go) begin
+      held_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (data_tag.valid && data_tag.held) begin
+      held_addr_r <= data_tag.addr;
+      held_data_r <= i_cache_rdata;
+    end
+    if (data_tag.valid && data_tag.held && data_tag.pivot) begin
+      pivot_held_r <= i_cache_rdata;
     end
   end
 
@@ -364,26 +417,28 @@ module ino_factor_chol
   // Terms: Lq_ik x Lq_jk for k < j, then Am_ij x 2^30
   // Newton: six dependent products from the seed
   // Scale: Nm_ij x R_j in a cycle that no term takes
-  logic signed [FMUL_W-1:0] mul_a_r;
-  logic signed [FMUL_W-1:0] mul_b_r;
-  logic signed [FMUL_W-1:0] mul_a_nxt;
-  logic signed [FMUL_W-1:0] mul_b_nxt;
-  mul_tag_t                 mul_tag_r   [FMUL_LAT+1];
-  mul_tag_t                 mul_tag_nxt;
-  mul_tag_t                 product_tag;
+  logic signed [        FMUL_W-1:0] term_a;
+  logic signed [        FMUL_W-1:0] mul_a_r;
+  logic signed [        FMUL_W-1:0] mul_b_r;
+  logic signed [        FMUL_W-1:0] mul_a_nxt;
+  logic signed [        FMUL_W-1:0] mul_b_nxt;
+  mul_tag_t                         mul_tag_r   [FMUL_LAT+1];
+  mul_tag_t                         mul_tag_nxt;
+  mul_tag_t                         product_tag;
 
-  logic        [SEED_W-1:0] seed_r;
-  logic                     seed_go_r;
-  logic        [  PN_W-1:0] pn_r;
-  logic signed [FMUL_W-1:0] y_r;
-  logic signed [FMUL_W-1:0] y_seed;
-  logic signed [FMUL_W-1:0] y_next;
-  logic signed [FMUL_W-1:0] q_next;
-  logic signed [FMUL_W-1:0] e_next;
-  logic signed [FMUL_W-1:0] nm_r;
-  logic                     nm_valid_r;
-  logic                     nm_take;
-  logic                     newton_go;
+  logic        [        SEED_W-1:0] seed_r;
+  logic                             seed_go_r;
+  logic        [          PN_W-1:0] pn_r;
+  logic signed [        FMUL_W-1:0] y_r;
+  logic signed [        FMUL_W-1:0] y_seed;
+  logic signed [        FMUL_W-1:0] y_next;
+  logic signed [        FMUL_W-1:0] q_next;
+  logic signed [        FMUL_W-1:0] e_next;
+  logic signed [        FMUL_W-1:0] nm_r;
+  logic        [NM_FULL_W-FMUL_W:0] nm_head_r;
+  logic                             nm_valid_r;
+  logic                             nm_take;
+  logic                             newton_go;
 
   assign product_tag = mul_tag_r[FMUL_LAT];
   assign y_seed = FMUL_W'(seed_r) <<< (R_FRAC - SEED_FRAC);
@@ -399,16 +454,22 @@ module ino_factor_chol
     mul_a_nxt   = '0;
     mul_b_nxt   = '0;
     mul_tag_nxt = '0;
+    term_a      = data_tag.held ? FMUL_W'($signed(i_cache_rdata)) : FMUL_W'($signed(i_ram_rdata));
 
     if (data_tag.valid) begin
-      mul_a_nxt = FMUL_W'($signed(i_ram_rdata));
-      mul_b_nxt = data_tag.pivot ? FMUL_W'($signed(i_ram_rdata)) : FMUL_W'($signed(i_cache_rdata));
-      mul_tag_nxt.op = OP_TERM;
+      mul_a_nxt         = term_a;
+      mul_tag_nxt.op    = OP_TERM;
       mul_tag_nxt.pivot = data_tag.pivot;
       mul_tag_nxt.first = data_tag.first;
-      mul_tag_nxt.last = data_tag.last;
+      mul_tag_nxt.last  = data_tag.last;
       if (data_tag.last) begin
         mul_b_nxt = AM_SCALE;
+      end else if (data_tag.pivot) begin
+        mul_b_nxt = term_a;
+      end else if (data_tag.held) begin
+        mul_b_nxt = FMUL_W'($signed(pivot_held_r));
+      end else begin
+        mul_b_nxt = FMUL_W'($signed(i_cache_rdata));
       end
     end else if (seed_go_r) begin
       mul_a_nxt        = y_seed;
@@ -433,9 +494,10 @@ module ino_factor_chol
         end
       endcase
     end else if (nm_take) begin
-      mul_a_nxt      = nm_r;
-      mul_b_nxt      = FMUL_W'(r_r);
-      mul_tag_nxt.op = OP_SCALE;
+      mul_a_nxt        = nm_r;
+      mul_b_nxt        = FMUL_W'(r_r);
+      mul_tag_nxt.op   = OP_SCALE;
+      mul_tag_nxt.over = !((&nm_head_r) || !(|nm_head_r));
     end
   end
 
@@ -464,23 +526,25 @@ module ino_factor_chol
   // ==========================================================================
   // Carry-save accumulation, one full adder deep per cycle. A subtracted
   // product is inverted and its +1 enters at the free carry LSB.
-  logic        [    FACC_W-1:0] term;
-  logic        [    FACC_W-1:0] base_sum;
-  logic        [    FACC_W-1:0] base_carry;
-  logic        [    FACC_W-2:0] majority;
-  logic                         term_neg;
-  logic        [    FACC_W-1:0] sum_r;
-  logic        [    FACC_W-1:0] carry_r;
-  logic                         resolve_go_r;
-  logic                         resolve_pivot_r;
-  logic        [   SUM_LOW_W:0] low_r;
-  logic        [SUM_HIGH_W-1:0] sum_high_r;
-  logic        [SUM_HIGH_W-1:0] carry_high_r;
-  logic                         low_go_r;
-  logic                         low_pivot_r;
-  logic signed [    FACC_W-1:0] n_r;
-  logic                         n_go_r;
-  logic                         n_pivot_r;
+  logic        [FACC_W-1:0]            term;
+  logic        [FACC_W-1:0]            base_sum;
+  logic        [FACC_W-1:0]            base_carry;
+  logic        [FACC_W-2:0]            majority;
+  logic                                term_neg;
+  logic        [FACC_W-1:0]            sum_r;
+  logic        [FACC_W-1:0]            carry_r;
+  logic                                resolve_go_r;
+  logic                                resolve_pivot_r;
+  logic        [  SEGS-1:0][SEG_W-1:0] seg_sum_r;
+  logic        [  SEGS-1:0]            seg_gen_r;
+  logic        [  SEGS-1:0]            seg_prop_r;
+  logic                                seg_carry;
+  logic        [FACC_W-1:0]            n_resolved;
+  logic                                low_go_r;
+  logic                                low_pivot_r;
+  logic signed [FACC_W-1:0]            n_r;
+  logic                                n_go_r;
+  logic                                n_pivot_r;
 
   assign term_neg = !product_tag.last;
   assign term = FACC_W'(i_mul_p) ^ {FACC_W{term_neg}};
@@ -496,15 +560,30 @@ module ino_factor_chol
     end
   end
 
-  // Two-stage carry resolve
+  // Two-stage carry resolve. The first stage adds every segment on its own
+  // and keeps its generate and propagate bits. The second passes the carry
+  // up the segments and adds it in, so no adder is wider than a segment.
   always_ff @(posedge i_clk) begin
     if (resolve_go_r) begin
-      low_r        <= {1'b0, sum_r[SUM_LOW_W-1:0]} + {1'b0, carry_r[SUM_LOW_W-1:0]};
-      sum_high_r   <= sum_r[FACC_W-1:SUM_LOW_W];
-      carry_high_r <= carry_r[FACC_W-1:SUM_LOW_W];
+      for (int k = 0; k < SEGS; k++) begin
+        {seg_gen_r[k], seg_sum_r[k]} <= {1'b0, sum_r[k*SEG_W+:SEG_W]}
+            + {1'b0, carry_r[k*SEG_W+:SEG_W]};
+        seg_prop_r[k] <= &(sum_r[k*SEG_W+:SEG_W] ^ carry_r[k*SEG_W+:SEG_W]);
+      end
     end
+  end
+
+  always_comb begin
+    seg_carry = 1'b0;
+    for (int k = 0; k < SEGS; k++) begin
+      n_resolved[k*SEG_W+:SEG_W] = seg_sum_r[k] + SEG_W'(seg_carry);
+      seg_carry = seg_gen_r[k] || (seg_prop_r[k] && seg_carry);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (low_go_r) begin
-      n_r <= {sum_high_r + carry_high_r + SUM_HIGH_W'(low_r[SUM_LOW_W]), low_r[SUM_LOW_W-1:0]};
+      n_r <= n_resolved;
     end
   end
 
@@ -646,33 +725,38 @@ module ino_factor_chol
   // Nm = N >> (g + 11) on the padded N
   assign nm_full = $signed({n_r, NM_LEFT'(0)}) >>> half_r;
 
+  // Nm keeps the bits above the operand, to tell whether it fits.
   always_ff @(posedge i_clk) begin
     if (n_go_r && !n_pivot_r) begin
-      nm_r <= FMUL_W'(nm_full);
-    end
-    if (product_tag.op == OP_SCALE) begin
-      lq_r <= WORK_W'(i_mul_p >>> PROD_SHIFT);
+      nm_r      <= FMUL_W'(nm_full);
+      nm_head_r <= nm_full[NM_FULL_W-1:FMUL_W-1];
     end
   end
 
-  // One result waits for a free multiplier cycle and one for a free port
-  // cycle. Each frees its holder within one row period, before the next
-  // row's result arrives.
+  // Nm waits for a free multiplier cycle and frees its holder within one
+  // row period, before the next row's N arrives.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || flush) begin
       nm_valid_r <= 1'b0;
-      lq_valid_r <= 1'b0;
+    end else if (n_go_r && !n_pivot_r) begin
+      nm_valid_r <= 1'b1;
+    end else if (nm_take) begin
+      nm_valid_r <= 1'b0;
+    end
+  end
+
+  // Lq = (Nm x R) >> 34 must fit 32 bits, and so must Nm, since an Nm of
+  // 2^35 or more gives an Lq of 2^31 or more with R >= 2^30.
+  assign lq_value = WORK_W'(i_mul_p >>> PROD_SHIFT);
+  assign lq_over  = product_tag.over
+      || !((&i_mul_p[FPROD_W-1:PROD_SHIFT+WORK_W-1]) || !(|i_mul_p[FPROD_W-1:PROD_SHIFT+WORK_W-1]));
+  assign lq_store = (product_tag.op == OP_SCALE) && !lq_over;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || flush) begin
+      range_fail_r <= 1'b0;
     end else begin
-      if (n_go_r && !n_pivot_r) begin
-        nm_valid_r <= 1'b1;
-      end else if (nm_take) begin
-        nm_valid_r <= 1'b0;
-      end
-      if (product_tag.op == OP_SCALE) begin
-        lq_valid_r <= 1'b1;
-      end else if (write_lq_go) begin
-        lq_valid_r <= 1'b0;
-      end
+      range_fail_r <= (product_tag.op == OP_SCALE) && lq_over;
     end
   end
 
@@ -703,7 +787,7 @@ module ino_factor_chol
     if (!i_rst_n) begin
       fail_r <= 1'b0;
     end else begin
-      fail_r <= pivot_fail && !i_abort;
+      fail_r <= (pivot_fail || range_fail_r) && !i_abort;
     end
   end
 
@@ -719,8 +803,8 @@ module ino_factor_chol
 `ifndef SYNTHESIS
   logic               run_r;
   logic [       31:0] run_cycle_r;
-  logic               nm_fits;
   logic [FPROD_W-1:0] r_full;
+  logic               scale_pending;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -737,8 +821,14 @@ module ino_factor_chol
     end
   end
 
-  assign nm_fits = (&nm_full[NM_FULL_W-1:FMUL_W-1]) || !(|nm_full[NM_FULL_W-1:FMUL_W-1]);
-  assign r_full  = FPROD_W'(i_mul_p >>> Y_SHIFT);
+  assign r_full = FPROD_W'(i_mul_p >>> Y_SHIFT);
+
+  always_comb begin
+    scale_pending = nm_valid_r || resolve_go_r || low_go_r || n_go_r;
+    for (int n = 0; n <= FMUL_LAT; n++) begin
+      scale_pending |= mul_tag_r[n].op == OP_SCALE;
+    end
+  end
 
   initial begin
     assert (DET_BANDS >= 8 && DET_BANDS <= MAX_DET_BANDS && DET_BANDS % 4 == 0)
@@ -765,15 +855,13 @@ module ino_factor_chol
         && (o_mul_a == '0) && (o_mul_b == '0) && !o_g_we && (o_g_idx == '0) && (o_g_data == '0));
 
   a_read_data :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) data_tag.valid |-> i_ram_rvalid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    data_tag.valid && !data_tag.held |-> i_ram_rvalid);
 
   a_r_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (product_tag.op == OP_NEWTON) && (product_tag.step == 3'(NEWTON_PRODUCTS - 1))
         |-> (r_full >= FPROD_W'(1 << R_FRAC)) && (r_full < FPROD_W'(1) << (R_FRAC + 1)));
-
-  a_nm_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) n_go_r && !n_pivot_r |-> nm_fits);
 
   a_multiplier_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(data_tag.valid && newton_go));
@@ -782,13 +870,22 @@ module ino_factor_chol
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     n_go_r && !n_pivot_r |-> !nm_valid_r || nm_take);
 
-  a_lq_kept :
+  a_held_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    product_tag.op == OP_SCALE |-> !lq_valid_r || write_lq_go);
+    data_tag.valid && data_tag.held |-> !held_valid_r || write_held_go);
 
-  a_lq_written :
+  // Every Lq of the column is checked, and every held Lq of the column
+  // before it written, by the time R_j is written.
+  a_column_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    write_r_go |-> !lq_valid_r && !nm_valid_r);
+    write_r_go |-> !scale_pending && !held_valid_r);
+
+  a_one_cache_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pivot_store && lq_store));
+
+  a_lq_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    lq_store |-> walk_r.lq_row > walk_r.col && int'(walk_r.lq_row) < DET_BANDS);
 `endif
 
 endmodule

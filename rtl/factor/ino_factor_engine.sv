@@ -105,6 +105,7 @@ module ino_factor_engine
     logic             low_count;    // low window count
     logic             pivot_fail;   // pivot or range failure
     logic             aborted;      // uncorrectable word
+    logic             stopped;      // HOST_MODE or an upload in step 5
   } run_t;
 
   // ==========================================================================
@@ -164,6 +165,12 @@ module ino_factor_engine
   logic                                              inv_fail;
   logic        [           WORK_W-1:0]               inv_max;
   logic signed [             WE_W-1:0]               out_exp;
+  logic                                              out_fact_wr;
+  logic        [             W_AW-1:0]               out_fact_w_addr;
+  logic        [         W_WORD_W-1:0]               out_fact_w_data;
+  logic                                              out_fact_mu_wr;
+  logic        [                  5:0]               out_fact_mu_addr;
+  logic        [             MU_W-1:0]               out_fact_mu_data;
 
   // ==========================================================================
   // Shared resources, OR of the unit outputs
@@ -224,6 +231,7 @@ module ino_factor_engine
   logic                ram_error;
   logic                unit_abort;
   logic                discard;
+  logic                out_abort;
 
   // The count saturates at WINDOW_BLOCKS, so the block number can wrap
   // without holding runs back
@@ -239,9 +247,10 @@ module ino_factor_engine
     running    = run_r.step != STEP_IDLE;
     run_start  = block_start & ~i_ctx.line.restart & (int'(blocks_r) >= WINDOW_BLOCKS) & ~running;
     abandon    = restart_line & running;
-    ram_error  = running & ram_rvalid & ram_rerr[0];
+    ram_error  = running & ram_rvalid & ram_rerr[0] & ~run_r.stopped;
     unit_abort = abandon | ram_error;
     discard    = i_host_mode | i_upload_open | i_bank_pending;
+    out_abort  = unit_abort | run_r.stopped;
   end
 
   assign o_win_start = run_start;
@@ -266,6 +275,7 @@ module ino_factor_engine
     run_nxt.low_count  = 1'b0;
     run_nxt.pivot_fail = 1'b0;
     run_nxt.aborted    = 1'b0;
+    run_nxt.stopped    = 1'b0;
 
     unique case (run_r.step)
       STEP_IDLE: begin
@@ -321,10 +331,20 @@ module ino_factor_engine
         end
       end
 
+      // The host may take the inactive bank in any cycle of step 5. The
+      // request is registered and ends the run in the next cycle, which
+      // drops that cycle's bank writes and a run end.
       STEP_OUT: begin
-        if (out_done) begin
+        if (run_r.stopped) begin
           run_nxt.step = STEP_IDLE;
-          run_nxt.done = 1'b1;
+        end else begin
+          if (out_done) begin
+            run_nxt.step = STEP_IDLE;
+            run_nxt.done = 1'b1;
+          end
+          if (i_host_mode || i_upload_open) begin
+            run_nxt.stopped = 1'b1;
+          end
         end
       end
 
@@ -344,7 +364,7 @@ module ino_factor_engine
   end
 
   assign o_running     = running;
-  assign o_fact_done   = run_r.done;
+  assign o_fact_done   = run_r.done & ~run_r.stopped;
   assign o_fact_fail   = run_r.pivot_fail | run_r.aborted;
   assign o_restart_req = run_r.low_count;
   assign o_low_count   = run_r.low_count;
@@ -352,7 +372,7 @@ module ino_factor_engine
   assign o_abort       = run_r.aborted;
 
   // The bank takes no result while HOST_MODE is set, so neither is it counted
-  assign o_run_done    = run_r.done & ~i_host_mode;
+  assign o_run_done    = run_r.done & ~run_r.stopped & ~i_host_mode;
 
   // ==========================================================================
   // Run values
@@ -591,13 +611,22 @@ module ino_factor_engine
   // ==========================================================================
   // Step 5: output
   // ==========================================================================
+  // Bank writes are dropped in the cycle of the stop, since the out unit's
+  // own registers only clear in the next one.
+  assign o_fact_wr      = out_fact_wr & ~run_r.stopped;
+  assign o_fact_w_addr  = out_fact_w_addr;
+  assign o_fact_w_data  = out_fact_w_data;
+  assign o_fact_mu_wr   = out_fact_mu_wr & ~run_r.stopped;
+  assign o_fact_mu_addr = out_fact_mu_addr;
+  assign o_fact_mu_data = out_fact_mu_data;
+
   ino_factor_out #(
       .DET_BANDS(DET_BANDS)
   ) u_out (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_start       (run_r.start[UNIT_OUT]),
-      .i_abort       (unit_abort),
+      .i_abort       (out_abort),
       .o_done        (unit_done[UNIT_OUT]),
       .o_mul_a       (unit_mul_a[UNIT_OUT]),
       .o_mul_b       (unit_mul_b[UNIT_OUT]),
@@ -617,12 +646,12 @@ module ino_factor_engine
       .i_e           (e_r),
       .i_gmin        (gmin_r),
       .i_max         (max_r),
-      .o_fact_wr     (o_fact_wr),
-      .o_fact_w_addr (o_fact_w_addr),
-      .o_fact_w_data (o_fact_w_data),
-      .o_fact_mu_wr  (o_fact_mu_wr),
-      .o_fact_mu_addr(o_fact_mu_addr),
-      .o_fact_mu_data(o_fact_mu_data),
+      .o_fact_wr     (out_fact_wr),
+      .o_fact_w_addr (out_fact_w_addr),
+      .o_fact_w_data (out_fact_w_data),
+      .o_fact_mu_wr  (out_fact_mu_wr),
+      .o_fact_mu_addr(out_fact_mu_addr),
+      .o_fact_mu_data(out_fact_mu_data),
       .o_exp         (out_exp)
   );
 
@@ -685,6 +714,10 @@ module ino_factor_engine
 
   a_done_after_output :
   assert property (o_fact_done |-> $past(out_done));
+
+  a_no_write_after_stop :
+  assert property (run_r.stopped |-> !o_fact_wr && !o_fact_mu_wr && !o_fact_done && !o_run_done
+                   ##1 !o_fact_wr && !o_fact_mu_wr && !o_fact_done && !o_run_done && !o_fact_fail);
 
   a_one_ram_owner :
   assert property ($onehot0(unit_ram_req));

@@ -70,6 +70,8 @@ module ino_factor_form
   localparam int HALF_W = FACC_W / 2;
   localparam int CHUNK_W = 24;
   localparam int CHUNKS = FACC_W / CHUNK_W;
+  localparam int SEG_W = CHUNK_W / 2;
+  localparam int SEGS = FACC_W / SEG_W;
   localparam int LOAD_LOW_W = WORK_W / 2;
 
   // Scaling shifts A << LEFT_MAX right by 2 * half, where e = 2 * half - LEFT_MAX
@@ -514,24 +516,30 @@ module ino_factor_form
   // A = n S - s_i s_j
   // ==========================================================================
   // The products are reduced to a carry-save pair, n S_low + (n S_high << 35)
-  // + ~(s_i s_j) + 1, which is added CHUNK_W bits a cycle. The pair shifts
-  // down into one adder and A shifts in from the top, so the adder has no
-  // input select. One adder serves every entry, since entries come PARTS
-  // cycles apart.
-  logic signed [FPROD_W-1:0] prod_r;
-  prod_tag_t                 prod_tag;
-  logic                      pair_load;
-  logic        [ FACC_W-1:0] part_low_r;
-  logic        [ FACC_W-1:0] part_high_r;
-  logic        [ FACC_W-2:0] csa_major;
-  logic        [ FACC_W-1:0] pair_sum_r;
-  logic        [ FACC_W-1:0] pair_carry_r;
-  entry_tag_t  [   CHUNKS:0] chunk_tag_r;
-  logic                      chunk_in;
-  logic        [  CHUNK_W:0] chunk_add;
-  logic                      chunk_out_r;
-  logic signed [ FACC_W-1:0] a_r;
-  entry_tag_t                a_tag;
+  // + ~(s_i s_j) + 1. Every SEG_W-bit segment of the pair is added on its
+  // own as it is loaded, keeping its generate and propagate bits. The
+  // segments then shift down CHUNK_W bits a cycle, the carry passes through
+  // two segments and is added in, and A shifts in from the top. A carry
+  // never ripples through more than one segment in a cycle. One chunk stage
+  // serves every entry, since entries come PARTS cycles apart.
+  logic signed [FPROD_W-1:0]            prod_r;
+  prod_tag_t                            prod_tag;
+  logic                                 pair_load;
+  logic        [ FACC_W-1:0]            part_low_r;
+  logic        [ FACC_W-1:0]            part_high_r;
+  logic        [ FACC_W-2:0]            csa_major;
+  logic        [ FACC_W-1:0]            pair_sum;
+  logic        [ FACC_W-1:0]            pair_carry;
+  logic        [   SEGS-1:0][SEG_W-1:0] seg_sum_r;
+  logic        [   SEGS-1:0]            seg_gen_r;
+  logic        [   SEGS-1:0]            seg_prop_r;
+  entry_tag_t  [   CHUNKS:0]            chunk_tag_r;
+  logic                                 chunk_in;
+  logic                                 chunk_mid;
+  logic        [CHUNK_W-1:0]            chunk_add;
+  logic                                 chunk_out_r;
+  logic signed [ FACC_W-1:0]            a_r;
+  entry_tag_t                           a_tag;
 
   always_ff @(posedge i_clk) begin
     prod_r <= i_mul_p;
@@ -542,6 +550,8 @@ module ino_factor_form
   assign csa_major = (part_low_r[FACC_W-2:0] & part_high_r[FACC_W-2:0])
                    | (part_low_r[FACC_W-2:0] & ~prod_r[FACC_W-2:0])
                    | (part_high_r[FACC_W-2:0] & ~prod_r[FACC_W-2:0]);
+  assign pair_sum = part_low_r ^ part_high_r ^ ~prod_r;
+  assign pair_carry = {csa_major, 1'b1};
 
   always_ff @(posedge i_clk) begin
     if (prod_tag.valid && prod_tag.part == PART_LOW) begin
@@ -551,21 +561,25 @@ module ino_factor_form
       part_high_r <= prod_r << S_LOW_W;
     end
     if (pair_load) begin
-      pair_sum_r   <= part_low_r ^ part_high_r ^ ~prod_r;
-      pair_carry_r <= {csa_major, 1'b1};
+      for (int k = 0; k < SEGS; k++) begin
+        {seg_gen_r[k], seg_sum_r[k]} <= {1'b0, pair_sum[k*SEG_W+:SEG_W]}
+            + {1'b0, pair_carry[k*SEG_W+:SEG_W]};
+        seg_prop_r[k] <= &(pair_sum[k*SEG_W+:SEG_W] ^ pair_carry[k*SEG_W+:SEG_W]);
+      end
     end else begin
-      pair_sum_r   <= pair_sum_r >> CHUNK_W;
-      pair_carry_r <= pair_carry_r >> CHUNK_W;
+      seg_sum_r  <= seg_sum_r >> CHUNK_W;
+      seg_gen_r  <= seg_gen_r >> 2;
+      seg_prop_r <= seg_prop_r >> 2;
     end
   end
 
-  assign chunk_in = chunk_out_r && !chunk_tag_r[0].valid;
-  assign chunk_add = {1'b0, pair_sum_r[CHUNK_W-1:0]} + {1'b0, pair_carry_r[CHUNK_W-1:0]}
-                   + (CHUNK_W + 1)'(chunk_in);
+  assign chunk_in  = chunk_out_r && !chunk_tag_r[0].valid;
+  assign chunk_mid = seg_gen_r[0] || (seg_prop_r[0] && chunk_in);
+  assign chunk_add = {seg_sum_r[1] + SEG_W'(chunk_mid), seg_sum_r[0] + SEG_W'(chunk_in)};
 
   always_ff @(posedge i_clk) begin
-    chunk_out_r <= chunk_add[CHUNK_W];
-    a_r         <= {chunk_add[CHUNK_W-1:0], a_r[FACC_W-1:CHUNK_W]};
+    chunk_out_r <= seg_gen_r[1] || (seg_prop_r[1] && chunk_mid);
+    a_r         <= {chunk_add, a_r[FACC_W-1:CHUNK_W]};
   end
 
   always_ff @(posedge i_clk) begin
@@ -855,7 +869,7 @@ module ino_factor_form
     $error("DET_BANDS %0d out of range", DET_BANDS);
   end
   if (SUM_W - MU_FRAC != N_W || MU_W != 2 * MU_FRAC || S_HIGH_W >= FMUL_W
-      || FACC_W % CHUNK_W != 0 || CHUNKS > PARTS) begin : g_bad_formats
+      || FACC_W % CHUNK_W != 0 || CHUNK_W != 2 * SEG_W || CHUNKS > PARTS) begin : g_bad_formats
     $error("window and mean formats do not fit the datapath");
   end
 

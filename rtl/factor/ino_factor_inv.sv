@@ -47,7 +47,8 @@ module ino_factor_inv
   localparam int IDX_W = $clog2(MAX_DET_BANDS);
   localparam int GROUP_W = IDX_W - 1;
   localparam int STEP_W = 7;
-  localparam int SLICE_W = FACC_W / 3;
+  localparam int SEG_W = 12;
+  localparam int SEGS = FACC_W / SEG_W;
   localparam int EXP_W = G_W;
   localparam int DIAG_SH_W = G_W + 2;
 
@@ -69,8 +70,8 @@ module ino_factor_inv
   localparam int INV_CYCLES = fact_inv_cycles(DET_BANDS);
 
   // Pipeline stages, counted from the RAM slot. Products of the sum go
-  // through three slices, coarse and fine shift. Products Qm x R go through
-  // the hold, magnitude and largest-value stages.
+  // through the accumulator, two resolve stages, coarse and fine shift.
+  // Products Qm x R go through the hold, magnitude and largest-value stages.
   localparam int ST_IDX = EDAC_RD_LAT - CACHE_LAT;
   localparam int ST_DATA = EDAC_RD_LAT;
   localparam int ST_MUL = ST_DATA + 1;
@@ -588,7 +589,7 @@ module ino_factor_inv
   end
 
   // ==========================================================================
-  // Diagonal: Wq_ii = R_i >> (4 + g_i - gmin)
+  // Diagonal: Wq_ii = R_i >> (9 + g_i - gmin)
   // ==========================================================================
   logic root_s3_r;
   logic root_s3_odd_r;
@@ -615,51 +616,62 @@ module ino_factor_inv
   end
 
   // ==========================================================================
-  // Product and exact sum, three 24-bit slices one cycle apart
+  // Product and exact sum
   // ==========================================================================
-  logic signed [FPROD_W-1:0] product_r;
-  logic        [SLICE_W-1:0] acc0_r;
-  logic        [SLICE_W-1:0] acc1_r;
-  logic        [SLICE_W-1:0] acc2_r;
-  logic        [SLICE_W-1:0] acc0_d1_r;
-  logic        [SLICE_W-1:0] acc0_d2_r;
-  logic        [SLICE_W-1:0] acc1_d1_r;
-  logic        [SLICE_W-1:0] prod1_r;
-  logic        [SLICE_W-1:0] prod2_r;
-  logic        [SLICE_W-1:0] prod2_d_r;
-  logic                      carry0_r;
-  logic                      carry1_r;
-  logic        [  SLICE_W:0] sum0;
-  logic        [  SLICE_W:0] sum1;
-  logic        [SLICE_W-1:0] sum2;
+  // Carry-save accumulation, one full adder deep per cycle. Qv is minus the
+  // sum, so every product is added as ~p, and its +1 enters at the free
+  // carry LSB.
+  logic signed [FPROD_W-1:0]            product_r;
+  logic        [ FACC_W-1:0]            term;
+  logic        [ FACC_W-1:0]            base_sum;
+  logic        [ FACC_W-1:0]            base_carry;
+  logic        [ FACC_W-2:0]            majority;
+  logic        [ FACC_W-1:0]            sum_r;
+  logic        [ FACC_W-1:0]            carry_r;
+  logic        [   SEGS-1:0][SEG_W-1:0] seg_sum_r;
+  logic        [   SEGS-1:0]            seg_gen_r;
+  logic        [   SEGS-1:0]            seg_prop_r;
+  logic                                 seg_carry;
+  logic        [ FACC_W-1:0]            qv_resolved;
+  logic        [ FACC_W-1:0]            qv_r;
 
-  // Qv is minus the sum, so every product is added as ~p + 1
-  always_comb begin
-    sum0 = {1'b0, mtok_r[ST_SUM0].first ? SLICE_W'(0) : acc0_r}
-           + {1'b0, ~product_r[SLICE_W-1:0]} + 1'b1;
-    sum1 = {1'b0, mtok_r[ST_SUM1].first ? SLICE_W'(0) : acc1_r} + {1'b0, ~prod1_r}
-           + (SLICE_W + 1)'(carry0_r);
-    sum2 = (mtok_r[ST_SUM2].first ? SLICE_W'(0) : acc2_r) + ~prod2_d_r + SLICE_W'(carry1_r);
-  end
+  assign term = ~FACC_W'(product_r);
+  assign base_sum = mtok_r[ST_SUM0].first ? '0 : sum_r;
+  assign base_carry = mtok_r[ST_SUM0].first ? '0 : carry_r;
+  assign majority   = (FACC_W - 1)'((base_sum & base_carry) | (base_sum & term)
+      | (base_carry & term));
 
   always_ff @(posedge i_clk) begin
     product_r <= i_mul_p;
     if (mtok_r[ST_SUM0].prod) begin
-      acc0_r   <= sum0[SLICE_W-1:0];
-      carry0_r <= sum0[SLICE_W];
-      prod1_r  <= product_r[SLICE_W+:SLICE_W];
-      prod2_r  <= product_r[2*SLICE_W+:SLICE_W];
+      sum_r   <= base_sum ^ base_carry ^ term;
+      carry_r <= {majority, 1'b1};
     end
-    if (mtok_r[ST_SUM1].prod) begin
-      acc1_r    <= sum1[SLICE_W-1:0];
-      carry1_r  <= sum1[SLICE_W];
-      prod2_d_r <= prod2_r;
-      acc0_d1_r <= acc0_r;
+  end
+
+  // Two-stage carry resolve of a finished sum. Every segment is added on its
+  // own first, and the carry passes up the segments in the next cycle.
+  always_ff @(posedge i_clk) begin
+    if (mtok_r[ST_SUM1].prod && mtok_r[ST_SUM1].last) begin
+      for (int k = 0; k < SEGS; k++) begin
+        {seg_gen_r[k], seg_sum_r[k]} <= {1'b0, sum_r[k*SEG_W+:SEG_W]}
+            + {1'b0, carry_r[k*SEG_W+:SEG_W]};
+        seg_prop_r[k] <= &(sum_r[k*SEG_W+:SEG_W] ^ carry_r[k*SEG_W+:SEG_W]);
+      end
     end
-    if (mtok_r[ST_SUM2].prod) begin
-      acc2_r    <= sum2;
-      acc1_d1_r <= acc1_r;
-      acc0_d2_r <= acc0_d1_r;
+  end
+
+  always_comb begin
+    seg_carry = 1'b0;
+    for (int k = 0; k < SEGS; k++) begin
+      qv_resolved[k*SEG_W+:SEG_W] = seg_sum_r[k] + SEG_W'(seg_carry);
+      seg_carry = seg_gen_r[k] || (seg_prop_r[k] && seg_carry);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (mtok_r[ST_SUM2].prod && mtok_r[ST_SUM2].last) begin
+      qv_r <= qv_resolved;
     end
   end
 
@@ -676,7 +688,7 @@ module ino_factor_inv
   always_comb begin
     coarse_shift = {ctx_shift_r[mtok_r[ST_COARSE].row_odd][EXP_W-1:3], 3'b000};
     fine_shift   = ctx_shift_r[mtok_r[ST_FINE].row_odd][2:0];
-    qv_ext       = {acc2_r, acc1_d1_r, acc0_d2_r, PAD_W'(0)};
+    qv_ext       = {qv_r, PAD_W'(0)};
     fine         = coarse_r >>> fine_shift;
     fine_over    = !(&fine[QEXT_W-1:FMUL_W-1]) && (|fine[QEXT_W-1:FMUL_W-1]);
   end
@@ -808,6 +820,10 @@ module ino_factor_inv
   // Qm of a group's last read is in the bank when the next hole pair reads it
   if (ST_FINE - 1 > GROUP_MIN + 1 || ST_HOLD + 1 > GROUP_MIN) begin : g_holes_close
     $error("ino_factor_inv: hole pairs closer than the pipeline");
+  end
+
+  if (FACC_W % SEG_W != 0) begin : g_segments_bad
+    $error("ino_factor_inv: the sum does not split into whole segments");
   end
 
 `ifndef SYNTHESIS

@@ -98,11 +98,14 @@ module ino_factor_out
   logic                 run_r;
   logic   [COUNT_W-1:0] count_r;
   logic   [ READ_W-1:0] read_r;
+  logic                 start;
   logic                 issue;
   logic                 flush;
   logic                 done_now;
   token_t               gen_tok;
 
+  // An abort in the cycle of the start wins
+  assign start    = i_start && !i_abort;
   assign issue    = run_r && int'(read_r) < READS;
   assign done_now = run_r && int'(count_r) == OUT_CYCLES - 1;
   assign flush    = i_abort || done_now;
@@ -123,7 +126,7 @@ module ino_factor_out
       run_r   <= 1'b0;
       count_r <= '0;
       read_r  <= '0;
-    end else if (i_start) begin
+    end else if (start) begin
       run_r   <= 1'b1;
       count_r <= COUNT_W'(1);
       read_r  <= '0;
@@ -193,7 +196,7 @@ module ino_factor_out
       o_fact_mu_addr <= '0;
       o_fact_mu_data <= '0;
       mtok_r[ST_MUL] <= '0;
-      if (i_start) begin
+      if (start) begin
         o_mul_a <= FMUL_W'(i_n);
         o_mul_b <= FMUL_W'(i_max);
       end else if (!flush && tok_data.word) begin
@@ -244,7 +247,7 @@ module ino_factor_out
     if (!i_rst_n) begin
       scale_r <= '0;
     end else begin
-      scale_r <= i_abort ? '0 : {scale_r[SC_EXP-1:1], i_start};
+      scale_r <= i_abort ? '0 : {scale_r[SC_EXP-1:1], start};
     end
   end
 
@@ -319,7 +322,7 @@ module ino_factor_out
       o_fact_wr     <= 1'b0;
       o_fact_w_addr <= '0;
       o_fact_w_data <= '0;
-      if (i_start || flush) begin
+      if (start || flush) begin
         pack_r <= '0;
         word_r <= '0;
       end else if (mtok_r[ST_FINE].valid) begin

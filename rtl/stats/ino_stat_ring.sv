@@ -331,20 +331,34 @@ module ino_stat_ring
   // ==========================================================================
   // Window live set summary
   // ==========================================================================
-  logic [          BLOCK_W-1:0] live_age;
-  logic [                 31:0] count_sum;
-  logic [MAX_WINDOW_BLOCKS-1:0] mask_sum;
-  logic [                  3:0] blocks_sum;
+  // The count is summed over two cycles, pairs of entries first, and the
+  // mask and block count are delayed to match, so that all three always
+  // describe one live set.
+  localparam int COUNT_PAIRS = (ENTRIES + 1) / 2;
+  localparam int PAIR_W = COUNT_W + 1;
+  localparam int COUNT_SUM_W = COUNT_W + $clog2(ENTRIES);
+  localparam int COUNT_LEAVES = 8;
+
+  logic [          ENTRIES-1:0][    COUNT_W-1:0] live_count;
+  logic [      COUNT_PAIRS-1:0][     PAIR_W-1:0] pair_count_r;
+  logic [     COUNT_LEAVES-1:0][COUNT_SUM_W-1:0] count_leaf;
+  logic [                  3:0][COUNT_SUM_W-1:0] count_four;
+  logic [                  1:0][COUNT_SUM_W-1:0] count_two;
+  logic [      COUNT_SUM_W-1:0]                  count_sum;
+  logic [          BLOCK_W-1:0]                  live_age;
+  logic [MAX_WINDOW_BLOCKS-1:0]                  mask_sum;
+  logic [                  3:0]                  blocks_sum;
+  logic [MAX_WINDOW_BLOCKS-1:0]                  mask_sum_r;
+  logic [                  3:0]                  blocks_sum_r;
 
   always_comb begin
-    count_sum  = '0;
     mask_sum   = '0;
     blocks_sum = '0;
     live_age   = '0;
     for (int e = 0; e < ENTRIES; e++) begin
+      live_count[e] = live[e] ? entry_r[e].count : '0;
       live_age = snap_block_r - entry_r[e].block;
       if (live[e]) begin
-        count_sum = count_sum + 32'(entry_r[e].count);
         blocks_sum = blocks_sum + 1'b1;
         mask_sum[WINDOW_BLOCKS-int'(live_age)] = 1'b1;
       end
@@ -353,13 +367,46 @@ module ino_stat_ring
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      pair_count_r <= '0;
+      mask_sum_r   <= '0;
+      blocks_sum_r <= '0;
+    end else begin
+      for (int p = 0; p < COUNT_PAIRS; p++) begin
+        if (2 * p + 1 < ENTRIES) begin
+          pair_count_r[p] <= PAIR_W'(live_count[2*p]) + PAIR_W'(live_count[2*p+1]);
+        end else begin
+          pair_count_r[p] <= PAIR_W'(live_count[2*p]);
+        end
+      end
+      mask_sum_r   <= mask_sum;
+      blocks_sum_r <= blocks_sum;
+    end
+  end
+
+  // Three adder levels at most, for up to eight pairs
+  always_comb begin
+    count_leaf = '0;
+    for (int p = 0; p < COUNT_PAIRS; p++) begin
+      count_leaf[p] = COUNT_SUM_W'(pair_count_r[p]);
+    end
+    for (int k = 0; k < 4; k++) begin
+      count_four[k] = count_leaf[2*k] + count_leaf[2*k+1];
+    end
+    for (int k = 0; k < 2; k++) begin
+      count_two[k] = count_four[2*k] + count_four[2*k+1];
+    end
+    count_sum = count_two[0] + count_two[1];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       o_win_count  <= '0;
       o_win_mask   <= '0;
       o_win_blocks <= '0;
     end else begin
-      o_win_count  <= count_sum;
-      o_win_mask   <= mask_sum;
-      o_win_blocks <= blocks_sum;
+      o_win_count  <= 32'(count_sum);
+      o_win_mask   <= mask_sum_r;
+      o_win_blocks <= blocks_sum_r;
     end
   end
 
@@ -578,6 +625,10 @@ module ino_stat_ring
   // ==========================================================================
   if (WINDOW_BLOCKS > MAX_WINDOW_BLOCKS) begin : g_window_too_large
     $error("WINDOW_BLOCKS %0d exceeds %0d", WINDOW_BLOCKS, MAX_WINDOW_BLOCKS);
+  end
+
+  if (COUNT_PAIRS > COUNT_LEAVES) begin : g_count_tree_small
+    $error("window count tree has %0d leaves for %0d pairs", COUNT_LEAVES, COUNT_PAIRS);
   end
 
 `ifndef SYNTHESIS
