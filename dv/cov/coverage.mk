@@ -109,6 +109,12 @@ $(foreach d,8 12 64,$(eval RUN_coef_d$(d) = -t ino_coef_bank \
   -f $(COV_UNIT)/coef/coef.f -m test_coef_bank -p $(COV_UNIT)/coef -G DET_BANDS=$(d)))
 COV_COEF_RUNS := coef_d8 coef_d12 coef_d64
 
+# Factorization engine (run_factor.sh), the two small triangles
+$(foreach d,8 12,$(eval RUN_factor_d$(d) = -t ino_factor_engine \
+  -f $(COV_UNIT)/factor/factor.f -m test_factor_engine \
+  -p $(COV_UNIT)/factor:$(COV_ROOT)/dv/model -G DET_BANDS=$(d)))
+COV_FACTOR_RUNS := factor_d8 factor_d12
+
 # Ingest (ingest/run.sh), PIXELS_IN_BANDS_DET_BANDS
 INGEST_BUILDS := 16_24_8 20_40_12 36_16_8
 $(foreach b,$(INGEST_BUILDS),$(eval RUN_ingest_$(b) = -t ino_ingest \
@@ -174,7 +180,7 @@ RUN_regs   = -t tb_ino_regs -f $(COV_UNIT)/regs/tb.f -m test_regs -p $(COV_UNIT)
 RUN_writer = -t tb_ino_event_writer -f $(COV_UNIT)/writer/tb.f -m test_event_writer \
              -p $(COV_UNIT)/writer
 
-COV_UNIT_RUNS := $(COV_PRIM_RUNS) $(COV_COEF_RUNS) $(COV_INGEST_RUNS) \
+COV_UNIT_RUNS := $(COV_PRIM_RUNS) $(COV_COEF_RUNS) $(COV_FACTOR_RUNS) $(COV_INGEST_RUNS) \
                  $(COV_RECORD_RUNS) $(COV_SCORE_RUNS) $(COV_SEQ_RUNS) \
                  $(COV_STATS_RUNS) $(COV_TRANSPOSER_RUNS) regs writer
 COV_RUNS      := $(COV_TOP_RUNS) $(COV_UNIT_RUNS)

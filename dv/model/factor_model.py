@@ -18,8 +18,8 @@ LQ_FRAC    = 15
 R_FRAC     = 30
 PROD_SHIFT = 34
 NM_BIAS    = 11
-WQ_DIAG_SH = 4
-F_BIAS     = 26
+WQ_DIAG_SH = 9
+F_BIAS     = 21
 E_TARGET   = 29
 P_TARGET   = 31
 SEED_LO    = 64
@@ -75,6 +75,8 @@ def rsqrt(pn):
         u = (pn * q) >> 32
         e = 3 * (1 << 30) - u
         y = (y * e) >> 31
+    if not (1 << R_FRAC) <= y < (1 << (R_FRAC + 1)):
+        raise ValueError(f"R {y:#x} of pivot mantissa {pn:#x} out of range")
     return y
 
 
@@ -135,7 +137,7 @@ def mean(n, s):
 # Step 3: Cholesky
 # ============================================================================
 def cholesky(am, det_bands):
-    """Lq over Am in place; returns (lq, r, g, failing column or -1)"""
+    """Lq over Am in place; returns (lq, r, g, failing column or -1, status)"""
     lq = list(am)
     r = [0] * det_bands
     g = [0] * det_bands
@@ -143,7 +145,7 @@ def cholesky(am, det_bands):
         p = (am[tri_index(j, j)] << AM_FRAC) \
             - sum(lq[tri_index(j, k)] ** 2 for k in range(j))
         if p <= 0:
-            return lq, r, g, j
+            return lq, r, g, j, STATUS_PIVOT
         h = 2 * ((bitlen(p) - P_TARGET) // 2)
         pn = shr(p, h)
         g[j] = h // 2 + 1
@@ -155,9 +157,9 @@ def cholesky(am, det_bands):
             nm = shr(nij, g[j] + NM_BIAS)
             v = (nm * r[j]) >> PROD_SHIFT
             if not fits_signed(v, WORK_W):
-                raise ValueError(f"Lq[{i},{j}] exceeds {WORK_W} bits")
+                return lq, r, g, j, STATUS_RANGE
             lq[tri_index(i, j)] = v
-    return lq, r, g, -1
+    return lq, r, g, -1, STATUS_OK
 
 
 # ============================================================================
@@ -207,9 +209,9 @@ def factorize(n, s, s_packed, det_bands, load_shift, min_count):
     mu = mean(n, s)
 
     # Cholesky
-    lq, r, g, col = cholesky(am, det_bands)
+    lq, r, g, col, status = cholesky(am, det_bands)
     if col >= 0:
-        return FactorResult(status=STATUS_PIVOT, e=e, load=load, n=n,
+        return FactorResult(status=status, e=e, load=load, n=n,
                             am=am, lq=lq, r=r, g=g, fail_col=col)
 
     # Inversion

@@ -9,6 +9,7 @@ import numpy as np
 import pytest
 from scipy.linalg import cholesky, solve_triangular
 
+import factor_cases as fc
 import factor_model as fm
 
 SAMPLE_MAX = 65535
@@ -117,6 +118,54 @@ def test_seed_table():
     assert fm.SEED_TABLE[64] == 130562 and fm.SEED_TABLE[255] == 65600
 
 
+def newton_bounds(lo, hi, y_lo, y_hi):
+    """bounds of one Newton step over Pn in [lo, hi] and Y in [y_lo, y_hi]"""
+    q_lo, q_hi = (y_lo * y_lo) >> 30, (y_hi * y_hi) >> 30
+    e_lo = 3 * (1 << 30) - ((hi * q_hi) >> 32)
+    e_hi = 3 * (1 << 30) - ((lo * q_lo) >> 32)
+    if y_lo < 0 or e_lo < 0:
+        return None
+    return (y_lo * e_lo) >> 31, (y_hi * e_hi) >> 31
+
+
+def rsqrt_every(lo, hi):
+    """smallest and largest R over Pn in [lo, hi], one seed index"""
+    pn = np.arange(lo, hi + 1, dtype=np.uint64)
+    y = np.full_like(pn, fm.SEED_TABLE[lo >> 24] << 14)
+    for _ in range(fm.NEWTON):
+        assert int(y.max()) < 1 << 32
+        q = (y * y) >> np.uint64(30)
+        u = (pn * q) >> np.uint64(32)
+        assert int(u.max()) <= 3 * (1 << 30)
+        y = (y * (np.uint64(3 * (1 << 30)) - u)) >> np.uint64(31)
+    return int(y.min()), int(y.max())
+
+
+def rsqrt_range(lo, hi):
+    """R bounds over [lo, hi]: interval bounds, split until they hold"""
+    y0 = fm.SEED_TABLE[lo >> 24] << 14
+    first = newton_bounds(lo, hi, y0, y0)
+    bounds = None if first is None else newton_bounds(lo, hi, *first)
+    if bounds is not None and bounds[0] >= 1 << 30 and bounds[1] < 1 << 31:
+        return bounds
+    if hi - lo < 1 << 14:
+        return rsqrt_every(lo, hi)
+    mid = (lo + hi) // 2
+    below, above = rsqrt_range(lo, mid), rsqrt_range(mid + 1, hi)
+    return min(below[0], above[0]), max(below[1], above[1])
+
+
+def test_rsqrt_range_every_mantissa():
+    """2^30 <= R < 2^31 over every pivot mantissa"""
+    low, high = 1 << 31, 0
+    for t in range(fm.SEED_LO, fm.SEED_HI + 1):
+        lo, hi = rsqrt_range(t << 24, ((t + 1) << 24) - 1)
+        low, high = min(low, lo), max(high, hi)
+    assert low >= 1 << 30 and high < 1 << 31, (low, high)
+    assert fm.rsqrt(1 << 30) == (1 << 31) - 2
+    assert fm.rsqrt((1 << 32) - 1) == 1 << 30
+
+
 def test_rsqrt_accuracy():
     rng = random.Random(3)
     points = [1 << 30, (1 << 30) + 1, (1 << 31), (1 << 32) - 1]
@@ -196,10 +245,10 @@ def range_window(step, noise, gain):
     return np.column_stack([u, gain * u + v, rest]).astype(np.int64)
 
 
-# Gains past 2^5 put Wq[1,0] out of range, and a large gain on a small
-# residual loses the pivot of column 1 to the rounding of Am
-RANGE_CASES = [(1000, 500, 30, "ok"), (1000, 500, 33, "range"),
-               (1000, 500, 65, "range"), (300, 16, 200, "pivot")]
+# Nine bits of headroom keep Wq[1,0] in range at these gains, and a large
+# gain on a small residual loses the pivot of column 1 to the rounding of Am
+RANGE_CASES = [(1000, 500, 30, "ok"), (1000, 500, 33, "ok"),
+               (1000, 500, 65, "ok"), (300, 16, 200, "pivot")]
 
 
 @pytest.mark.parametrize("step, noise, gain, status", RANGE_CASES)
@@ -209,6 +258,70 @@ def test_range_failure(step, noise, gain, status):
     assert res.status == status
     if status != "ok":
         assert res.fail_col == 1
+
+
+def qm_bits(res, i, j):
+    """signed width of Qm of entry (i, j)"""
+    qv = -sum(res.lq[fm.tri_index(i, k)] * res.wq[fm.tri_index(k, j)]
+              for k in range(j, i))
+    return fm.bitlen(abs(fm.shr(qv, res.g[i] + 11))) + 1
+
+
+# Hadamard windows are exact, so the gain alone sets Wq[1,0] against the
+# diagonal: 511 is just inside the range, and 600 and 1500 are out of it
+# with Qm inside and outside the 36-bit multiplier operand
+HADAMARD_CASES = [(511, "ok", 0), (600, "range", 36), (1500, "range", 37)]
+
+
+@pytest.mark.parametrize("det_bands", [8, 12, 36, 64])
+@pytest.mark.parametrize("gain, status, qm_width", HADAMARD_CASES)
+def test_hadamard_gain(det_bands, gain, status, qm_width):
+    n, s, packed = fm.window_sums(fc.hadamard_pixels(det_bands, gain))
+    res = fm.factorize(n, s, packed, det_bands, 63, 16)
+    assert res.status == status
+    if status == "ok":
+        check_ranges(res, det_bands)
+        assert fm.bitlen(res.wq_max) == 31
+    else:
+        assert res.fail_col == 1
+        assert qm_bits(res, 1, 0) == qm_width
+
+
+@pytest.mark.parametrize("load_shift", [12, 20])
+def test_hadamard_review(load_shift):
+    """loaded condition number near 1e5 at LOAD_SHIFT 20, and 4e3 at 12"""
+    pixels = np.asarray(fc.hadamard_pixels(8), dtype=np.int64)
+    n, s, packed = sums_of(pixels)
+    res = fm.factorize(n, s, packed, 8, load_shift, 16)
+    assert res.status == "ok"
+    check_ranges(res, 8)
+    if load_shift == 20:
+        # Five more fraction bits, as F = gmin + 26 gave, overflow Wq[1,0]
+        assert res.wq_max << 5 >= 1 << 31
+
+    cov = loaded_covariance(res, 8)
+    w_ref = reference_weights(cov)
+    w_out = unpack(res.wm, 8) * 2.0 ** res.ew
+    mean_ref = np.asarray(s, dtype=np.float64) / n
+    mean_out = np.asarray(res.mu, dtype=np.float64) / 2.0 ** 16
+    rng = np.random.default_rng(load_shift)
+    probes = np.vstack([pixels, window_pixels(rng, 8, 64, 10.0)])
+    d_ref = scores(w_ref, mean_ref, probes)
+    d_out = scores(w_out, mean_out, probes)
+    assert np.max(np.abs(d_out - d_ref) / d_ref) < SCORE_TOL
+
+
+@pytest.mark.parametrize("load_shift", [30, 45, 63])
+def test_lq_range(load_shift):
+    """Lq[2,1] past 32 bits stops the run at column 1"""
+    n, s, packed = fm.window_sums(fc.WRAP_PIXELS)
+    res = fm.factorize(n, s, packed, 8, load_shift, 16)
+    assert res.load == 0
+    assert res.status == "range" and res.fail_col == 1
+    lq, g, r = res.lq, res.g, res.r
+    nij = (res.am[fm.tri_index(2, 1)] << 30) - lq[fm.tri_index(2, 0)] * lq[fm.tri_index(1, 0)]
+    exact = (fm.shr(nij, g[1] + 11) * r[1]) >> 34
+    assert not fm.fits_signed(exact, 32)
 
 
 def test_low_count():

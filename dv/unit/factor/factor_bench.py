@@ -83,6 +83,23 @@ def factor_cycles(det_bands):
     return det_bands ** 3 // 3 + 16 * tri_entries(det_bands) + 4096
 
 
+# Lengths of a pass of steps 1 and 2 and of steps 3, 4 and 5
+STEP_CYCLES = {8:  (170, 654, 377, 49),
+               12: (298, 1188, 714, 95),
+               36: (2140, 11336, 9495, 707),
+               64: (6473, 51810, 48359, 2149)}
+
+
+def run_schedule(det_bands, repeated=False):
+    """step start cycles and the run end, counted from the run start"""
+    assert det_bands in STEP_CYCLES, f"no step lengths for DET_BANDS {det_bands}"
+    p, c, i, o = STEP_CYCLES[det_bands]
+    moved = p + 1 if repeated else 0
+    return {"step1": 2, "repeat": 3 + p, "step3": 3 + p + moved,
+            "step4": 4 + p + c + moved, "step5": 5 + p + c + i + moved,
+            "end": 6 + p + c + i + o + moved}
+
+
 # ============================================================================
 # Window entries
 # ============================================================================
@@ -531,9 +548,9 @@ class FactorBench:
             words.append(word)
         return words
 
-    def check_ok(self, run, res, mask):
-        """bank writes, exponent, window and pulses of a good run"""
-        errors = []
+    def check_ok(self, run, res, mask, repeated=False):
+        """bank writes, exponent, window, timing and pulses of a good run"""
+        errors = self.check_schedule(run, repeated)
         expect_w = self.bank_words(res)
         missing = [w for w in range(len(expect_w)) if w not in run.w_words]
         if missing:
@@ -577,6 +594,21 @@ class FactorBench:
 
     def write_cycles(self, run):
         return run.pulses.get("writes", [])
+
+    def check_schedule(self, run, repeated=False):
+        """o_fact_done in the run end cycle, no bank write before step 5"""
+        errors = []
+        sched = run_schedule(self.det_bands, repeated)
+        done = [c - run.start for c in run.pulses.get("o_fact_done", [])]
+        if done and done[0] != sched["end"]:
+            errors.append(f"o_fact_done in cycle {done[0]} of the run, "
+                          f"expected {sched['end']}")
+        early = [c - run.start for c in self.write_cycles(run)
+                 if c - run.start < sched["step5"]]
+        if early:
+            errors.append(f"bank writes before step 5 (cycle {sched['step5']}) "
+                          f"in cycles {early[:8]}")
+        return errors
 
     def check_nothing_written(self, run):
         errors = []

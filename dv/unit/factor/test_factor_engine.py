@@ -8,9 +8,11 @@ import cocotb
 import numpy as np
 from scipy.linalg import cholesky, solve_triangular
 
+import factor_cases as fc
 import factor_model as fm
-from factor_bench import (MEM_WORK, FactorBench, binary_pixels, entry_of,
-                          factor_cycles, gain_pixels, gaussian_pixels, total)
+from factor_bench import (MEM_WORK, STEP_CYCLES, FactorBench, binary_pixels, entry_of,
+                          factor_cycles, gain_pixels, gaussian_pixels, run_schedule,
+                          total)
 
 PIXELS_PER_BLOCK = 256
 SCORE_TOL        = 2.0 ** -10
@@ -41,7 +43,7 @@ def unpack(values, det_bands):
     return full
 
 
-def score_error(bench, res, entries, rng):
+def score_error(bench, res, entries, rng, pixels=None):
     """largest relative error of d against float64 on the loaded covariance"""
     det_bands = bench.det_bands
     am = unpack(res.am, det_bands)
@@ -53,6 +55,8 @@ def score_error(bench, res, entries, rng):
     mean_ref = np.asarray(s, dtype=np.float64) / n
     mean_out = np.asarray(res.mu, dtype=np.float64) / 2.0 ** 16
     probes = gaussian_pixels(rng, det_bands, 256, 10.0)
+    if pixels is not None:
+        probes = np.vstack([probes, pixels])
     d_ref = np.sum(((probes - mean_ref) @ w_ref.T) ** 2, axis=1)
     d_out = np.sum(((probes - mean_out) @ w_out.T) ** 2, axis=1)
     return float(np.max(np.abs(d_out - d_ref) / d_ref))
@@ -70,9 +74,10 @@ async def setup(dut):
     return bench
 
 
-def report_length(bench, run, what):
+def report_length(bench, run, what, repeated=False):
     length = run.done_cycle - run.start
     bench.dut._log.info(f"{what}: o_fact_done {length} cycles after the start, "
+                        f"run end {run_schedule(bench.det_bands, repeated)['end']}, "
                         f"limit {factor_cycles(bench.det_bands)}")
     assert 0 < length <= factor_cycles(bench.det_bands), \
         f"{what}: run length {length} over {factor_cycles(bench.det_bands)}"
@@ -80,15 +85,15 @@ def report_length(bench, run, what):
 
 
 async def good_run(bench, entries, what, rng=None, during=None, mask=None,
-                   expect_entries=None):
+                   expect_entries=None, repeated=False, pixels=None):
     res = bench.expect(expect_entries or entries)
     assert res.status == "ok", f"{what}: model gives {res.status}"
     run = await bench.run_block(entries, during=during)
     fail_on(bench.check_ok(run, res, bench.mask_of(expect_entries or entries)
-                           if mask is None else mask), what)
-    length = report_length(bench, run, what)
+                           if mask is None else mask, repeated), what)
+    length = report_length(bench, run, what, repeated)
     if rng is not None:
-        err = score_error(bench, res, expect_entries or entries, rng)
+        err = score_error(bench, res, expect_entries or entries, rng, pixels)
         bench.dut._log.info(f"{what}: largest relative score error {err:.3e}")
         assert err < SCORE_TOL, f"{what}: score error {err}"
     return run, res, length
@@ -217,18 +222,25 @@ async def test_range_failure(dut):
     """W[1,0] out of the 32-bit range, with a Qm inside and outside 36 bits"""
     bench = await setup(dut)
     det_bands = bench.det_bands
+    bench.set_controls(load_shift=63)
+
+    # Gain 511 is the largest in range; the model test pins the Qm widths
+    for gain, status in [(600, "range"), (1500, "range"), (511, "ok")]:
+        entries = split(bench, np.asarray(fc.hadamard_pixels(det_bands, gain)))
+        res = bench.expect(entries)
+        assert res.status == status, f"gain {gain}: model gives {res.status}"
+        if status == "range":
+            assert res.fail_col == 1
+            await check_failure(bench, entries, FAIL_PULSES, f"range, gain {gain}")
+        else:
+            await good_run(bench, entries, f"gain {gain}, largest Wq in range")
+
+    # Gains of 33 and 65 overflowed five more fraction bits
     bench.set_controls(load_shift=40)
-    for gain in (33, 65):
+    for gain in (30, 33, 65):
         rng = np.random.default_rng(gain)
         entries = split(bench, gain_pixels(rng, det_bands, 4096, 1000, 500, gain))
-        res = bench.expect(entries)
-        assert res.status == "range", f"gain {gain}: model gives {res.status}"
-        await check_failure(bench, entries, FAIL_PULSES, f"range, gain {gain}")
-
-    rng = np.random.default_rng(30)
-    entries = split(bench, gain_pixels(rng, det_bands, 4096, 1000, 500, 30))
-    if bench.expect(entries).status == "ok":
-        await good_run(bench, entries, "gain 30, in range")
+        await good_run(bench, entries, f"gain {gain}, in range")
     no_stray(bench)
 
 
@@ -280,7 +292,7 @@ async def test_ring_error_restart(dut):
         bench.err_reads = {index: age}
         remaining = {a: e for a, e in entries.items() if a != age}
         run, _, length = await good_run(bench, entries, f"ring error at read {index}",
-                                        rng, expect_entries=remaining)
+                                        rng, expect_entries=remaining, repeated=True)
         assert run.reads == 2 * reads, f"reads {run.reads}, expected {2 * reads}"
         dut._log.info(f"restart adds {length - clean_length} cycles")
 
@@ -293,7 +305,8 @@ async def test_ring_error_restart(dut):
         b.kill_at[1] = b.cycle + 1
 
     run, _, _ = await good_run(bench, entries, "live entry lost to another reader", rng,
-                               during=walker_kill, expect_entries=remaining)
+                               during=walker_kill, expect_entries=remaining,
+                               repeated=True)
     assert run.reads == 2 * reads, f"reads {run.reads}, expected {2 * reads}"
     no_stray(bench)
 
@@ -424,8 +437,85 @@ async def test_discard_modes(dut):
         run = await bench.run_block(window(bench, rng, 100.0))
         bench.set_controls(**{name: False})
         fail_on(bench.check_nothing_written(run) + bench.check_pulses(run, {}),
-                f"{name} at step 5")
+                f"{name} through the run")
     await good_run(bench, window(bench, rng, 100.0), "modes cleared", rng)
+    no_stray(bench)
+
+
+async def pulse_at(bench, run, offset, **controls):
+    """controls high in cycle offset of the run alone"""
+    target = run.start + offset
+    assert bench.cycle < target - 1, f"cycle {offset} of the run already passed"
+    await bench.step(target - 1 - bench.cycle)
+    bench.set_controls(**{name: True for name in controls})
+    await bench.step()
+    bench.set_controls(**{name: False for name in controls})
+    await bench.step()
+
+
+def check_ended(bench, run, offset, what):
+    """a run ended in step 5 by a control high in cycle offset"""
+    sched = run_schedule(bench.det_bands)
+    writes = [c - run.start for c in bench.write_cycles(run)]
+    errors = bench.check_schedule(run) + bench.check_pulses(run, {})
+    late = [c for c in writes if c > offset]
+    if late:
+        errors.append(f"bank writes after cycle {offset} in cycles {late[:8]}")
+    bench.dut._log.info(
+        f"{what}: step 5 from cycle {sched['step5']}, control in cycle {offset}, "
+        f"{len([c for c in writes if c < offset])} bank writes before it, "
+        f"{writes.count(offset)} in it, o_running low from cycle {run.end - run.start}")
+    fail_on(errors, what)
+
+
+@cocotb.test()
+async def test_step5_interrupt(dut):
+    """HOST_MODE or an open upload for one cycle in step 5 ends the run"""
+    bench = await setup(dut)
+    rng = np.random.default_rng(14)
+    sched = run_schedule(bench.det_bands)
+    middle = sched["step5"] + STEP_CYCLES[bench.det_bands][3] // 2
+
+    for name in ("host_mode", "upload"):
+        async def interrupt(b, run):
+            await pulse_at(b, run, middle, **{name: True})
+
+        run = await bench.run_block(window(bench, rng, 100.0), during=interrupt)
+        check_ended(bench, run, middle, f"{name} in cycle {middle}")
+
+    # The first cycle of step 5 ends the run before any write
+    async def first(b, run):
+        await pulse_at(b, run, sched["step5"], host_mode=True)
+
+    run = await bench.run_block(window(bench, rng, 100.0), during=first)
+    check_ended(bench, run, sched["step5"], "host_mode in the first cycle of step 5")
+    fail_on(bench.check_nothing_written(run), "host_mode in the first cycle of step 5")
+
+    await good_run(bench, window(bench, rng, 100.0), "after step 5 interrupts", rng)
+    no_stray(bench)
+
+
+@cocotb.test()
+async def test_discard_sample_cycle(dut):
+    """the discard condition is sampled in the last cycle of step 4 alone"""
+    bench = await setup(dut)
+    rng = np.random.default_rng(15)
+    last = run_schedule(bench.det_bands)["step5"] - 1
+
+    for name in ("host_mode", "upload", "pending"):
+        async def discard(b, run):
+            await pulse_at(b, run, last, **{name: True})
+
+        run = await bench.run_block(window(bench, rng, 100.0), during=discard)
+        fail_on(bench.check_nothing_written(run) + bench.check_pulses(run, {}),
+                f"{name} in the last cycle of step 4 (cycle {last})")
+
+    # One cycle earlier is not sampled
+    async def early(b, run):
+        await pulse_at(b, run, last - 1, host_mode=True)
+
+    await good_run(bench, window(bench, rng, 100.0),
+                   f"host_mode in cycle {last - 1}, before the sample", rng, during=early)
     no_stray(bench)
 
 
@@ -471,4 +561,39 @@ async def test_reset_mid_run(dut):
     assert not int(dut.o_running.value), "o_running after reset"
     await bench.fill()
     await good_run(bench, entries, "after reset", rng)
+    no_stray(bench)
+
+
+# ============================================================================
+# Review windows
+# ============================================================================
+@cocotb.test()
+async def test_review_hadamard(dut):
+    """loaded condition number near 1e5 that F = gmin + 26 could not hold"""
+    bench = await setup(dut)
+    rng = np.random.default_rng(16)
+    pixels = np.asarray(fc.hadamard_pixels(bench.det_bands), dtype=np.int64)
+    entries = split(bench, pixels)
+    for load_shift in (20, 12):
+        bench.set_controls(load_shift=load_shift)
+        _, res, _ = await good_run(bench, entries, f"Hadamard window, LOAD_SHIFT {load_shift}",
+                                   rng, pixels=pixels)
+        dut._log.info(f"LOAD_SHIFT {load_shift}: e {res.e} load {res.load} gmin {res.gmin} "
+                      f"largest |Wq| {res.wq_max} sh {res.sh} ew {res.ew}")
+    no_stray(bench)
+
+
+@cocotb.test()
+async def test_review_lq_range(dut):
+    """Lq[2,1] past 32 bits is a range failure, not a wrapped result"""
+    bench = await setup(dut)
+    entries = split(bench, np.asarray(fc.wrap_pixels(bench.det_bands), dtype=np.int64))
+    for load_shift in (30, 63):
+        bench.set_controls(load_shift=load_shift)
+        res = bench.expect(entries)
+        assert res.status == "range" and res.fail_col == 1, \
+            f"model gives {res.status} at column {res.fail_col}"
+        await check_failure(bench, entries, FAIL_PULSES, f"Lq range, LOAD_SHIFT {load_shift}")
+    bench.set_controls(load_shift=8)
+    await good_run(bench, window(bench, np.random.default_rng(17), 100.0), "after Lq range")
     no_stray(bench)
