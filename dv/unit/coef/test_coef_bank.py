@@ -479,3 +479,42 @@ async def test_write_in_swap_cycle(dut):
     await bench.check_reads()
     word = bench.ram_word(old_active, "mu", 1)
     assert int(word.value) & 0xFFFFFFFF == 0xDEAD
+
+
+@cocotb.test()
+async def test_double_in_pending_bank(dut):
+    """A double flip found in the pending inactive bank keeps it from the swap."""
+    bench, rng = await setup(dut, 19)
+    await bench.set_host_mode(True)
+    w_entries, mu = bench.random_coefficients(rng)
+    await bench.upload(1, w_entries, mu)
+    await bench.upload_done()
+    await bench.line_start(block_first=True)
+    active = int(dut.o_active_bank.value)
+
+    # Second upload waits in the inactive bank
+    w_entries, mu = bench.random_coefficients(rng)
+    await bench.upload(2, w_entries, mu)
+    await bench.upload_done()
+    bench.check_status()
+    assert int(dut.o_pending.value) == 1
+
+    # The walker finds the double flip before the next block
+    bench.flip(1 - active, "w", 1, [2, 9])
+    seen_dbl = False
+    for _ in range(4 * (bench.words + bench.det_bands)):
+        for port in range(4):
+            if evt_fields(int(dut.o_evt[port].value))["dbl"]:
+                seen_dbl = True
+        await bench.idle()
+    bench.model.uncorrectable(1 - active)
+    bench.check_status()
+    assert seen_dbl
+    assert int(dut.o_pending.value) == 0
+
+    # No swap at the block start, the first upload stays in force
+    await bench.line_start(block_first=True)
+    bench.check_status()
+    assert int(dut.o_active_bank.value) == active
+    assert int(dut.o_active_valid.value) == 1
+    await bench.check_reads()
