@@ -129,7 +129,13 @@ def main():
     picked = shuf(control, n_control, args.seed)
     picked += shuf(data, args.count - len(picked), args.seed + 1)
 
-    next_id = len(rows) + 1
+    # numbers of rows that left the table are never reused
+    used = [int(row["id"][1:]) for row in rows]
+    removed = ROOT / "mutants" / "removed.tsv"
+    if removed.exists():
+        with removed.open() as handle:
+            used += [int(row["id"][1:]) for row in csv.DictReader(handle, delimiter="\t")]
+    next_id = max(used, default=0) + 1
     for path, number, kind, old, new in picked:
         rows.append({"id": f"M{next_id:02d}", "unit": args.unit, "file": path,
                      "line": str(number), "kind": kind, "old": old.strip(),

@@ -50,12 +50,13 @@ def make_copy(row):
     lines = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].split("//")[0].strip() != row["old"]:
-        # the line moved: take the one line that still holds the old text
+        # the line moved: take the line nearest to the old place that still
+        # holds the old text
         places = [i for i, text in enumerate(lines)
                   if text.split("//")[0].strip() == row["old"]]
-        if len(places) != 1:
+        if not places:
             return None
-        index = places[0]
+        index = min(places, key=lambda i: (abs(i - index), i))
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
