@@ -5,7 +5,8 @@ Inowroclaw-RXD Design Review Record
 1 Findings
 ==========
 
-The architecture was reviewed twice before and during the design, by
+The architecture was reviewed twice before and during the design, and the
+factorization engine's specification once more before its release, by
 reviewers who had no part in it, working concrete cases through the plan.
 Each finding below was shown with a failing case. The last column names the
 test or run that covers the fix.
@@ -45,7 +46,7 @@ test or run that covers the fix.
        coefficients waiting for their swap.
      - high
      - A run starts at cycle 0 of the first line of a block, after the swap.
-     - not built yet: the factorization engine is not part of this release
+     - test_pending_bank_not_written, test_onboard_window_fill (top), test_discard_sample_cycle (factorization unit)
    * - 5
      - HEAD moved only on write responses, so bursts in flight overwrote
        unread records.
@@ -83,7 +84,7 @@ test or run that covers the fix.
        build.
      - medium
      - 72-bit accumulator.
-     - not built yet: the factorization engine is not part of this release
+     - factorization unit tests at the largest counts (n = 2\ :sup:`18`, full-scale samples), test_factor_model.py
    * - 11
      - A 256-bit FIFO word needs 10 check bits, and one error drops two
        records.
@@ -97,7 +98,7 @@ test or run that covers the fix.
      - high
      - A window whose pixel count is below MIN_COUNT starts a statistics
        restart instead of a run.
-     - not built yet: the rule is in the specification, section 10
+     - test_background_change (top), low-count cases of the factorization unit tests
    * - 13
      - A host upload started while a bank is pending lets a mix of two
        uploads be swapped in.
@@ -125,3 +126,42 @@ test or run that covers the fix.
      - The split is at half the words in use, with a RAM per word where half
        a band is shorter than the write pipeline.
      - test_random_binning (ingest unit, PIXELS 20, 36 and 1028), test_window_statistics on build odd (PIXELS 20)
+   * - 17
+     - An entry of W can exceed the largest diagonal entry by the square root
+       of the condition number, so a loaded condition number of 78,000 gave
+       a range failure at every run.
+     - high
+     - Nine bits of headroom in the W format of the engine.
+     - test_review_hadamard, test_range_failure (factorization unit), test_factor_model.py
+   * - 18
+     - An Lq entry out of the 32-bit range wrapped, and a run that should
+       fail on its pivot ended with a wrong W.
+     - medium
+     - An Lq outside the range stops the run with a range failure.
+     - test_review_lq_range (factorization unit), test_factor_model.py
+   * - 19
+     - A host upload started during step 5 mixed host and run words in one
+       bank, which was then swapped in.
+     - high
+     - Host mode or an open upload in any cycle of step 5 ends the run
+       without a result.
+     - test_step5_interrupt, test_discard_sample_cycle (factorization unit), test_host_mode_toggle (top)
+   * - 20
+     - Clearing host mode during an upload left it open, so every later run
+       was discarded.
+     - medium
+     - Clearing host mode closes the upload, and UPLOAD_DONE needs host
+       mode and an open upload.
+     - test_upload_refused_outside_host_mode (coefficient unit)
+   * - 21
+     - An uncorrectable word in the pending inactive bank had no stated
+       action.
+     - medium
+     - The bank becomes invalid and not pending, so it is not swapped in.
+     - test_double_in_pending_bank (coefficient unit)
+   * - 22
+     - The step start cycles, the stale bit's life, a restart with a pending
+       bank and wrapping block numbers allowed two readings.
+     - low
+     - The specification states each, section 10.1, 10.9, 5.5 and 9.
+     - run-end cycle checks of every factorization unit test, test_pivot_failure_midstream, test_stats_restart_midstream (top)

@@ -53,14 +53,14 @@ W_WORDS             ceil(T / 4)                                              520
 RING_WORDS          W_WORDS + D/4                                            536
 WPB                 largest over s of ceil(((s x LANES) mod 4 + LANES) / 4)  1
 SLOTS               ceil(PIXELS / LANES)                                     256
-SC (SLOT_CYCLES)    max(W_WORDS + D/4 + 5, RING_WORDS + 5, D x WPB + 10)     541
-LANE_D              W_WORDS + D/4 + 9                                        545
-REC_BASE            10 + 2 x SC + 3 + LANE_D + 3                             1,643
-SCAT_OFF            3 + LANE_D + LANES + 4                                   556
-SCHED_CYCLES        (SLOTS + 2) x SC + SCAT_OFF + 8                          140,142
+SC (SLOT_CYCLES)    max(W_WORDS + D/4 + 6, RING_WORDS + 6, D x WPB + 10)     542
+LANE_D              W_WORDS + D/4 + 10                                       546
+REC_BASE            10 + 2 x SC + 3 + LANE_D + 3                             1,646
+SCAT_OFF            3 + LANE_D + LANES + 4                                   557
+SCHED_CYCLES        (SLOTS + 2) x SC + SCAT_OFF + 8                          140,401
 FACTOR_CYCLES       floor(D\ :sup:`3` / 3) + 16 x T + 4096                   124,757
-LINE_MIN            max(SCHED_CYCLES, FACTOR_CYCLES)                         140,142
-T_SUM               REC_BASE + SC x (SLOTS - 1) + LANES + 2                  139,604
+LINE_MIN            max(SCHED_CYCLES, FACTOR_CYCLES)                         140,401
+T_SUM               REC_BASE + SC x (SLOTS - 1) + LANES + 2                  139,862
 =================== ======================================================== ===========
 
 The lane count is sized with the throughput inequality for parallel
@@ -70,12 +70,12 @@ least PIXELS x SC / 177,667, the line period in cycles. At the default build
 that is 3.12, so 4 lanes are used.
 
 WPB is 1 for LANES of 1, 2 and 4, 2 for 3, 5, 6 and 8, and 3 for 7. The
-three terms of SC are the score lane (transform, norm and five cycles of
+three terms of SC are the score lane (transform, norm and six cycles of
 slack), the scatter read-modify-write (every ring word once per slot plus
-five cycles of latency) and the transposer port (WPB words of every band
-plus the feed latency). The lane multipliers take MUL_LAT = 3 cycles, so
-the score-lane slack is MUL_LAT + 2 = 5 cycles and the norm pipeline in
-LANE_D is MUL_LAT + 6 = 9 cycles. FACTOR_CYCLES is the budget that the
+six cycles of latency) and the transposer port (WPB words of every band
+plus the feed latency). The lane multipliers take MUL_LAT = 4 cycles, so
+the score-lane slack is MUL_LAT + 2 = 6 cycles and the norm pipeline in
+LANE_D is MUL_LAT + 6 = 10 cycles. FACTOR_CYCLES is the budget that the
 factorization engine must meet, including one restart.
 
 The following table gives the constants for the builds that the tests use.
@@ -83,11 +83,11 @@ The following table gives the constants for the builds that the tests use.
 ======================================= ===== ======== ========== ========
 Build (PIXELS/IN_BANDS/D/LANES/BL/WB)   SC    REC_BASE SCHED      LINE_MIN
 ======================================= ===== ======== ========== ========
-default (1024/256/64/4/8/8)             541   1,643    140,142    140,142
-small (16/16/8/4/2/2)                   18    72       147        4,842
-odd (20/13/12/3/3/3)                    34    116      356        5,920
-min (16/8/8/1/2/2)                      18    72       360        4,842
-max (2048/256/64/8/16/8)                541   1,643    140,146    140,146
+default (1024/256/64/4/8/8)             542   1,646    140,401    140,401
+small (16/16/8/4/2/2)                   18    73       148        4,842
+odd (20/13/12/3/3/3)                    34    117      357        5,920
+min (16/8/8/1/2/2)                      18    73       361        4,842
+max (2048/256/64/8/16/8)                542   1,646    140,405    140,405
 ======================================= ===== ======== ========== ========
 
 2 Data Flow
@@ -163,7 +163,7 @@ enters the event FIFO one cycle after the tap.
 
 A line whose last beat comes less than LINE_MIN cycles after the last beat
 of the previous accepted line is dropped as an overrun and counted. Two
-schedules therefore never overlap. At the default build LINE_MIN is 140,142
+schedules therefore never overlap. At the default build LINE_MIN is 140,401
 cycles, under the 150,000-cycle limit and the 177,667-cycle line period of
 3,000 lines per second at 533 MHz.
 
@@ -302,10 +302,10 @@ of a pixel, and an uncorrectable transposer read marks the word's pixels.
 5.3 Score engine
 ----------------
 
-Each lane has four 25 x 25 signed multipliers with three pipeline stages
-(Booth recoding, partial products and carry-save tree, final add). Every
-cycle of the transform the active bank delivers one W word of four
-mantissas. The norm of the previous slot's pixel uses the same multipliers
+Each lane has four 25 x 25 signed multipliers with four pipeline stages
+(Booth recoding, partial products and carry-save tree, and the final add in
+two parts). Every cycle of the transform the active bank delivers one W word
+of four mantissas. The norm of the previous slot's pixel uses the same multipliers
 for D/4 cycles of each slot. The cycles of a slot in which the W bank is not
 read are free for scrub write-backs and the walker.
 
@@ -321,9 +321,9 @@ Specification, section 3.
 -------------------------------------------
 
 Each scatter lane forms the T products x_i x_j of its pixel, four per cycle,
-in ring word order. An adder tree sums the products of all lanes, and the
-sum is added to the block's running entry word, followed by the band sums in
-the last D/4 words. An excluded pixel contributes zero. The block is
+in ring word order. The products of all lanes are summed in carry-save
+form, and the sum is added to the block's running entry word in two halves,
+followed by the band sums in the last D/4 words. An excluded pixel contributes zero. The block is
 accumulated by reading every word once per slot from one ring entry and
 writing the new word to a second entry, and the two entries swap roles each
 slot.
@@ -408,8 +408,8 @@ memory. MW = ceil(PIXELS / 32) is the number of mask words.
 Memory         Swept while    Walker cycles                     Full-sweep period (cycles)          Default
 ============== ============== ================================= =================================== =======
 Ring entry     complete       the cycles without a window read  2 x RING_WORDS + D                  1,136
-W bank         valid          the cycles without a W read       ceil(W_WORDS / (SC - W_WORDS)) x SC 13,525
-mu bank        valid          the cycles without a mu read      ceil(D / (SC - D)) x SC             541
+W bank         valid          the cycles without a W read       ceil(W_WORDS / (SC - W_WORDS)) x SC 13,008
+mu bank        valid          the cycles without a mu read      ceil(D / (SC - D)) x SC             542
 Band map table reset sweep    the idle cycles of the copy       2 x D + 2                           130
                done
 Mask table     reset sweep    the idle cycles of the copy       2 x MW + 2                          66
@@ -419,9 +419,9 @@ Mask table     reset sweep    the idle cycles of the copy       2 x MW + 2      
 The transform reads the active W bank in W_WORDS consecutive cycles of
 every slot from 1 to SLOTS, and the feed reads the active mu bank in D cycles
 of every slot from 0 to SLOTS - 1. Any SC consecutive cycles therefore leave
-at least SC - W_WORDS cycles (D/4 + 4 or more) to the W walker and SC - D
-cycles to the mu walker, and the cycles outside these slots belong to the
-walker entirely. The W bank has the longest period because the transform
+at least SC - W_WORDS cycles (the norm and the slack of the score lane) to
+the W walker and SC - D cycles to the mu walker, and the cycles outside these
+slots belong to the walker entirely. The W bank has the longest period because the transform
 takes most of each slot. An inactive bank is never read by an owner, and
 step 5 of a run writes each of its words once, so its walker needs at most
 2 x W_WORDS or 2 x D cycles, which is within the period of the active bank.
