@@ -769,6 +769,7 @@ async def test_factor_targets(dut):
 
     # Scores and flags of every pixel scored with on-board W
     worst, worst_cond, compared, flags, disagree = 0.0, 0.0, 0, 0, []
+    worst_in_target = 0.0
     for res in model.lines:
         run = res.bank_run
         if run is None:
@@ -781,6 +782,8 @@ async def test_factor_targets(dut):
         seen = ~res.masked
         rel = np.abs(fixed[seen] - exact[seen]) / exact[seen]
         worst = max(worst, float(rel.max()))
+        if rx_float.condition_number(cov) <= 1e5:
+            worst_in_target = max(worst_in_target, float(rel.max()))
         compared += int(seen.sum())
         threshold = FLAG_D / 65536.0
         for p in range(b.pixels):
@@ -793,6 +796,9 @@ async def test_factor_targets(dut):
     dut._log.info("target: worst score relative error %.3g (2^%.2f) over %d scores, "
                   "loaded condition up to %.3g", worst, np.log2(worst) if worst else -99,
                   compared, worst_cond)
+    dut._log.info("target: worst score relative error %.3g (2^%.2f) at loaded condition "
+                  "numbers up to 1e5", worst_in_target,
+                  np.log2(worst_in_target) if worst_in_target else -99)
     dut._log.info("target: %d flags compared against float64 at d >= %g, %d disagree %s",
                   flags, FLAG_D / 65536.0, len(disagree), disagree[:8])
     dut._log.info("target: %d records at their scheduled cycles", records)
