@@ -302,11 +302,15 @@ module ino_stat_ring
   logic [ENTRIES-1:0] live;
   logic [BLOCK_W-1:0] snap_age;
 
+  // Taken from the registered table to keep the block-start logic off this
+  // path. A run starts only at a block start without a restart, where the
+  // table's next state differs only in entries that the age test or the
+  // live test leaves out anyway.
   always_comb begin
     snap_age = '0;
     for (int e = 0; e < ENTRIES; e++) begin
-      snap_age = i_ctx.block_num - entry_nxt[e].block;
-      snap_nxt[e] = entry_nxt[e].state == ENTRY_COMPLETE && entry_nxt[e].epoch == epoch_nxt
+      snap_age = i_ctx.block_num - entry_r[e].block;
+      snap_nxt[e] = entry_r[e].state == ENTRY_COMPLETE && entry_r[e].epoch == epoch_r
                     && snap_age != '0 && int'(snap_age) <= WINDOW_BLOCKS;
     end
   end
@@ -664,6 +668,24 @@ module ino_stat_ring
 
   a_window_size :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(o_win_blocks) <= WINDOW_BLOCKS);
+
+  // The snapshot from the registered table equals the one from its next
+  // state, as it does at every block start without a restart
+  logic [ENTRIES-1:0] snap_check;
+  logic [BLOCK_W-1:0] check_age;
+
+  always_comb begin
+    check_age = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      check_age = i_ctx.block_num - entry_nxt[e].block;
+      snap_check[e] = entry_nxt[e].state == ENTRY_COMPLETE && entry_nxt[e].epoch == epoch_nxt
+                      && check_age != '0 && int'(check_age) <= WINDOW_BLOCKS;
+    end
+  end
+
+  a_snapshot_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_win_start && !(|uncorr) |-> snap_nxt == snap_check);
 `endif
 
 endmodule
