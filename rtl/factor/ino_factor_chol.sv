@@ -848,6 +848,10 @@ module ino_factor_chol
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     run_r && (run_cycle_r == 32'(CHOL_CYCLES)) |-> o_done);
 
+  a_pivot_pipe_in_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    norm_a_go_r || norm_b_go_r || norm_c_go_r || seed_go_r |-> run_r);
+
   a_idle_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !run_r |-> !o_ram_req && !o_ram_we && (o_ram_addr == '0) && (o_ram_wdata == '0)
