@@ -33,6 +33,8 @@ def main():
     parser.add_argument("status", type=int)
     parser.add_argument("--known", default="")
     parser.add_argument("--require", action="append", default=[])
+    parser.add_argument("--assertions", type=int, default=0,
+                        help="concurrent assertion failures the simulator reported")
     args = parser.parse_args()
     tag = args.tag
 
@@ -53,7 +55,11 @@ def main():
             print(f"{tag}: known issue {name(case)}: {known[name(case)]}")
         else:
             print(f"{tag}: FAIL {name(case)}")
-    print(f"{tag}: {len(cases) - len(failing)} passed, {len(bad)} failed"
+    # A failed assertion fails the run, whichever test it fired in
+    if args.assertions:
+        print(f"{tag}: FAIL {args.assertions} concurrent assertion failures")
+    failed = len(bad) + (1 if args.assertions else 0)
+    print(f"{tag}: {len(cases) - len(failing)} passed, {failed} failed"
           + (f", {len(failing) - len(bad)} known issues" if len(failing) > len(bad) else ""))
 
     missing = [path for path in args.require if not os.path.exists(path)]
@@ -61,7 +67,8 @@ def main():
         print(f"{tag}: simulator exit status {args.status}")
     for path in missing:
         print(f"{tag}: no {os.path.basename(path)}")
-    sys.exit(1 if (not cases or bad or args.status != 0 or missing) else 0)
+    sys.exit(1 if (not cases or bad or args.assertions or args.status != 0 or missing)
+             else 0)
 
 
 if __name__ == "__main__":
