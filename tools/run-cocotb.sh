@@ -53,4 +53,9 @@ poppy sim -F "$flist" --top "$top" "${params[@]}" "${defines[@]}" \
   -vpi "$(cocotb-config --lib-name-path vpi icarus)" > "$build/sim.log" 2>&1 || status=$?
 tail -n 40 "$build/sim.log"
 
-python3 "$root/dv/check_results.py" run-cocotb "$results" "$status" ${known:+--known "$known"}
+# The simulator reports a failed concurrent assertion in the log and goes on
+asserts="$(grep -c '\[ProcAssertFail\]' "$build/sim.log" || true)"
+grep -m 5 '\[ProcAssertFail\]' "$build/sim.log" || true
+
+python3 "$root/dv/check_results.py" run-cocotb "$results" "$status" ${known:+--known "$known"} \
+  --assertions "${asserts:-0}"
