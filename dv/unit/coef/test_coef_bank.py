@@ -178,6 +178,16 @@ class CoefBench:
                 assert got[addr] == expect, \
                     f"{which} word {addr}: got {got[addr]} expected {expect}"
 
+    async def sweep_for_double(self):
+        """Idle through four sweeps of both banks, watching for an uncorrectable event."""
+        seen = False
+        for _ in range(4 * (self.words + self.det_bands)):
+            for port in range(4):
+                if evt_fields(int(self.dut.o_evt[port].value))["dbl"]:
+                    seen = True
+            await self.idle()
+        return seen
+
     def check_status(self):
         for name, expect in self.model.status().items():
             got = int(getattr(self.dut, name).value)
@@ -440,12 +450,7 @@ async def test_walker_finds_double(dut):
     await bench.line_start(block_first=True)
     active = int(dut.o_active_bank.value)
     bench.flip(active, "mu", bench.det_bands - 2, [3, 17])
-    seen_dbl = False
-    for _ in range(4 * (bench.words + bench.det_bands)):
-        for port in range(4):
-            if evt_fields(int(dut.o_evt[port].value))["dbl"]:
-                seen_dbl = True
-        await bench.idle()
+    seen_dbl = await bench.sweep_for_double()
     bench.model.uncorrectable(active)
     bench.check_status()
     assert int(dut.o_active_valid.value) == 0
@@ -501,12 +506,7 @@ async def test_double_in_pending_bank(dut):
 
     # The walker finds the double flip before the next block
     bench.flip(1 - active, "w", 1, [2, 9])
-    seen_dbl = False
-    for _ in range(4 * (bench.words + bench.det_bands)):
-        for port in range(4):
-            if evt_fields(int(dut.o_evt[port].value))["dbl"]:
-                seen_dbl = True
-        await bench.idle()
+    seen_dbl = await bench.sweep_for_double()
     bench.model.uncorrectable(1 - active)
     bench.check_status()
     assert seen_dbl
