@@ -463,6 +463,11 @@ module ino_factor_form
     end
   end
 
+  // Bands past DET_BANDS read zero
+  logic [(1<<BAND_W)-1:0][SUM_W-1:0] sum_read;
+
+  assign sum_read = ((1 << BAND_W) * SUM_W)'(sum_r);
+
   // ==========================================================================
   // Operand stage
   // ==========================================================================
@@ -486,8 +491,8 @@ module ino_factor_form
         op_b = FMUL_W'(op_window[WIN_W-1:S_LOW_W]);
       end
       default: begin
-        op_a = FMUL_W'(sum_r[op_tag.row]);
-        op_b = FMUL_W'(sum_r[op_tag.col]);
+        op_a = FMUL_W'(sum_read[op_tag.row]);
+        op_b = FMUL_W'(sum_read[op_tag.col]);
       end
     endcase
     op_prod_tag.valid = op_tag.valid;
@@ -700,7 +705,7 @@ module ino_factor_form
   assign div_load    = seq_r.div_run && seq_r.div_step == '0 && int'(seq_r.div_band) != DET_BANDS;
   assign div_iterate = seq_r.div_run && seq_r.div_step != '0;
   assign div_emit    = seq_r.div_run && seq_r.div_step == '0 && seq_r.div_band != '0;
-  assign div_sum     = sum_r[seq_r.div_band[BAND_W-1:0]];
+  assign div_sum     = sum_read[seq_r.div_band[BAND_W-1:0]];
 
   // Restoring radix-4 step against n, 2n and 3n
   always_comb begin

@@ -265,6 +265,18 @@ module ino_error_log
   assign unused_wdata  = ^i_host.wdata;
   assign log_entry     = log_r[log_index];
 
+  // Counter select over every index, unused places read zero
+  logic [15:0][3:0][COUNT_W-1:0] counter_read;
+
+  always_comb begin
+    counter_read = '0;
+    for (int m = 0; m < MEM_KINDS; m++) begin
+      for (int k = 0; k < KINDS; k++) begin
+        counter_read[m][k] = counter_r[m][k];
+      end
+    end
+  end
+
   always_comb begin
     read_data = '0;
     read_ok   = 1'b0;
@@ -273,7 +285,7 @@ module ino_error_log
     end else if (host_addr_r < COUNTERS_END) begin
       read_ok = (counter_index != 2'd3);
       if (read_ok) begin
-        read_data = counter_r[mem_index][counter_index];
+        read_data = counter_read[mem_index][counter_index];
       end
     end else if (host_addr_r == LOG_STATUS) begin
       read_ok        = 1'b1;

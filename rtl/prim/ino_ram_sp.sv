@@ -37,13 +37,39 @@ module ino_ram_sp
     logic [WIDTH-1:0] rdata_r;
 
     always_ff @(posedge i_clk) begin
-      if (i_en) begin
-        if (i_we) begin
-          mem[i_addr] <= i_wdata;
-        end else begin
+      if (i_en && i_we) begin
+        mem[i_addr] <= i_wdata;
+      end
+    end
+
+    // Read select
+    // Past the last word of an odd size the select reads zero, so it has no
+    // free leaf.
+    if (WORDS == (1 << ADDR_W)) begin : g_read_whole
+
+      always_ff @(posedge i_clk) begin
+        if (i_en && !i_we) begin
           rdata_r <= mem[i_addr];
         end
       end
+
+    end else begin : g_read_padded
+      logic [WIDTH-1:0] read_word[1<<ADDR_W];
+
+      for (genvar w = 0; w < (1 << ADDR_W); w++) begin : g_read_word
+        if (w < WORDS) begin : g_word
+          assign read_word[w] = mem[w];
+        end else begin : g_pad
+          assign read_word[w] = '0;
+        end
+      end
+
+      always_ff @(posedge i_clk) begin
+        if (i_en && !i_we) begin
+          rdata_r <= read_word[i_addr];
+        end
+      end
+
     end
 
     assign o_rdata = rdata_r;

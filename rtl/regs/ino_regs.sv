@@ -755,6 +755,17 @@ module ino_regs
   // ==========================================================================
   assign counter_index = 4'((ar_addr_r - REG_COUNTERS) >> 2);
 
+  // Counter select over every index, the four past the counters read zero
+  logic [31:0] count_read[16];
+
+  for (genvar k = 0; k < 16; k++) begin : g_count_read
+    if (k < COUNTERS) begin : g_counter
+      assign count_read[k] = count_r[k];
+    end else begin : g_pad
+      assign count_read[k] = '0;
+    end
+  end
+
   assign status = {
     low_count_r,
     i_fact_running,
@@ -777,7 +788,7 @@ module ino_regs
     local_rvalid = 1'b1;
     local_rdata  = '0;
     if (ar_addr_r >= REG_COUNTERS && ar_addr_r < REG_BUSY_CYCLES) begin
-      local_rdata = count_r[counter_index];
+      local_rdata = count_read[counter_index];
     end else begin
       unique case (ar_addr_r)
         REG_ID:          local_rdata = ID_VALUE;

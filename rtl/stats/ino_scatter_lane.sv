@@ -70,13 +70,19 @@ module ino_scatter_lane
   // --------------------------------------------------------------------------
   // Operand select and products
   // --------------------------------------------------------------------------
+  localparam int BAND_SLOTS = 1 << BAND_IDX_W;
+
   logic [STAT_LANES-1:0][X_W-1:0] operand_a_r;
   logic [STAT_LANES-1:0][X_W-1:0] operand_b_r;
+  logic [BAND_SLOTS-1:0][X_W-1:0] work_x_read;
+
+  // Bands past DET_BANDS read zero
+  assign work_x_read = (BAND_SLOTS * X_W)'(work_x_r);
 
   for (genvar n = 0; n < STAT_LANES; n++) begin : g_value
     always_ff @(posedge i_clk) begin
-      operand_a_r[n] <= (i_entry_en[n] && work_incl_r) ? work_x_r[i_row[n]] : '0;
-      operand_b_r[n] <= i_col_one[n] ? X_W'(1) : work_x_r[i_col[n]];
+      operand_a_r[n] <= (i_entry_en[n] && work_incl_r) ? work_x_read[i_row[n]] : '0;
+      operand_b_r[n] <= i_col_one[n] ? X_W'(1) : work_x_read[i_col[n]];
     end
 
     ino_mul #(

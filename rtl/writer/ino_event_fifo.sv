@@ -160,9 +160,23 @@ module ino_event_fifo
     end
   end
 
+  // Read select over every index, the two past the queue read zero
+  logic [REC_W-1:0] out_data_read[1<<OUT_AW];
+  logic [(1<<OUT_AW)-1:0] out_bad_read;
+
+  for (genvar r = 0; r < (1 << OUT_AW); r++) begin : g_out_read
+    if (r < OUT_RECORDS) begin : g_record
+      assign out_data_read[r] = out_data_r[r];
+    end else begin : g_pad
+      assign out_data_read[r] = '0;
+    end
+  end
+
+  assign out_bad_read = (1 << OUT_AW)'(out_bad_r);
+
   assign o_pop_valid = (out_count_r != '0);
-  assign o_pop_data  = out_data_r[out_rd_r];
-  assign o_pop_bad   = out_bad_r[out_rd_r];
+  assign o_pop_data = out_data_read[out_rd_r];
+  assign o_pop_bad = out_bad_read[out_rd_r];
 
   // ==========================================================================
   // Control registers
