@@ -5,10 +5,11 @@
 # Simulation: cocotb regressions on the Poppy simulator
 SIM_COCOTB   := $(ROOT)/tools/run-cocotb.sh
 
-# Elaboration check: no latch, loop, undriven or multiply driven net
+# Elaboration check: no latch, loop, undriven or multiply driven net, and
+# no warning of any code (a read past the end of an array is SV-276)
 # $(1) top, $(2) file list, $(3) parameter words (-G NAME=VALUE)
 # SRAM macros stay black boxes, declared by the project's macro models
-ELAB_CHECK    = gatesyn lint --top $(1) --rules chip --no-latches \
+ELAB_CHECK    = $(ROOT)/tools/elab-check.sh --top $(1) --rules chip --no-latches \
                 --ours $(ROOT)/dv/unit/prim/fakeram7_models.sv \
                 $(foreach m,$(SYN_MACROS),--blackbox $(m)) -F $(2) $(3)
 
