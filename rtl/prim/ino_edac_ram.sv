@@ -261,10 +261,72 @@ module ino_edac_ram
     end
   end
 
+  // ==========================================================================
+  // Uncorrectable words reported once
+  // ==========================================================================
+  // A swept memory reports its first uncorrectable word and then keeps
+  // quiet about uncorrectable words, from any reader, until the owner writes
+  // that address again. Owners still see every error on o_rerr and
+  // o_sweep_dbl. The address and write are compared a cycle late, on flops,
+  // to keep the compare off the owner's address path. A write in the cycle
+  // after the reporting read has already replaced the word, so it arms
+  // nothing.
+  if (SWEEP != 0) begin : g_report_once
+    logic              owner_write_r;
+    logic [ADDR_W-1:0] evt_addr_r;
+    logic              evt_dbl;
+    logic              rewritten;
+    logic              bad_valid_r;
+    logic [ADDR_W-1:0] bad_addr_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        owner_write_r <= 1'b0;
+      end else begin
+        owner_write_r <= owner_write;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      evt_addr_r <= read_addr_r;
+    end
+
+    always_comb begin
+      evt_dbl = 1'b0;
+      for (int p = 0; p < SPLIT; p++) begin
+        evt_dbl |= evt_r[p].valid && evt_r[p].dbl;
+      end
+    end
+
+    assign rewritten = owner_write_r && (read_addr_r == evt_addr_r);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        bad_valid_r <= 1'b0;
+      end else if (!bad_valid_r) begin
+        bad_valid_r <= evt_dbl && !rewritten;
+      end else if (owner_write_r && (read_addr_r == bad_addr_r)) begin
+        bad_valid_r <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!bad_valid_r) begin
+        bad_addr_r <= evt_addr_r;
+      end
+    end
+
+    for (genvar p = 0; p < SPLIT; p++) begin : g_quiet
+      assign o_evt[p] = (bad_valid_r && evt_r[p].dbl) ? '0 : evt_r[p];
+    end
+
+  end else begin : g_report_all
+    assign o_evt = evt_r;
+  end
+
   assign o_rvalid    = rvalid_r;
   assign o_rdata     = rdata_r;
   assign o_rerr      = rerr_r;
-  assign o_evt       = evt_r;
   assign o_sweep_dbl = sweep_dbl_r;
 
   // ==========================================================================

@@ -181,7 +181,8 @@ async def single_and_double_latency(dut):
         assert outs[LATENCY_TICKS]["rerr"] == 1 << part
         evt = outs[LATENCY_TICKS]["evt"][part]
         assert evt["valid"] and evt["dbl"] and not evt["lost"]
-        await ram.flip(addr, ram.data_bit(part, a), ram.data_bit(part, b))
+        # rewrite, so the next uncorrectable word is reported again
+        await ram.tick(req=1, we=1, addr=addr, wdata=ram.model[addr])
 
 
 @cocotb.test()
@@ -299,3 +300,73 @@ async def split_reports_each_part(dut):
     assert not last["evt"][0]["valid"]
     assert last["evt"][1]["valid"] and not last["evt"][1]["dbl"]
     assert last["evt"][1]["syndrome"] == ram.code.bit_column(5)
+
+
+async def count_double_events(ram, cycles, addr, owner_every=0, sweep_en=1):
+    """Run with the owner reading addr every owner_every cycles, else free."""
+    events, rerrs, sweep_dbls = [], 0, 0
+    for cycle in range(cycles):
+        busy = owner_every and cycle % owner_every == 0
+        out = await ram.tick(req=int(bool(busy)), addr=addr if busy else 0,
+                             free=int(not busy), sweep_en=sweep_en)
+        events += [e for e in out["evt"] if e["valid"] and e["dbl"]]
+        rerrs += int(out["rerr"] != 0)
+        sweep_dbls += out["sweep_dbl"]
+    return events, rerrs, sweep_dbls
+
+
+@cocotb.test()
+async def bad_word_reported_once(dut):
+    ram = await setup(dut)
+    addr = ram.words // 2 + 1
+    await ram.flip(addr, ram.data_bit(0, 2), ram.data_bit(0, 7))
+    sweeps = 4
+    events, rerrs, sweep_dbls = await count_double_events(
+        ram, sweeps * 2 * ram.words, addr, owner_every=2)
+    assert rerrs >= sweeps and rerrs == sweeps * ram.words, "owner lost an error"
+    if not ram.sweep:
+        # unswept memories report every read
+        assert len(events) == rerrs and sweep_dbls == 0
+        return
+    assert sweep_dbls >= sweeps - 1, "walker lost an error"
+    assert len(events) == 1, f"{len(events)} reports of one bad word"
+    assert events[0]["addr"] == addr
+    # an owner write re-arms the report, a new upset is reported once more
+    await ram.tick(req=1, we=1, addr=addr, wdata=ram.model[addr])
+    events, _, _ = await count_double_events(ram, 2 * ram.words, addr, owner_every=3)
+    assert not events, "rewritten word reported"
+    await ram.flip(addr, ram.data_bit(0, 1), ram.data_bit(0, 3))
+    events, _, _ = await count_double_events(ram, 2 * ram.words, addr, owner_every=3)
+    assert len(events) == 1 and events[0]["addr"] == addr
+
+
+@cocotb.test()
+async def bad_word_back_to_back_reads(dut):
+    ram = await setup(dut)
+    if not ram.sweep:
+        return
+    addr, other = 6, 9
+    await ram.flip(addr, ram.data_bit(0, 0), ram.data_bit(0, 5))
+    # two reads of the word in consecutive cycles give one report
+    outs = [await ram.tick(req=1, addr=addr), await ram.tick(req=1, addr=addr)]
+    outs += [await ram.tick(req=1, addr=other) for _ in range(3)]
+    assert sum(1 for o in outs for e in o["evt"] if e["valid"] and e["dbl"]) == 1
+    assert sum(1 for o in outs if o["rerr"]) == 2
+    # a second bad word waits until the first is rewritten
+    await ram.flip(other, ram.data_bit(0, 1), ram.data_bit(0, 4))
+    outs = [await ram.tick(req=1, addr=other) for _ in range(3)]
+    assert not any(e["valid"] and e["dbl"] for o in outs for e in o["evt"])
+    await ram.tick(req=1, we=1, addr=addr, wdata=ram.model[addr])
+    outs = [await ram.tick(req=1, addr=other) for _ in range(4)]
+    reports = [e for o in outs for e in o["evt"] if e["valid"] and e["dbl"]]
+    assert len(reports) == 1 and reports[0]["addr"] == other
+    # a write in the cycle after the reporting read leaves nothing armed
+    await ram.tick(req=1, we=1, addr=other, wdata=ram.model[other])
+    await ram.flip(addr, ram.data_bit(0, 2), ram.data_bit(0, 3))
+    await ram.tick(req=1, addr=addr)
+    await ram.tick(req=1, we=1, addr=addr, wdata=ram.model[addr])
+    await ram.tick(req=1, addr=other)
+    await ram.flip(addr, ram.data_bit(0, 6), ram.data_bit(0, 8))
+    outs = [await ram.tick(req=1, addr=addr) for _ in range(4)]
+    reports = [e for o in outs for e in o["evt"] if e["valid"] and e["dbl"]]
+    assert len(reports) == 1 and reports[0]["addr"] == addr
