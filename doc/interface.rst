@@ -164,7 +164,7 @@ Offset     Name           Access Reset        Fields
 0x009C     FACT_ABORTS    RO     0            runs aborted by an uncorrectable ring or work RAM word
 0x00A0     LOW_COUNTS     RO     0            runs ended on a low window count
 0x00A4     FACT_RUNS      RO     0            runs that wrote the inactive bank
-0x0100     ERR_m          RO     0            for memory m at 0x0100 + 16m: +0 corrected, +4 uncorrectable, +8 not written back
+0x0100     ERR_m          RO     0            for memory m at 0x0100 + 16m: +0 corrected, +4 uncorrectable events, +8 not written back
 0x0200     LOG_STATUS     RO     0            [4:0] entries, [8] overflow
 0x0240     LOG_i          RO     0            entry i at 0x0240 + 8i: +0 {[31] dbl, [30] lost, [29] sweep, [27:24] memory, [23:20] instance, [9:0] syndrome}, +4 address
 0x0400     W_EXP          RW     0            host upload exponent, signed [7:0]
@@ -176,7 +176,10 @@ Offset     Name           Access Reset        Fields
 ========== ============== ====== ============ =================================================
 
 Memory identifiers m are: 0 row accumulator, 1 transposer, 2 ring, 3 W bank,
-4 mu bank, 5 work RAM, 6 event FIFO, 7 band map, 8 mask.
+4 mu bank, 5 work RAM, 6 event FIFO, 7 band map, 8 mask. A swept memory
+reports a bad word once until its owner rewrites it, so ERR_m +4 and the log
+count bad words rather than reads for the ring, the banks and the tables
+(Inowroclaw-RXD Specification, section 7).
 
 4.3 Status
 ----------

@@ -471,7 +471,25 @@ AXI4 error response                              writer stops, error status, int
 ================================================ ==============================================================
 
 Every uncorrectable event is logged, counted and raises an interrupt when
-enabled.
+enabled. One event is one log entry and one count in the uncorrectable
+counter of the memory kind.
+
+A swept memory (one ring entry, the W RAM or mu RAM of one bank, or one copy
+of the band-map or mask table) reports each bad word once. When a read
+issued in cycle R finds an uncorrectable word at address A and reports it,
+the memory holds A. Reads issued after cycle R then report no uncorrectable
+word of that memory, whichever reader issues them (the owner, the walker or
+the ring diagnostic window), until the owner writes address A. Reads issued
+after that write report again, so a word that is rewritten and goes bad
+again is reported once more. Owner writes are the scatter accumulator's
+writes to a ring entry, a run's step 5 or a host upload for a bank, and host
+writes, the commit and the background copy for a table copy. The walker
+keeps its schedule, and the owner actions of the table above follow every
+uncorrectable read, reported or not (an entry dies, a bank turns invalid, a
+line is dropped and counted in LINES_TABLE). A second bad word read while
+the memory holds A is reported only by a read issued after A is rewritten.
+Single-bit corrections are always reported, and the other memories report
+every uncorrectable read.
 
 8 Host-Loaded Mode
 ==================
