@@ -518,3 +518,66 @@ async def test_double_in_pending_bank(dut):
     assert int(dut.o_active_bank.value) == active
     assert int(dut.o_active_valid.value) == 1
     await bench.check_reads()
+
+
+
+class DoubleCounter:
+    """Counts uncorrectable events on every port, one sample per cycle."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.count = 0
+        cocotb.start_soon(self.watch())
+
+    async def watch(self):
+        while True:
+            await FallingEdge(self.dut.i_clk)
+            for port in range(4):
+                if evt_fields(int(self.dut.o_evt[port].value))["dbl"]:
+                    self.count += 1
+
+
+@cocotb.test()
+async def test_double_counted_once(dut):
+    """A bad word is reported once over owner reads and sweeps, and again after a rewrite."""
+    bench, rng = await setup(dut, 21)
+    await bench.set_host_mode(True)
+    w_entries, mu = bench.random_coefficients(rng)
+    await bench.upload(1, w_entries, mu)
+    await bench.upload_done()
+    await bench.line_start(block_first=True)
+    active = int(dut.o_active_bank.value)
+    period = bench.words + bench.det_bands
+    counter = DoubleCounter(dut)
+
+    # Owner reads and four sweeps after the first report
+    bench.flip(active, "w", 3, [4, 11])
+    await bench.read_all("w")
+    await bench.idle(4 * period)
+    await bench.read_all("w")
+    await bench.idle(4 * period)
+    bench.model.uncorrectable(active)
+    bench.check_status()
+    assert counter.count == 1, f"{counter.count} reports of one bad word"
+
+    # The bad bank is rewritten by the second of two uploads and swapped in
+    bad_bank = active
+    for upload in (2, 3):
+        w_entries, mu = bench.random_coefficients(rng)
+        await bench.upload(upload, w_entries, mu)
+        await bench.upload_done()
+        await bench.line_start(block_first=True)
+        bench.check_status()
+    active = int(dut.o_active_bank.value)
+    assert active == bad_bank and int(dut.o_active_valid.value) == 1
+
+    # Bad again: one more report
+    await bench.idle(2 * period)
+    assert counter.count == 1
+    bench.flip(active, "w", 3, [5, 12])
+    await bench.idle(4 * period)
+    await bench.read_all("w")
+    await bench.idle(4 * period)
+    bench.model.uncorrectable(active)
+    bench.check_status()
+    assert counter.count == 2, f"{counter.count - 1} reports after the rewrite"

@@ -466,3 +466,60 @@ async def test_upsets(dut):
     await env.load_mask(env.mask_bits)
     await env.good_line("after_mask_commit", restart=0)
     await env.finish()
+
+
+EVT_W = 38
+MEM_MASK = 8
+
+
+class TableReports:
+    """Counts uncorrectable events of the mask table, one sample per cycle."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.count = 0
+        self.ports = len(dut.o_evt.value) // EVT_W
+        cocotb.start_soon(self.watch())
+
+    async def watch(self):
+        while True:
+            await FallingEdge(self.dut.i_clk)
+            word = int(self.dut.o_evt.value)
+            for port in range(self.ports):
+                evt = word >> (EVT_W * port)
+                valid, dbl, mem = evt >> 37 & 1, evt >> 36 & 1, evt >> 30 & 0xF
+                if valid and dbl and mem == MEM_MASK:
+                    self.count += 1
+
+
+@cocotb.test()
+async def test_table_word_counted_once(dut):
+    """A bad mask word is reported once over sweeps and lines, and again after a commit."""
+    env = Env(dut, seed=17)
+    await env.start()
+    await env.wait_ready()
+    await env.idle(env.det_bands + 8)
+    reports = TableReports(dut)
+    sweeps = 8 * (env.pixels // 32 + env.det_bands + 2)
+
+    # Walker sweeps and two dropped lines after the first report
+    flip_two_bits(dut.u_mask.g_copy[0], 0)
+    await env.idle(sweeps)
+    for _ in range(2):
+        await env.send(env.random_beats(env.per_band * env.in_bands))
+        await env.idle(INGEST_LAT)
+    await env.idle(sweeps)
+    assert env.drops["table"] == 2, env.drops
+    assert int(dut.o_table_err.value), "table error not raised"
+    assert reports.count == 1, f"{reports.count} reports of one bad word"
+
+    # A commit and its background copy rewrite the word, a new upset counts again
+    await env.load_mask(env.mask_bits)
+    await env.good_line("after_commit", restart=0)
+    await env.wait_not_busy("mask")
+    await env.idle(sweeps)
+    assert reports.count == 1
+    flip_two_bits(dut.u_mask.g_copy[0], 0)
+    await env.idle(sweeps)
+    assert reports.count == 2, f"{reports.count - 1} reports after the rewrite"
+    await env.finish()
