@@ -435,3 +435,51 @@ async def test_single_flip_in_pair(dut):
     assert sum(bench.evt_single[e] for e in pair) >= 1
     rows, complete = await bench.check_table()
     await bench.check_entry(complete[0], 0)
+
+
+@cocotb.test()
+async def test_bad_word_counted_once(dut):
+    """An uncorrectable ring word is reported once by every reader, and again after reuse."""
+    bench = Bench(dut)
+    await bench.start()
+    b = bench.build
+    for _ in range(b.window):
+        await bench.run_block()
+    rows, complete = await bench.check_table()
+    victim_block = 0
+    victim = complete[victim_block]
+    word = bench.rng.randrange(b.ring_words)
+
+    def upset(bits):
+        mem = dut.u_ring.g_entry[victim].u_entry_ram.u_ram.mem[word]
+        mem.value = int(mem.value) ^ (1 << bits[0]) ^ (1 << bits[1])
+
+    # Walker sweeps, two window runs and two diagnostic reads
+    upset(bench.rng.sample(range(192), 2))
+    await ClockCycles(dut.i_clk, 4 * (2 * b.ring_words + b.bands))
+    dut.i_block_num.value = bench.epoch_line // b.block_lines
+    for _ in range(2):
+        result = []
+        await bench.window_run(result)
+    for _ in range(2):
+        err, _ = await bench.diag_read(victim, word)
+        assert err == 1, "diagnostic read of the bad word without an error"
+    bench.dead_blocks.add(victim_block)
+    rows = await bench.table()
+    assert rows[victim]["state"] == STATE_DEAD
+    assert bench.evt_dbl[victim] == 1, f"{bench.evt_dbl[victim]} reports of one bad word"
+
+    # The entry is freed, taken by a new block and rewritten by the scatter
+    for _ in range(4 * b.entries):
+        await bench.run_block()
+        rows = await bench.table()
+        if rows[victim]["state"] == STATE_COMPLETE:
+            break
+    else:
+        raise AssertionError(f"entry {victim} never complete again")
+    assert bench.evt_dbl[victim] == 1
+    upset(bench.rng.sample(range(192), 2))
+    await ClockCycles(dut.i_clk, 4 * (2 * b.ring_words + b.bands))
+    rows = await bench.table()
+    assert rows[victim]["state"] == STATE_DEAD
+    assert bench.evt_dbl[victim] == 2, f"{bench.evt_dbl[victim] - 1} reports after reuse"
