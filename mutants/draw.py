@@ -4,9 +4,12 @@
 # ============================================================================
 """Draw mutant sites in the RTL of one unit and append them to the table.
 
-Lines are drawn with shuf from a fixed random source, half from control
-logic and half from data logic, and each line gets the first operator of the
-fixed list below that applies to it. Existing rows are never changed.
+A unit is a folder rtl/<unit>/ or, with --files, the files that a glob under
+the repository matches (one file of a folder, for example). Lines are drawn
+with shuf from a fixed random source, half from control logic and half from
+data logic, and each line gets the first operator of the fixed list below
+that applies to it. Existing rows are never changed, and a unit name that
+has been drawn once is never drawn again.
 """
 
 import argparse
@@ -68,10 +71,10 @@ def operator_for(text):
     return None, None
 
 
-def candidates(unit_dir):
+def candidates(paths):
     rows = []
     in_assert = False
-    for path in sorted(unit_dir.glob("*.sv")):
+    for path in paths:
         lines = path.read_text().splitlines()
         for number, text in enumerate(lines, start=1):
             if "ifndef SYNTHESIS" in text:
@@ -112,6 +115,8 @@ def main():
     parser.add_argument("unit")
     parser.add_argument("count", type=int)
     parser.add_argument("test")
+    parser.add_argument("--files", default="",
+                        help="glob under the repository, default rtl/<unit>/*.sv")
     parser.add_argument("--seed", type=int, default=7)
     args = parser.parse_args()
 
@@ -119,22 +124,34 @@ def main():
     if TABLE.exists():
         with TABLE.open() as handle:
             rows = list(csv.DictReader(handle, delimiter="\t"))
-    if any(row["unit"] == args.unit for row in rows):
+    removed_rows = []
+    removed = ROOT / "mutants" / "removed.tsv"
+    if removed.exists():
+        with removed.open() as handle:
+            removed_rows = list(csv.DictReader(handle, delimiter="\t"))
+    if any(row["unit"] == args.unit for row in rows + removed_rows):
         sys.exit(f"draw: {args.unit} already drawn")
 
-    sites = candidates(ROOT / "rtl" / args.unit)
+    pattern = args.files or f"rtl/{args.unit}/*.sv"
+    paths = sorted(p for p in ROOT.glob(pattern) if p.suffix == ".sv")
+    if not paths:
+        sys.exit(f"draw: no RTL file matches {pattern}")
+    sites = candidates(paths)
     control = [s for s in sites if s[2] == "control"]
     data = [s for s in sites if s[2] == "data"]
     n_control = (args.count + 1) // 2
     picked = shuf(control, n_control, args.seed)
     picked += shuf(data, args.count - len(picked), args.seed + 1)
 
+    # a unit short of data lines takes the rest from its control lines
+    if len(picked) < args.count:
+        rest = [s for s in control if s not in picked]
+        picked += shuf(rest, args.count - len(picked), args.seed + 2)
+    if len(picked) < args.count:
+        sys.exit(f"draw: {pattern} holds only {len(picked)} sites")
+
     # numbers of rows that left the table are never reused
-    used = [int(row["id"][1:]) for row in rows]
-    removed = ROOT / "mutants" / "removed.tsv"
-    if removed.exists():
-        with removed.open() as handle:
-            used += [int(row["id"][1:]) for row in csv.DictReader(handle, delimiter="\t")]
+    used = [int(row["id"][1:]) for row in rows + removed_rows]
     next_id = max(used, default=0) + 1
     for path, number, kind, old, new in picked:
         rows.append({"id": f"M{next_id:02d}", "unit": args.unit, "file": path,
