@@ -136,7 +136,9 @@ def main():
     paths = sorted(p for p in ROOT.glob(pattern) if p.suffix == ".sv")
     if not paths:
         sys.exit(f"draw: no RTL file matches {pattern}")
-    sites = candidates(paths)
+    # a line is drawn once: sites already in either table are left out
+    drawn = {(row["file"], row["old"]) for row in rows + removed_rows}
+    sites = [s for s in candidates(paths) if (s[0], s[3].strip()) not in drawn]
     control = [s for s in sites if s[2] == "control"]
     data = [s for s in sites if s[2] == "data"]
     n_control = (args.count + 1) // 2
