@@ -23,6 +23,21 @@ BUILDS        := default small odd min max
 
 include $(ROOT)/syn/synth.mk
 
+# ============================================================================
+# Layout
+# ============================================================================
+# Reduced top level and the factorization engine alone, settings in pnr/.
+# The top level build had the fewest cells of the small builds synthesized.
+PNR_LAYOUTS       := top factor
+PNR_TOP_top       := $(TOP)
+PNR_PARAMS_top    := PIXELS=32 IN_BANDS=12 DET_BANDS=12 LANES=1 BLOCK_LINES=2 WINDOW_BLOCKS=2
+PNR_UNITS_top     := $(SYN_UNITS)
+PNR_TOP_factor    := ino_factor_engine
+PNR_PARAMS_factor := DET_BANDS=64 WINDOW_BLOCKS=8
+PNR_UNITS_factor  :=
+
+include $(ROOT)/tools/pnr.mk
+
 gflags = $(foreach p,$(BUILD_$(1)),-G $(p))
 vflags = $(foreach p,$(BUILD_$(1)),-G$(p))
 
