@@ -4,6 +4,7 @@
 # ============================================================================
 
 import argparse
+import math
 import pathlib
 import sys
 
@@ -31,7 +32,11 @@ def read_figures(path):
         name = words[0]
         try:
             if name in SLACKS and len(words) == 3 and words[1] in CORNERS:
-                figures[(name, words[1])] = float(words[2])
+                # An unconstrained design reports an infinite slack
+                slack = float(words[2])
+                if not math.isfinite(slack) or abs(slack) >= 1e29:
+                    raise ValueError
+                figures[(name, words[1])] = slack
             elif name in AREAS and len(words) == 2:
                 figures[name] = float(words[1])
             elif name in COUNTS and len(words) == 2:
