@@ -497,7 +497,7 @@ module ino_factor_chol
       mul_a_nxt        = nm_r;
       mul_b_nxt        = FMUL_W'(r_r);
       mul_tag_nxt.op   = OP_SCALE;
-      mul_tag_nxt.over = !((&nm_head_r) || !(|nm_head_r));
+      mul_tag_nxt.over = !fits_signed(FIT_MAX_W'(nm_head_r), NM_FULL_W - FMUL_W + 1, 1);
     end
   end
 
@@ -749,7 +749,7 @@ module ino_factor_chol
   // 2^35 or more gives an Lq of 2^31 or more with R >= 2^30.
   assign lq_value = WORK_W'(i_mul_p >>> PROD_SHIFT);
   assign lq_over  = product_tag.over
-      || !((&i_mul_p[FPROD_W-1:PROD_SHIFT+WORK_W-1]) || !(|i_mul_p[FPROD_W-1:PROD_SHIFT+WORK_W-1]));
+      || !fits_signed(FIT_MAX_W'(i_mul_p), FPROD_W, PROD_SHIFT + WORK_W);
   assign lq_store = (product_tag.op == OP_SCALE) && !lq_over;
 
   always_ff @(posedge i_clk) begin
@@ -800,6 +800,10 @@ module ino_factor_chol
   // ==========================================================================
   // Assertions
   // ==========================================================================
+  if (NM_FULL_W > FIT_MAX_W || FPROD_W > FIT_MAX_W) begin : g_fit_wide
+    $error("ino_factor_chol: Nm or the product wider than fits_signed takes");
+  end
+
 `ifndef SYNTHESIS
   logic               run_r;
   logic [       31:0] run_cycle_r;

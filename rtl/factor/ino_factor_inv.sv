@@ -690,7 +690,7 @@ module ino_factor_inv
     fine_shift   = ctx_shift_r[mtok_r[ST_FINE].row_odd][2:0];
     qv_ext       = {qv_r, PAD_W'(0)};
     fine         = coarse_r >>> fine_shift;
-    fine_over    = !(&fine[QEXT_W-1:FMUL_W-1]) && (|fine[QEXT_W-1:FMUL_W-1]);
+    fine_over    = !fits_signed(FIT_MAX_W'(fine), QEXT_W, FMUL_W);
   end
 
   always_ff @(posedge i_clk) begin
@@ -742,8 +742,7 @@ module ino_factor_inv
   always_comb begin
     wq = product_r[PROD_SHIFT+:WORK_W];
     range_bad = mtok_r[ST_HOLD].over
-                || (!(&product_r[FPROD_W-1:PROD_SHIFT+WORK_W-1])
-                    && (|product_r[FPROD_W-1:PROD_SHIFT+WORK_W-1]));
+                || !fits_signed(FIT_MAX_W'(product_r), FPROD_W, PROD_SHIFT + WORK_W);
     hold_set = '0;
     if (mtok_r[ST_HOLD].scale) begin
       hold_set[mtok_r[ST_HOLD].entry] = 1'b1;
@@ -820,6 +819,10 @@ module ino_factor_inv
   // Qm of a group's last read is in the bank when the next hole pair reads it
   if (ST_FINE - 1 > GROUP_MIN + 1 || ST_HOLD + 1 > GROUP_MIN) begin : g_holes_close
     $error("ino_factor_inv: hole pairs closer than the pipeline");
+  end
+
+  if (QEXT_W > FIT_MAX_W || FPROD_W > FIT_MAX_W) begin : g_fit_wide
+    $error("ino_factor_inv: Qm or the product wider than fits_signed takes");
   end
 
   if (FACC_W % SEG_W != 0) begin : g_segments_bad

@@ -386,7 +386,7 @@ module ino_factor_out
   // |Wq| <= M, so every mantissa fits in 24 bits
   a_mantissa_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    mtok_r[ST_FINE].valid |-> (&fine[KEEP_W-1:WM_W-1]) || !(|fine[KEEP_W-1:WM_W-1]));
+    mtok_r[ST_FINE].valid |-> fits_signed(FIT_MAX_W'(fine), KEEP_W, WM_W));
 
   a_shift_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -49,6 +49,32 @@ package ino_factor_pkg;
   endfunction
 
   // ==========================================================================
+  // Signed range
+  // ==========================================================================
+  // Widest value that fits_signed can take, above every product and shifted
+  // sum of the engine
+  localparam int FIT_MAX_W   = 128;
+
+  // A value of value_w bits, signed, fits a signed field of field_w bits when
+  // every bit from the field's sign bit up equals the value's sign. The
+  // widths are constants at every call, so the loop reduces to one AND and
+  // one NOR over the bits above the field.
+  function automatic logic fits_signed(input logic [FIT_MAX_W-1:0] value, input int value_w,
+                                       input int field_w);
+    logic ones;
+    logic zeros;
+    ones  = 1'b1;
+    zeros = 1'b1;
+    for (int b = 0; b < FIT_MAX_W; b++) begin
+      if (b >= field_w - 1 && b < value_w) begin
+        ones  &= value[b];
+        zeros &= ~value[b];
+      end
+    end
+    return ones | zeros;
+  endfunction
+
+  // ==========================================================================
   // Step lengths, from i_start to o_done
   // ==========================================================================
   function automatic int fact_pass_cycles(input int det_bands);
