@@ -32,8 +32,9 @@ module ino_factor_chol
     output logic        [ WORK_W-1:0] o_cache_wdata,
     output logic        [        5:0] o_cache_ridx,
     input  logic        [ WORK_W-1:0] i_cache_rdata,
-    // Pivot failure and column exponents
+    // Pivot or range failure and column exponents
     output logic                      o_fail,
+    output logic                      o_range,
     output logic                      o_g_we,
     output logic        [        5:0] o_g_idx,
     output logic signed [    G_W-1:0] o_g_data
@@ -768,6 +769,7 @@ module ino_factor_chol
   logic signed [G_W-1:0] g_data_r;
   logic                  done_r;
   logic                  fail_r;
+  logic                  range_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || flush) begin
@@ -785,9 +787,11 @@ module ino_factor_chol
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fail_r <= 1'b0;
+      fail_r  <= 1'b0;
+      range_r <= 1'b0;
     end else begin
-      fail_r <= (pivot_fail || range_fail_r) && !i_abort;
+      fail_r  <= (pivot_fail || range_fail_r) && !i_abort;
+      range_r <= range_fail_r && !i_abort;
     end
   end
 
@@ -796,6 +800,7 @@ module ino_factor_chol
   assign o_g_data = g_data_r;
   assign o_done   = done_r;
   assign o_fail   = fail_r;
+  assign o_range  = range_r;
 
   // ==========================================================================
   // Assertions
@@ -887,6 +892,10 @@ module ino_factor_chol
   a_column_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     write_r_go |-> !scale_pending && !held_valid_r);
+
+  // Column j's Lq are all checked before the pivot of column j + 1 is read
+  a_one_failure :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pivot_fail && range_fail_r));
 
   a_one_cache_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pivot_store && lq_store));

@@ -46,13 +46,11 @@ module ino_factor_engine
     output logic                         o_fact_fail,
 
     // Outcomes and status
-    output logic      o_restart_req,
-    output logic      o_running,
-    output logic      o_low_count,
-    output logic      o_pivot_fail,
-    output logic      o_abort,
-    output logic      o_run_done,
-    output edac_evt_t o_evt
+    output logic                        o_restart_req,
+    output logic                        o_running,
+    output fact_outcome_e               o_outcome,
+    output logic          [CAUSE_W-1:0] o_fact_cause,
+    output edac_evt_t                   o_evt
 );
 
   // ==========================================================================
@@ -98,14 +96,16 @@ module ino_factor_engine
   } step_e;
 
   typedef struct packed {
-    step_e            step;
-    logic             second_pass;  // steps 1 and 2 were restarted
-    logic [UNITS-1:0] start;        // unit start pulses
-    logic             done;         // bank written
-    logic             low_count;    // low window count
-    logic             pivot_fail;   // pivot or range failure
-    logic             aborted;      // uncorrectable word
-    logic             stopped;      // HOST_MODE or an upload in step 5
+    step_e              step;
+    logic               second_pass;  // steps 1 and 2 were restarted
+    logic [UNITS-1:0]   start;        // unit start pulses
+    logic               done;         // bank written
+    logic               low_count;    // low window count
+    logic               pivot_fail;   // pivot or range failure
+    logic               aborted;      // uncorrectable word
+    logic               stopped;      // HOST_MODE or an upload in step 5
+    fact_outcome_e      outcome;      // in the first idle cycle
+    logic [CAUSE_W-1:0] cause;        // of a discard
   } run_t;
 
   // ==========================================================================
@@ -159,6 +159,7 @@ module ino_factor_engine
   logic signed [           FEXP_W-1:0]               form_e;
   logic        [MAX_WINDOW_BLOCKS-1:0]               form_mask;
   logic                                              chol_fail;
+  logic                                              chol_range;
   logic                                              chol_g_we;
   logic        [                  5:0]               chol_g_idx;
   logic signed [              G_W-1:0]               chol_g_data;
@@ -231,6 +232,7 @@ module ino_factor_engine
   logic                ram_error;
   logic                unit_abort;
   logic                discard;
+  logic [ CAUSE_W-1:0] discard_cause;
   logic                out_abort;
 
   // The count saturates at WINDOW_BLOCKS, so the block number can wrap
@@ -249,7 +251,11 @@ module ino_factor_engine
     abandon    = restart_line & running;
     ram_error  = running & ram_rvalid & ram_rerr[0] & ~run_r.stopped;
     unit_abort = abandon | ram_error;
-    discard    = i_host_mode | i_upload_open | i_bank_pending;
+    discard_cause                = '0;
+    discard_cause[CAUSE_HOST]    = i_host_mode;
+    discard_cause[CAUSE_UPLOAD]  = i_upload_open;
+    discard_cause[CAUSE_PENDING] = i_bank_pending;
+    discard    = |discard_cause;
     out_abort  = unit_abort | run_r.stopped;
   end
 
@@ -276,6 +282,8 @@ module ino_factor_engine
     run_nxt.pivot_fail = 1'b0;
     run_nxt.aborted    = 1'b0;
     run_nxt.stopped    = 1'b0;
+    run_nxt.outcome    = OUTCOME_NONE;
+    run_nxt.cause      = '0;
 
     unique case (run_r.step)
       STEP_IDLE: begin
@@ -295,6 +303,7 @@ module ino_factor_engine
         if (form_low) begin
           run_nxt.step = STEP_IDLE;
           run_nxt.low_count = 1'b1;
+          run_nxt.outcome = OUTCOME_LOW;
         end else if (form_done && !form_pass_bad) begin
           run_nxt.step             = STEP_CHOL;
           run_nxt.start[UNIT_CHOL] = 1'b1;
@@ -304,6 +313,7 @@ module ino_factor_engine
         end else if (form_done) begin
           run_nxt.step = STEP_IDLE;
           run_nxt.aborted = 1'b1;
+          run_nxt.outcome = OUTCOME_ABORT;
         end
       end
 
@@ -311,20 +321,24 @@ module ino_factor_engine
         if (chol_fail) begin
           run_nxt.step = STEP_IDLE;
           run_nxt.pivot_fail = 1'b1;
+          run_nxt.outcome = chol_range ? OUTCOME_RANGE : OUTCOME_PIVOT;
         end else if (chol_done) begin
           run_nxt.step            = STEP_INV;
           run_nxt.start[UNIT_INV] = 1'b1;
         end
       end
 
-      // The output step is skipped without a trace when its bank is not
-      // free to take the result
+      // The output step is skipped when its bank is not free to take the
+      // result
       STEP_INV: begin
         if (inv_fail) begin
           run_nxt.step = STEP_IDLE;
           run_nxt.pivot_fail = 1'b1;
+          run_nxt.outcome = OUTCOME_RANGE;
         end else if (inv_done && discard) begin
           run_nxt.step = STEP_IDLE;
+          run_nxt.outcome = OUTCOME_DISCARD;
+          run_nxt.cause = discard_cause;
         end else if (inv_done) begin
           run_nxt.step            = STEP_OUT;
           run_nxt.start[UNIT_OUT] = 1'b1;
@@ -337,13 +351,18 @@ module ino_factor_engine
       STEP_OUT: begin
         if (run_r.stopped) begin
           run_nxt.step = STEP_IDLE;
+          run_nxt.outcome = OUTCOME_STOP;
         end else begin
           if (out_done) begin
             run_nxt.step = STEP_IDLE;
             run_nxt.done = 1'b1;
+            run_nxt.outcome = OUTCOME_GOOD;
           end
           if (i_host_mode || i_upload_open) begin
             run_nxt.stopped = 1'b1;
+            if (out_done) begin
+              run_nxt.outcome = OUTCOME_STOP;
+            end
           end
         end
       end
@@ -357,9 +376,11 @@ module ino_factor_engine
     if (ram_error) begin
       run_nxt         = '0;
       run_nxt.aborted = 1'b1;
+      run_nxt.outcome = OUTCOME_ABORT;
     end
     if (abandon) begin
-      run_nxt = '0;
+      run_nxt         = '0;
+      run_nxt.outcome = OUTCOME_ABANDON;
     end
   end
 
@@ -367,12 +388,12 @@ module ino_factor_engine
   assign o_fact_done   = run_r.done & ~run_r.stopped;
   assign o_fact_fail   = run_r.pivot_fail | run_r.aborted;
   assign o_restart_req = run_r.low_count;
-  assign o_low_count   = run_r.low_count;
-  assign o_pivot_fail  = run_r.pivot_fail;
-  assign o_abort       = run_r.aborted;
 
-  // The bank takes no result while HOST_MODE is set, so neither is it counted
-  assign o_run_done    = run_r.done & ~run_r.stopped & ~i_host_mode;
+  // The bank ignores a run end while HOST_MODE is set, so the run counts as
+  // stopped in step 5
+  assign o_outcome = ((run_r.outcome == OUTCOME_GOOD) && i_host_mode) ? OUTCOME_STOP
+                                                                      : run_r.outcome;
+  assign o_fact_cause = run_r.cause;
 
   // ==========================================================================
   // Run values
@@ -572,6 +593,7 @@ module ino_factor_engine
       .o_cache_ridx (unit_cache_ridx[UNIT_CHOL]),
       .i_cache_rdata(cache_rdata_r),
       .o_fail       (chol_fail),
+      .o_range      (chol_range),
       .o_g_we       (chol_g_we),
       .o_g_idx      (chol_g_idx),
       .o_g_data     (chol_g_data)
@@ -712,12 +734,29 @@ module ino_factor_engine
   a_one_outcome :
   assert property ($onehot0({run_r.done, run_r.low_count, run_r.pivot_fail, run_r.aborted}));
 
+  // Every run ends with exactly one outcome, in its first idle cycle
+  a_outcome_at_end :
+  assert property (running ##1 !running |-> run_r.outcome != OUTCOME_NONE);
+
+  a_outcome_idle :
+  assert property (run_r.outcome != OUTCOME_NONE |-> !running && $past(running));
+
+  a_outcome_flags :
+  assert property (run_r.low_count == (run_r.outcome == OUTCOME_LOW)
+                   && run_r.aborted == (run_r.outcome == OUTCOME_ABORT)
+                   && run_r.pivot_fail == (run_r.outcome inside {OUTCOME_PIVOT, OUTCOME_RANGE})
+                   && (run_r.done && !run_r.stopped) == (run_r.outcome == OUTCOME_GOOD));
+
+  a_cause_with_discard :
+  assert property ((run_r.outcome == OUTCOME_DISCARD) == (run_r.cause != '0));
+
   a_done_after_output :
   assert property (o_fact_done |-> $past(out_done));
 
   a_no_write_after_stop :
-  assert property (run_r.stopped |-> !o_fact_wr && !o_fact_mu_wr && !o_fact_done && !o_run_done
-                   ##1 !o_fact_wr && !o_fact_mu_wr && !o_fact_done && !o_run_done && !o_fact_fail);
+  assert property (run_r.stopped |-> !o_fact_wr && !o_fact_mu_wr && !o_fact_done
+                   && o_outcome != OUTCOME_GOOD ##1 !o_fact_wr && !o_fact_mu_wr && !o_fact_done
+                   && o_outcome != OUTCOME_GOOD && !o_fact_fail);
 
   a_one_ram_owner :
   assert property ($onehot0(unit_ram_req));

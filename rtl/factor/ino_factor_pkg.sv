@@ -27,6 +27,27 @@ package ino_factor_pkg;
   localparam int F_BIAS      = 21;  // F = gmin + 21
 
   // ==========================================================================
+  // Run outcomes
+  // ==========================================================================
+  typedef enum logic [3:0] {
+    OUTCOME_NONE    = 4'd0,
+    OUTCOME_GOOD    = 4'd1,  // inactive bank written
+    OUTCOME_LOW     = 4'd2,  // low window count
+    OUTCOME_PIVOT   = 4'd3,
+    OUTCOME_RANGE   = 4'd4,  // Lq or Wq out of range
+    OUTCOME_ABORT   = 4'd5,  // uncorrectable ring or work RAM word
+    OUTCOME_DISCARD = 4'd6,  // bank not free at the end of step 4
+    OUTCOME_STOP    = 4'd7,  // HOST_MODE or an upload in step 5
+    OUTCOME_ABANDON = 4'd8   // statistics restart
+  } fact_outcome_e;
+
+  // Discard causes, one bit each
+  localparam int CAUSE_W       = 3;
+  localparam int CAUSE_HOST    = 0;
+  localparam int CAUSE_UPLOAD  = 1;
+  localparam int CAUSE_PENDING = 2;
+
+  // ==========================================================================
   // Latencies (cycles)
   // ==========================================================================
   // Product of the operands presented in cycle c appears in cycle c + FMUL_LAT

@@ -11,7 +11,9 @@ module ino_regs
     parameter  int LANES         = 4,
     parameter  int BLOCK_LINES   = 8,
     parameter  int WINDOW_BLOCKS = 8,
-    localparam int STRB_W        = AXIL_DATA_W / 8
+    localparam int STRB_W        = AXIL_DATA_W / 8,
+    localparam int OUTCOME_W     = 4,
+    localparam int CAUSE_W       = 3
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -98,11 +100,7 @@ module ino_regs
     input logic i_rec_drop_full,
     input logic i_rec_drop_uncorr,
     input logic i_rec_written,
-    input logic i_pivot_fail,
     input logic i_fact_start,
-    input logic i_low_count,
-    input logic i_fact_abort,
-    input logic i_fact_run_done,
     input logic i_line_done,
     input logic i_log_uncorr,
 
@@ -110,6 +108,10 @@ module ino_regs
     input logic [31:0] i_line_period,
     input logic [31:0] i_busy_cycles,
     input logic [31:0] i_ring_head,
+
+    // Factorization run outcome, one cycle
+    input logic [OUTCOME_W-1:0] i_fact_outcome,
+    input logic [  CAUSE_W-1:0] i_fact_cause,
 
     output logic o_irq
 );
@@ -142,9 +144,8 @@ module ino_regs
   localparam logic [AXIL_ADDR_W-1:0] REG_COUNTERS = 16'h0070;
   localparam logic [AXIL_ADDR_W-1:0] REG_BUSY_CYCLES = 16'h0094;
   localparam logic [AXIL_ADDR_W-1:0] REG_LINE_PERIOD = 16'h0098;
-  localparam logic [AXIL_ADDR_W-1:0] REG_FACT_ABORTS = 16'h009C;
-  localparam logic [AXIL_ADDR_W-1:0] REG_LOW_COUNTS = 16'h00A0;
-  localparam logic [AXIL_ADDR_W-1:0] REG_FACT_RUNS = 16'h00A4;
+  localparam logic [AXIL_ADDR_W-1:0] REG_FACT_COUNTERS = 16'h009C;
+  localparam logic [AXIL_ADDR_W-1:0] REG_FACT_STATUS = 16'h00BC;
   localparam logic [AXIL_ADDR_W-1:0] REG_W_EXP = 16'h0400;
 
   // Window bases and ends (exclusive)
@@ -169,7 +170,9 @@ module ino_regs
   localparam int WIN_DIAG = 3;
   localparam int WIN_LOG = 4;
   localparam int TIMEOUT = 64;
-  localparam int COUNTERS = 12;
+  localparam int COUNTERS = 9;
+  localparam int FACT_COUNTERS = 8;
+  localparam int FACT_INDEX_W = $clog2(FACT_COUNTERS);
   localparam int IRQ_W = 9;
   localparam int CMD_W = 6;
   localparam int STATUS_W = 15;
@@ -202,9 +205,27 @@ module ino_regs
   localparam int CNT_REC_DROP_UNC = 6;
   localparam int CNT_RECORDS = 7;
   localparam int CNT_PIVOT_FAILS = 8;
-  localparam int CNT_FACT_ABORTS = 9;
-  localparam int CNT_LOW_COUNTS = 10;
-  localparam int CNT_FACT_RUNS = 11;
+
+  // Factorization counter slots, from REG_FACT_COUNTERS
+  localparam int FCNT_ABORTS = 0;
+  localparam int FCNT_LOW_COUNTS = 1;
+  localparam int FCNT_RUNS = 2;
+  localparam int FCNT_RANGE_FAILS = 3;
+  localparam int FCNT_DISCARDS = 4;
+  localparam int FCNT_STOPS = 5;
+  localparam int FCNT_ABANDONS = 6;
+  localparam int FCNT_STARTS = 7;
+
+  // Run outcome codes, as FACT_STATUS.OUTCOME
+  localparam logic [OUTCOME_W-1:0] OUTCOME_NONE = 4'd0;
+  localparam logic [OUTCOME_W-1:0] OUTCOME_GOOD = 4'd1;
+  localparam logic [OUTCOME_W-1:0] OUTCOME_LOW = 4'd2;
+  localparam logic [OUTCOME_W-1:0] OUTCOME_PIVOT = 4'd3;
+  localparam logic [OUTCOME_W-1:0] OUTCOME_RANGE = 4'd4;
+  localparam logic [OUTCOME_W-1:0] OUTCOME_ABORT = 4'd5;
+  localparam logic [OUTCOME_W-1:0] OUTCOME_DISCARD = 4'd6;
+  localparam logic [OUTCOME_W-1:0] OUTCOME_STOP = 4'd7;
+  localparam logic [OUTCOME_W-1:0] OUTCOME_ABANDON = 4'd8;
 
   // Interrupt bits
   localparam int IRQ_LINE_DONE = 0;
@@ -320,10 +341,16 @@ module ino_regs
   logic                                table_err_r;
   logic                                refused_r;
   logic                                low_count_r;
+  logic                                pivot_event;
+  logic      [          OUTCOME_W-1:0] outcome_r;
+  logic      [            CAUSE_W-1:0] cause_r;
 
   logic      [                   31:0] count_r        [COUNTERS];
   logic      [           COUNTERS-1:0] count_inc;
   logic      [                    3:0] counter_index;
+  logic      [                   31:0] fact_count_r   [FACT_COUNTERS];
+  logic      [      FACT_COUNTERS-1:0] fact_count_inc;
+  logic      [       FACT_INDEX_W-1:0] fact_index;
   logic      [           STATUS_W-1:0] status;
 
   // ==========================================================================
@@ -674,11 +701,11 @@ module ino_regs
     irq_set[IRQ_LINE_DROP]  = i_drop_short | i_drop_long | i_drop_overrun | i_drop_table;
     irq_set[IRQ_UNCORR]     = i_log_uncorr;
     irq_set[IRQ_WRITER_ERR] = i_writer_err & ~writer_err_r;
-    irq_set[IRQ_PIVOT]      = i_pivot_fail;
+    irq_set[IRQ_PIVOT]      = pivot_event;
     irq_set[IRQ_REC_DROP]   = i_rec_drop_full | i_rec_drop_uncorr;
     irq_set[IRQ_REFUSED]    = i_bandmap_refused & ~refused_r;
     irq_set[IRQ_TABLE_ERR]  = i_table_err & ~table_err_r;
-    irq_set[IRQ_LOW_COUNT]  = i_low_count;
+    irq_set[IRQ_LOW_COUNT]  = i_fact_outcome == OUTCOME_LOW;
   end
 
   // A hardware set wins over a host clear in the same cycle
@@ -706,14 +733,27 @@ module ino_regs
   // ==========================================================================
   // Factorization outcome
   // ==========================================================================
+  assign pivot_event = (i_fact_outcome == OUTCOME_PIVOT) || (i_fact_outcome == OUTCOME_RANGE);
+
   // Set by a run that ends on a low count, cleared when the next run starts
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       low_count_r <= 1'b0;
-    end else if (i_low_count) begin
+    end else if (i_fact_outcome == OUTCOME_LOW) begin
       low_count_r <= 1'b1;
     end else if (i_fact_start) begin
       low_count_r <= 1'b0;
+    end
+  end
+
+  // Last outcome, and the causes when it was a discard
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      outcome_r <= OUTCOME_NONE;
+      cause_r   <= '0;
+    end else if (i_fact_outcome != OUTCOME_NONE) begin
+      outcome_r <= i_fact_outcome;
+      cause_r   <= (i_fact_outcome == OUTCOME_DISCARD) ? i_fact_cause : '0;
     end
   end
 
@@ -730,10 +770,33 @@ module ino_regs
     count_inc[CNT_REC_DROP_FULL]  = i_rec_drop_full;
     count_inc[CNT_REC_DROP_UNC]   = i_rec_drop_uncorr;
     count_inc[CNT_RECORDS]        = i_rec_written;
-    count_inc[CNT_PIVOT_FAILS]    = i_pivot_fail;
-    count_inc[CNT_FACT_ABORTS]    = i_fact_abort;
-    count_inc[CNT_LOW_COUNTS]     = i_low_count;
-    count_inc[CNT_FACT_RUNS]      = i_fact_run_done;
+    count_inc[CNT_PIVOT_FAILS]    = pivot_event;
+  end
+
+  always_comb begin
+    fact_count_inc                   = '0;
+    fact_count_inc[FCNT_ABORTS]      = i_fact_outcome == OUTCOME_ABORT;
+    fact_count_inc[FCNT_LOW_COUNTS]  = i_fact_outcome == OUTCOME_LOW;
+    fact_count_inc[FCNT_RUNS]        = i_fact_outcome == OUTCOME_GOOD;
+    fact_count_inc[FCNT_RANGE_FAILS] = i_fact_outcome == OUTCOME_RANGE;
+    fact_count_inc[FCNT_DISCARDS]    = i_fact_outcome == OUTCOME_DISCARD;
+    fact_count_inc[FCNT_STOPS]       = i_fact_outcome == OUTCOME_STOP;
+    fact_count_inc[FCNT_ABANDONS]    = i_fact_outcome == OUTCOME_ABANDON;
+    fact_count_inc[FCNT_STARTS]      = i_fact_start;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int k = 0; k < FACT_COUNTERS; k++) begin
+        fact_count_r[k] <= '0;
+      end
+    end else begin
+      for (int k = 0; k < FACT_COUNTERS; k++) begin
+        if (fact_count_inc[k]) begin
+          fact_count_r[k] <= fact_count_r[k] + 1'b1;
+        end
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -754,6 +817,7 @@ module ino_regs
   // Read channel
   // ==========================================================================
   assign counter_index = 4'((ar_addr_r - REG_COUNTERS) >> 2);
+  assign fact_index    = FACT_INDEX_W'((ar_addr_r - REG_FACT_COUNTERS) >> 2);
 
   assign status = {
     low_count_r,
@@ -778,6 +842,8 @@ module ino_regs
     local_rdata  = '0;
     if (ar_addr_r >= REG_COUNTERS && ar_addr_r < REG_BUSY_CYCLES) begin
       local_rdata = count_r[counter_index];
+    end else if (ar_addr_r >= REG_FACT_COUNTERS && ar_addr_r < REG_FACT_STATUS) begin
+      local_rdata = fact_count_r[fact_index];
     end else begin
       unique case (ar_addr_r)
         REG_ID:          local_rdata = ID_VALUE;
@@ -804,9 +870,7 @@ module ino_regs
         REG_IRQ_ENABLE:  local_rdata = 32'(irq_enable_q);
         REG_BUSY_CYCLES: local_rdata = i_busy_cycles;
         REG_LINE_PERIOD: local_rdata = i_line_period;
-        REG_FACT_ABORTS: local_rdata = count_r[CNT_FACT_ABORTS];
-        REG_LOW_COUNTS:  local_rdata = count_r[CNT_LOW_COUNTS];
-        REG_FACT_RUNS:   local_rdata = count_r[CNT_FACT_RUNS];
+        REG_FACT_STATUS: local_rdata = 32'({cause_r, outcome_r});
         default:         local_rvalid = 1'b0;
       endcase
     end

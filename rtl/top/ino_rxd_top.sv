@@ -248,10 +248,8 @@ module ino_rxd_top
   logic                   fact_fail;
   logic                   fact_restart;
   logic                   fact_running;
-  logic                   fact_low_count;
-  logic                   fact_pivot_fail;
-  logic                   fact_abort;
-  logic                   fact_run_done;
+  ino_factor_pkg::fact_outcome_e fact_outcome;
+  logic [ino_factor_pkg::CAUSE_W-1:0] fact_cause;
 
   // Error events and log
   edac_evt_t [N_EVT_ING-1:0]    evt_ingest;
@@ -582,10 +580,8 @@ module ino_rxd_top
     .o_fact_fail   (fact_fail),
     .o_restart_req (fact_restart),
     .o_running     (fact_running),
-    .o_low_count   (fact_low_count),
-    .o_pivot_fail  (fact_pivot_fail),
-    .o_abort       (fact_abort),
-    .o_run_done    (fact_run_done),
+    .o_outcome     (fact_outcome),
+    .o_fact_cause  (fact_cause),
     .o_evt         (evt_work)
   );
 
@@ -728,17 +724,15 @@ module ino_rxd_top
     .i_rec_drop_full  (rec_drop_full),
     .i_rec_drop_uncorr(rec_drop_uncorr),
     .i_rec_written    (rec_written),
-    .i_pivot_fail     (fact_pivot_fail),
     .i_fact_start     (win_start),
     .i_fact_running   (fact_running),
-    .i_low_count      (fact_low_count),
-    .i_fact_abort     (fact_abort),
-    .i_fact_run_done  (fact_run_done),
     .i_line_done      (line_done),
     .i_log_uncorr     (err_uncorr),
     .i_line_period    (line_period),
     .i_busy_cycles    (busy_cycles),
     .i_ring_head      (ring_head),
+    .i_fact_outcome   (fact_outcome),
+    .i_fact_cause     (fact_cause),
     .o_irq            (o_irq)
   );
 

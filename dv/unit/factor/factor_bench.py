@@ -231,13 +231,21 @@ class Run:
     done_window: int = 0
     seen_running: bool = False
     evts: list = field(default_factory=list)
+    causes: list = field(default_factory=list)
 
     def count(self, name):
         return len(self.pulses.get(name, []))
 
 
-PULSES = ["o_fact_done", "o_fact_fail", "o_restart_req", "o_low_count",
-          "o_pivot_fail", "o_abort", "o_run_done", "o_win_start"]
+PULSES = ["o_fact_done", "o_fact_fail", "o_restart_req", "o_win_start"]
+
+# o_outcome codes, as the register FACT_STATUS gives them, and the discard
+# cause bits of o_fact_cause
+OUTCOMES = {1: "good", 2: "low_count", 3: "pivot", 4: "range", 5: "abort",
+            6: "discard", 7: "stop", 8: "abandon"}
+CAUSE_HOST    = 1
+CAUSE_UPLOAD  = 2
+CAUSE_PENDING = 4
 
 
 # ============================================================================
@@ -395,6 +403,17 @@ class FactorBench:
                     self.stray.append((cycle, name))
                 else:
                     target.pulses.setdefault(name, []).append(cycle)
+        outcome = int(dut.o_outcome.value)
+        cause = int(dut.o_fact_cause.value)
+        if outcome:
+            name = OUTCOMES.get(outcome, f"code {outcome}")
+            if target is None:
+                self.stray.append((cycle, name))
+            else:
+                target.pulses.setdefault(name, []).append(cycle)
+                target.causes.append(cause)
+        elif cause:
+            self.stray.append((cycle, f"cause {cause} without an outcome"))
         if int(dut.o_fact_done.value) and target is not None:
             target.done_cycle = cycle
             target.done_exp = signed(int(dut.o_fact_exp.value), WE_W)
@@ -584,10 +603,7 @@ class FactorBench:
             last_write = max(self.write_cycles(run), default=-1)
             if run.done_cycle <= last_write:
                 errors.append("o_fact_done before the last bank write")
-        for name, want in [("o_run_done", 1), ("o_fact_fail", 0), ("o_pivot_fail", 0),
-                           ("o_abort", 0), ("o_low_count", 0), ("o_restart_req", 0)]:
-            if run.count(name) != want:
-                errors.append(f"{name} pulses {run.count(name)}, expected {want}")
+        errors += self.check_pulses(run, {"o_fact_done": 1, "good": 1})
         if any(e["dbl"] for e in run.evts):
             errors.append(f"uncorrectable work RAM event {run.evts}")
         return errors
@@ -616,16 +632,21 @@ class FactorBench:
             errors.append(f"bank writes: {run.w_writes} W, {run.mu_writes} mu")
         if run.count("o_fact_done"):
             errors.append("o_fact_done raised")
-        if run.count("o_run_done"):
-            errors.append("o_run_done raised")
+        if run.count("good"):
+            errors.append("outcome good")
         return errors
 
-    def check_pulses(self, run, expect):
+    def check_pulses(self, run, expect, cause=0):
+        """pulse counts of the run, outcomes included, and the discard cause"""
         errors = []
-        for name in PULSES[:-1]:
+        names = PULSES[:-1] + list(OUTCOMES.values())
+        names += [n for n in run.pulses if n not in names + ["o_win_start", "writes"]]
+        for name in names:
             want = expect.get(name, 0)
             if run.count(name) != want:
                 errors.append(f"{name} pulses {run.count(name)}, expected {want}")
+        if run.causes and run.causes != [cause]:
+            errors.append(f"o_fact_cause {run.causes}, expected [{cause}]")
         return errors
 
     # ------------------------------------------------------------------------

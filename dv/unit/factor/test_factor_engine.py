@@ -10,9 +10,9 @@ from scipy.linalg import cholesky, solve_triangular
 
 import factor_cases as fc
 import factor_model as fm
-from factor_bench import (MEM_WORK, STEP_CYCLES, FactorBench, binary_pixels, entry_of,
-                          factor_cycles, gain_pixels, gaussian_pixels, run_schedule,
-                          total)
+from factor_bench import (CAUSE_HOST, CAUSE_PENDING, CAUSE_UPLOAD, MEM_WORK, STEP_CYCLES,
+                          FactorBench, binary_pixels, entry_of, factor_cycles, gain_pixels,
+                          gaussian_pixels, run_schedule, total)
 
 PIXELS_PER_BLOCK = 256
 SCORE_TOL        = 2.0 ** -10
@@ -185,8 +185,9 @@ async def test_negative_exponent(dut):
 # ============================================================================
 # Failures
 # ============================================================================
-FAIL_PULSES = {"o_pivot_fail": 1, "o_fact_fail": 1}
-ABORT_PULSES = {"o_abort": 1, "o_fact_fail": 1}
+FAIL_PULSES = {"pivot": 1, "o_fact_fail": 1}
+RANGE_PULSES = {"range": 1, "o_fact_fail": 1}
+ABORT_PULSES = {"abort": 1, "o_fact_fail": 1}
 
 
 async def check_failure(bench, entries, pulses, what):
@@ -231,7 +232,7 @@ async def test_range_failure(dut):
         assert res.status == status, f"gain {gain}: model gives {res.status}"
         if status == "range":
             assert res.fail_col == 1
-            await check_failure(bench, entries, FAIL_PULSES, f"range, gain {gain}")
+            await check_failure(bench, entries, RANGE_PULSES, f"range, gain {gain}")
         else:
             await good_run(bench, entries, f"gain {gain}, largest Wq in range")
 
@@ -251,7 +252,7 @@ async def test_low_count(dut):
     rng = np.random.default_rng(4)
     entries = window(bench, rng, 10.0, pixels=32)
     n = sum(e.count for e in entries.values())
-    low = {"o_low_count": 1, "o_restart_req": 1}
+    low = {"low_count": 1, "o_restart_req": 1}
 
     bench.set_controls(min_count=n + 1)
     assert bench.expect(entries).status == "low_count"
@@ -375,7 +376,7 @@ async def test_work_ram_double(dut):
                       f"expected mem {MEM_WORK} addr {addr}")
     fail_on(errors, f"double upset at work RAM word {addr} (cycle {log})")
     dut._log.info(f"double upset at word {addr} in cycle {log[0][0] - run.start} of the run, "
-                  f"o_abort in cycle {run.pulses['o_abort'][0] - run.start}, event {dbl[0]}")
+                  f"abort outcome in cycle {run.pulses['abort'][0] - run.start}, event {dbl[0]}")
 
     await good_run(bench, window(bench, rng, 100.0), "after the abort")
     no_stray(bench)
@@ -427,17 +428,24 @@ async def test_work_ram_single(dut):
 # ============================================================================
 # Modes and interruptions
 # ============================================================================
+CAUSES = {"host_mode": CAUSE_HOST, "upload": CAUSE_UPLOAD, "pending": CAUSE_PENDING}
+DISCARD_PULSES = {"discard": 1}
+STOP_PULSES = {"stop": 1}
+
+
 @cocotb.test()
 async def test_discard_modes(dut):
-    """host mode, a pending bank or an open upload: nothing written"""
+    """host mode, a pending bank or an open upload: nothing written, discard outcome"""
     bench = await setup(dut)
     rng = np.random.default_rng(10)
-    for name in ("host_mode", "pending", "upload"):
-        bench.set_controls(**{name: True})
+    for names in (["host_mode"], ["pending"], ["upload"], ["host_mode", "upload", "pending"]):
+        bench.set_controls(**{name: True for name in names})
         run = await bench.run_block(window(bench, rng, 100.0))
-        bench.set_controls(**{name: False})
-        fail_on(bench.check_nothing_written(run) + bench.check_pulses(run, {}),
-                f"{name} through the run")
+        bench.set_controls(**{name: False for name in names})
+        cause = sum(CAUSES[name] for name in names)
+        fail_on(bench.check_nothing_written(run)
+                + bench.check_pulses(run, DISCARD_PULSES, cause=cause),
+                f"{' and '.join(names)} through the run")
     await good_run(bench, window(bench, rng, 100.0), "modes cleared", rng)
     no_stray(bench)
 
@@ -453,11 +461,11 @@ async def pulse_at(bench, run, offset, **controls):
     await bench.step()
 
 
-def check_ended(bench, run, offset, what):
+def check_ended(bench, run, offset, what, pulses=None):
     """a run ended in step 5 by a control high in cycle offset"""
     sched = run_schedule(bench.det_bands)
     writes = [c - run.start for c in bench.write_cycles(run)]
-    errors = bench.check_schedule(run) + bench.check_pulses(run, {})
+    errors = bench.check_schedule(run) + bench.check_pulses(run, pulses or STOP_PULSES)
     late = [c for c in writes if c > offset]
     if late:
         errors.append(f"bank writes after cycle {offset} in cycles {late[:8]}")
@@ -507,7 +515,8 @@ async def test_discard_sample_cycle(dut):
             await pulse_at(b, run, last, **{name: True})
 
         run = await bench.run_block(window(bench, rng, 100.0), during=discard)
-        fail_on(bench.check_nothing_written(run) + bench.check_pulses(run, {}),
+        fail_on(bench.check_nothing_written(run)
+                + bench.check_pulses(run, DISCARD_PULSES, cause=CAUSES[name]),
                 f"{name} in the last cycle of step 4 (cycle {last})")
 
     # One cycle earlier is not sampled
@@ -516,6 +525,55 @@ async def test_discard_sample_cycle(dut):
 
     await good_run(bench, window(bench, rng, 100.0),
                    f"host_mode in cycle {last - 1}, before the sample", rng, during=early)
+    no_stray(bench)
+
+
+@cocotb.test()
+async def test_stop_at_run_end(dut):
+    """HOST_MODE in the last cycle of step 5 or in the run end cycle stops the run"""
+    bench = await setup(dut)
+    rng = np.random.default_rng(18)
+    end = run_schedule(bench.det_bands)["end"]
+
+    # In the cycle before the run end the run ends without o_fact_done; in
+    # the run end cycle o_fact_done still pulses, and the bank ignores it
+    for offset, name, pulses in [
+            (end - 1, "host_mode", STOP_PULSES),
+            (end - 1, "upload", STOP_PULSES),
+            (end, "host_mode", {"o_fact_done": 1, "stop": 1})]:
+        async def control(b, run):
+            await pulse_at(b, run, offset, **{name: True})
+
+        run = await bench.run_block(window(bench, rng, 100.0), during=control)
+        check_ended(bench, run, offset, f"{name} in cycle {offset}", pulses)
+        if run.pulses.get("stop") != [run.start + end]:
+            fail_on([f"stop outcome in cycles {run.pulses.get('stop')}, expected "
+                     f"{run.start + end}"], f"{name} in cycle {offset}")
+
+    # An open upload alone in the run end cycle does not hold the bank back
+    async def upload_end(b, run):
+        await pulse_at(b, run, end, upload=True)
+
+    await good_run(bench, window(bench, rng, 100.0), f"upload in cycle {end}", rng,
+                   during=upload_end)
+    no_stray(bench)
+
+
+@cocotb.test()
+async def test_outcome_cycle(dut):
+    """every outcome comes in the first cycle after o_running falls"""
+    bench = await setup(dut)
+    rng = np.random.default_rng(19)
+    run, _, _ = await good_run(bench, window(bench, rng, 100.0), "clean run")
+    bench.set_controls(host_mode=True)
+    discarded = await bench.run_block(window(bench, rng, 100.0))
+    bench.set_controls(host_mode=False)
+    errors = []
+    for what, r in (("good", run), ("discard", discarded)):
+        cycles = r.pulses.get(what, [])
+        if cycles != [r.end]:
+            errors.append(f"{what} outcome in cycles {cycles}, o_running low from {r.end}")
+    fail_on(errors, "outcome cycle")
     no_stray(bench)
 
 
@@ -535,7 +593,7 @@ async def test_abandon(dut):
             await b.step(1)
 
         run = await bench.run_block(entries, during=restart_line)
-        fail_on(bench.check_nothing_written(run) + bench.check_pulses(run, {}),
+        fail_on(bench.check_nothing_written(run) + bench.check_pulses(run, {"abandon": 1}),
                 f"restart line at {fraction:.0%} of the run")
         for _ in range(1, bench.window_blocks):
             await bench.run_block({}, expect_start=False)
@@ -593,7 +651,7 @@ async def test_review_lq_range(dut):
         res = bench.expect(entries)
         assert res.status == "range" and res.fail_col == 1, \
             f"model gives {res.status} at column {res.fail_col}"
-        await check_failure(bench, entries, FAIL_PULSES, f"Lq range, LOAD_SHIFT {load_shift}")
+        await check_failure(bench, entries, RANGE_PULSES, f"Lq range, LOAD_SHIFT {load_shift}")
     bench.set_controls(load_shift=8)
     await good_run(bench, window(bench, np.random.default_rng(17), 100.0), "after Lq range")
     no_stray(bench)

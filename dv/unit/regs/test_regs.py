@@ -20,7 +20,7 @@ WINDOWS = ("bandmap", "mask", "coef", "diag", "log")
 STATUS_BITS = ("ready", "bandmap_busy", "mask_busy", "bandmap_refused", "table_err", "writer_err",
                "writer_wait", "active_valid", "active_host", "active_bank", "pending", "stale",
                "upload_open", "fact_running")
-COUNTERS = {  # event pulse: offset
+COUNTERS = {  # event: offset
     "line_acc":        0x70,
     "drop_short":      0x74,
     "drop_long":       0x78,
@@ -33,10 +33,21 @@ COUNTERS = {  # event pulse: offset
     "fact_abort":      0x9C,
     "low_count":       0xA0,
     "fact_run_done":   0xA4,
+    "range_fail":      0xA8,
+    "discard":         0xAC,
+    "stop":            0xB0,
+    "abandon":         0xB4,
+    "fact_start":      0xB8,
 }
+ALSO_COUNTS = {"range_fail": 0x90}  # a range failure is counted in PIVOT_FAILS too
+# Run outcomes reach the register file as one code a cycle, as FACT_STATUS.OUTCOME
+OUTCOME_CODES = {"fact_run_done": 1, "low_count": 2, "pivot_fail": 3, "range_fail": 4,
+                 "fact_abort": 5, "discard": 6, "stop": 7, "abandon": 8}
 COMMANDS = ("stats_restart", "bandmap_commit", "mask_commit", "upload_done", "writer_clear",
             "log_clear")
-PULSES = tuple(COUNTERS) + ("line_done", "log_uncorr", "fact_start")
+PIN_COUNTERS = tuple(name for name in COUNTERS if name not in OUTCOME_CODES)
+PULSES = PIN_COUNTERS + ("line_done", "log_uncorr")
+REG_FACT_STATUS = 0xBC
 
 REG_STATUS     = 0x28
 REG_IRQ_STATUS = 0x60
@@ -83,7 +94,7 @@ class Env:
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
         dut.rst_n.value = 0
-        for name in STATUS_BITS + PULSES:
+        for name in STATUS_BITS + PULSES + ("fact_outcome", "fact_cause"):
             getattr(dut, name).value = 0
         for name in ("line_period", "busy_cycles", "ring_head"):
             getattr(dut, name).value = 0
@@ -254,11 +265,20 @@ class Env:
         write = cocotb.start_soon(self.raw_write(write_addr, value, driven=True))
         return await read, await write
 
-    async def pulse(self, name):
+    def set_event(self, name, high, cause=0):
+        """Drives an event pin, or the outcome code and cause of a run outcome."""
+        dut = self.dut
+        if name in OUTCOME_CODES:
+            dut.fact_outcome.value = OUTCOME_CODES[name] if high else 0
+            dut.fact_cause.value = cause if high else 0
+        else:
+            getattr(dut, name).value = int(high)
+
+    async def pulse(self, name, cause=0):
         await FallingEdge(self.dut.clk)
-        getattr(self.dut, name).value = 1
+        self.set_event(name, True, cause)
         await FallingEdge(self.dut.clk)
-        getattr(self.dut, name).value = 0
+        self.set_event(name, False)
 
 
 OKAY = AxiResp.OKAY
@@ -303,7 +323,7 @@ async def test_reset_values(dut):
     }
     expected.update({offset: reset for offset, (reset, _) in RW_REGS.items()})
     expected.update({offset: 0 for offset in COUNTERS.values()})
-    expected.update({0x94: 0, 0x98: 0})
+    expected.update({0x94: 0, 0x98: 0, REG_FACT_STATUS: 0})
     for offset, value in expected.items():
         data, resp = await env.read(offset)
         assert resp == OKAY, hex(offset)
@@ -347,8 +367,8 @@ async def test_read_write_access(dut):
     dut.ring_head.value = 0x1234
     dut.busy_cycles.value = 77
     dut.line_period.value = 99
-    for offset in (0x00, 0x04, 0x0C, 0x28, 0x58, 0x70, 0x94, 0x98, 0x9C, 0xA0, 0xA4, 0x100,
-                   0x200):
+    for offset in (0x00, 0x04, 0x0C, 0x28, 0x58, 0x70, 0x94, 0x98, 0x9C, 0xA0, 0xA4, 0xA8,
+                   0xB8, REG_FACT_STATUS, 0x100, 0x200):
         before = await env.read(offset)
         assert await env.write(offset, 0xFFFFFFFF) == SLVERR, hex(offset)
         assert await env.read(offset) == before
@@ -356,7 +376,7 @@ async def test_read_write_access(dut):
     assert (await env.read(0x94)) == (77, OKAY)
     assert (await env.read(0x98)) == (99, OKAY)
     assert not env.requests["log"][-1][0]
-    for offset in (0x18, 0x2C, 0x4C, 0x68, 0xA8, 0xAC, 0xFC, 0x404, 0x0800, 0x3000, 0xFFFC):
+    for offset in (0x18, 0x2C, 0x4C, 0x68, 0xC0, 0xFC, 0x404, 0x0800, 0x3000, 0xFFFC):
         assert await env.read(offset) == (0, SLVERR), hex(offset)
         assert await env.write(offset, 1) == SLVERR, hex(offset)
 
@@ -383,42 +403,51 @@ async def test_status_and_counters(dut):
     assert await env.read(REG_STATUS) == (0, OKAY)
 
     # distinct counts, so a swapped or shared counter shows
-    counts = dict(zip(COUNTERS, random.sample(range(1, 24), len(COUNTERS))))
+    counts = dict(zip(COUNTERS, random.sample(range(1, 40), len(COUNTERS))))
     for name, count in counts.items():
         for _ in range(count):
             await env.pulse(name)
-    for name, count in counts.items():
-        assert await env.read(COUNTERS[name]) == (count, OKAY), name
 
-    # every counter takes its own event when all arrive together
+    def expected(name):
+        return counts[name] + sum(counts[other] for other, offset in ALSO_COUNTS.items()
+                                  if offset == COUNTERS[name])
+
+    for name in counts:
+        assert await env.read(COUNTERS[name]) == (expected(name), OKAY), name
+
+    # every counter takes its own event when all arrive together, with one
+    # run outcome, since the engine gives one at a time
+    together = PIN_COUNTERS + ("fact_abort",)
     await FallingEdge(dut.clk)
-    for name in COUNTERS:
-        getattr(dut, name).value = 1
+    for name in together:
+        env.set_event(name, True)
     await ClockCycles(dut.clk, 3, rising=False)
-    for name in COUNTERS:
-        getattr(dut, name).value = 0
-    for name in COUNTERS:
+    for name in together:
+        env.set_event(name, False)
+    for name in together:
         counts[name] += 3
-        assert await env.read(COUNTERS[name]) == (counts[name], OKAY), name
+    for name in counts:
+        assert await env.read(COUNTERS[name]) == (expected(name), OKAY), name
 
     # counters are read-only
     for name, offset in COUNTERS.items():
         for value in (0, 0xFFFFFFFF):
             assert await env.write(offset, value) == SLVERR, name
-        assert await env.read(offset) == (counts[name], OKAY), name
+        assert await env.read(offset) == (expected(name), OKAY), name
 
     # an increment in the cycle the read samples returns the old value
-    for name in ("line_acc", "fact_run_done"):
+    for name in ("line_acc", "fact_run_done", "discard", "fact_start"):
         read = cocotb.start_soon(env.read(COUNTERS[name]))
         while True:
             await FallingEdge(dut.clk)
             if int(dut.u_regs.rd_state_r.value) == 1:
                 break
-        getattr(dut, name).value = 1
+        env.set_event(name, True, cause=1)
         await FallingEdge(dut.clk)
-        getattr(dut, name).value = 0
+        env.set_event(name, False)
         assert await read == (counts[name], OKAY), name
-        assert await env.read(COUNTERS[name]) == (counts[name] + 1, OKAY), name
+        counts[name] += 1
+        assert await env.read(COUNTERS[name]) == (counts[name], OKAY), name
 
 
 @cocotb.test()
@@ -472,6 +501,59 @@ async def test_low_count_status(dut):
     await env.pulse("fact_start")
     await env.pulse("low_count")
     assert await status() == ST_LOW_COUNT
+
+
+@cocotb.test()
+async def test_fact_outcomes(dut):
+    """FACT_STATUS, the outcome counters and their interrupts and status for each outcome."""
+    env = Env(dut)
+    await env.start()
+    assert await env.read(REG_FACT_STATUS) == (0, OKAY)
+    irq_of = {"pivot_fail": IRQ_PIVOT, "range_fail": IRQ_PIVOT, "low_count": IRQ_LOW_COUNT}
+    counts = {name: 0 for name in COUNTERS}
+    order = list(OUTCOME_CODES) * 2
+    random.shuffle(order)
+    for name in order:
+        cause = random.randrange(1, 8)
+        await env.pulse(name, cause)
+        counts[name] += 1
+        await RisingEdge(dut.clk)
+        field = cause if name == "discard" else 0
+        assert await env.read(REG_FACT_STATUS) == (OUTCOME_CODES[name] | field << 4, OKAY), name
+        assert await env.read(0x60) == (irq_of.get(name, 0), OKAY), name
+        status = (await env.read(REG_STATUS))[0]
+        assert bool(status & ST_LOW_COUNT) == (name == "low_count"), f"{name} {status:#x}"
+        assert await env.write(0x60, IRQ_ALL) == OKAY
+
+        # a run start clears LOW_COUNT and keeps the last outcome
+        await env.pulse("fact_start")
+        counts["fact_start"] += 1
+        assert await env.read(REG_FACT_STATUS) == (OUTCOME_CODES[name] | field << 4, OKAY), name
+        assert not (await env.read(REG_STATUS))[0] & ST_LOW_COUNT, name
+
+    for name in COUNTERS:
+        expected = counts[name] + sum(counts[o] for o, off in ALSO_COUNTS.items()
+                                      if off == COUNTERS[name])
+        assert await env.read(COUNTERS[name]) == (expected, OKAY), name
+
+    # an outcome in the cycle of a run start: both count, LOW_COUNT is set
+    await FallingEdge(dut.clk)
+    env.set_event("low_count", True)
+    dut.fact_start.value = 1
+    await FallingEdge(dut.clk)
+    env.set_event("low_count", False)
+    dut.fact_start.value = 0
+    assert await env.read(COUNTERS["low_count"]) == (counts["low_count"] + 1, OKAY)
+    assert await env.read(COUNTERS["fact_start"]) == (counts["fact_start"] + 1, OKAY)
+    assert await env.read(REG_FACT_STATUS) == (OUTCOME_CODES["low_count"], OKAY)
+    assert (await env.read(REG_STATUS))[0] & ST_LOW_COUNT
+
+    # a cause without an outcome changes nothing
+    await FallingEdge(dut.clk)
+    dut.fact_cause.value = 7
+    await FallingEdge(dut.clk)
+    dut.fact_cause.value = 0
+    assert await env.read(REG_FACT_STATUS) == (OUTCOME_CODES["low_count"], OKAY)
 
 
 @cocotb.test()
@@ -549,9 +631,9 @@ async def test_interrupts(dut):
             await FallingEdge(dut.clk)
             if int(dut.u_regs.wr_irq_status.value):
                 break
-        getattr(dut, name).value = 1
+        env.set_event(name, True)
         await FallingEdge(dut.clk)
-        getattr(dut, name).value = 0
+        env.set_event(name, False)
         assert await write == OKAY
         assert await env.read(0x60) == (bit, OKAY), name
         assert await env.write(0x60, bit) == OKAY
@@ -666,7 +748,7 @@ async def test_reset_mid_run(dut):
     env = Env(dut, master=False)
     await env.start()
     for name in COUNTERS:
-        await env.pulse(name)
+        await env.pulse(name, cause=2)
     await env.pulse("fact_start")
     await env.pulse("low_count")
     dut.fact_running.value = 1
@@ -693,6 +775,7 @@ async def test_reset_mid_run(dut):
     assert await env.read(REG_IRQ_ENABLE) == (IRQ_LOW_COUNT, OKAY)
     for name, offset in COUNTERS.items():
         assert await env.read(offset) == (0, OKAY), name
+    assert await env.read(REG_FACT_STATUS) == (0, OKAY)
     assert int(dut.irq.value) == 0
 
     # engine status and interrupt work again
