@@ -164,6 +164,12 @@ Offset     Name           Access Reset        Fields
 0x009C     FACT_ABORTS    RO     0            runs aborted by an uncorrectable ring or work RAM word
 0x00A0     LOW_COUNTS     RO     0            runs ended on a low window count
 0x00A4     FACT_RUNS      RO     0            runs that wrote the inactive bank
+0x00A8     RANGE_FAILS    RO     0            runs stopped by a range failure, also counted in PIVOT_FAILS
+0x00AC     FACT_DISCARDS  RO     0            runs discarded at the end of step 4
+0x00B0     FACT_STOPS     RO     0            runs ended in step 5 by HOST_MODE or an open upload
+0x00B4     FACT_ABANDONS  RO     0            runs abandoned by a statistics restart
+0x00B8     FACT_STARTS    RO     0            runs started
+0x00BC     FACT_STATUS    RO     0            [3:0] OUTCOME, [6:4] CAUSE, see 4.6
 0x0100     ERR_m          RO     0            for memory m at 0x0100 + 16m: +0 corrected, +4 uncorrectable, +8 not written back
 0x0200     LOG_STATUS     RO     0            [4:0] entries, [8] overflow
 0x0240     LOG_i          RO     0            entry i at 0x0240 + 8i: +0 {[31] dbl, [30] lost, [29] sweep, [27:24] memory, [23:20] instance, [9:0] syndrome}, +4 address
@@ -242,6 +248,64 @@ Offset     Access    Content
 A diagnostic read of an entry is performed in the next cycle without a
 scatter or window access to the entry, ahead of the walker.
 
+4.6 Factorization outcomes
+--------------------------
+
+Every factorization run that starts ends with exactly one outcome. FACT_STARTS
+counts in the run start cycle, and the outcome is reported in the first cycle
+after STATUS.FACT_RUN falls: the outcome's counter increments, FACT_STATUS
+takes the outcome code and the cause, and the outcome's interrupt bit is set.
+A reset during a run gives no outcome, since it clears the counters and
+FACT_STATUS. The outcomes are listed below, with the cycles counted from the
+run start as in the Inowroclaw-RXD Specification, section 10.1, where the run
+end cycle is 6 + P + C + I + O.
+
+==== ========= =============================================================== ========================= ===================================
+Code Outcome   Condition                                                       Counters                  Other effects
+==== ========= =============================================================== ========================= ===================================
+1    GOOD      step 5 completed and the inactive bank took the result          FACT_RUNS                 bank valid and pending
+2    LOW_COUNT window count n < MIN_COUNT or n = 0 after step 1                LOW_COUNTS                STATUS.LOW_COUNT, LOW_COUNT interrupt, statistics restart
+3    PIVOT     a pivot P_j <= 0 in step 3                                      PIVOT_FAILS               PIVOT interrupt, active bank stale
+4    RANGE     an Lq entry in step 3 or a Wq entry in step 4 out of range      PIVOT_FAILS, RANGE_FAILS  PIVOT interrupt, active bank stale
+5    ABORT     a ring error in the repeated pass, or an uncorrectable work     FACT_ABORTS               active bank stale
+               RAM word
+6    DISCARD   HOST_MODE, an open upload or a pending inactive bank in the     FACT_DISCARDS             FACT_STATUS.CAUSE
+               last cycle of step 4 (4 + P + C + I)
+7    STOP      HOST_MODE or an open upload in a cycle of step 5 before the     FACT_STOPS                inactive bank left invalid
+               run end cycle, or HOST_MODE in the run end cycle
+8    ABANDON   a restart line (section 9 of the specification) begins while    FACT_ABANDONS             nothing written
+               the run is in progress
+==== ========= =============================================================== ========================= ===================================
+
+The FACT_STATUS fields are listed below. Both fields are written with every
+outcome and hold until the next one.
+
+====== ======= ================================================================
+Bits   Field   Content
+====== ======= ================================================================
+3:0    OUTCOME code of the last outcome, 0 when no run has ended since reset
+4      CAUSE   HOST_MODE was set, for OUTCOME = DISCARD, else 0
+5      CAUSE   an upload was open, for OUTCOME = DISCARD, else 0
+6      CAUSE   the inactive bank was pending, for OUTCOME = DISCARD, else 0
+====== ======= ================================================================
+
+A DISCARD sets one CAUSE bit for each condition present in the sample cycle,
+so several bits can be set together. A run in the run end cycle of which only
+an upload is open, with HOST_MODE clear, ends GOOD. In the STOP case with
+HOST_MODE set in the run end cycle, the run's last bank writes have been made,
+but the bank ignores the run end and stays invalid and not pending.
+
+A run has one outcome even when several events meet in one cycle. A restart
+line takes precedence over everything else, then an uncorrectable work RAM
+word, then the event of the running step. A pivot failure and a range failure
+never meet, because every Lq of column j is checked before the pivot of column
+j + 1 is formed. A run start can fall in the outcome cycle of the previous
+run, and both are then counted. Because each outcome is counted once,
+FACT_STARTS equals the sum of FACT_RUNS, LOW_COUNTS, PIVOT_FAILS, FACT_ABORTS,
+FACT_DISCARDS, FACT_STOPS and FACT_ABANDONS, modulo 2\ :sup:`32`, from the
+second cycle after STATUS.FACT_RUN falls until the next run start. RANGE_FAILS
+is not added, since PIVOT_FAILS includes it.
+
 5 Memory Ring Protocol
 ======================
 
@@ -283,6 +347,7 @@ Case                                                    Outcome
 ======================================================= ==============================================================
 Host clear and hardware set of one IRQ_STATUS bit       the bit stays set
 Host read of a counter in the cycle it increments       the read returns the old value, the increment is kept
+Run outcome in the cycle of a run start                 both are counted, and a low count sets STATUS.LOW_COUNT
 TAIL write while a burst is being sized                 sizing samples TAIL once, the new TAIL counts from the next burst
 Table commit in the cycle of a first beat               the commit takes effect at the following first beat
 Table write while the table is busy                     refused with SLVERR, the table is unchanged
@@ -292,9 +357,9 @@ Host bank write in the cycle of a swap                  the write goes to the ba
 Upload started while the inactive bank is pending       the pending and valid flags are cleared, nothing is swapped in
 CMD.UPLOAD_DONE in the cycle of a swap                  the upload's bank is swapped in at the next block
 STATS_RESTART and BANDMAP_COMMIT together               one restart, at the first line under the new band map
-Statistics restart while a factorization run is going   the run is abandoned at the first line under the new configuration, nothing is written
-HOST_MODE set while a run writes the inactive bank      the remaining writes and the end of the run are ignored, the bank stays invalid
-HOST_MODE, an open upload or a pending bank at step 5   the run result is discarded without a failure (specification, section 10.9)
+Statistics restart while a factorization run is going   the run is abandoned at the first line under the new configuration, nothing is written, FACT_ABANDONS counts
+HOST_MODE set while a run writes the inactive bank      the remaining writes and the end of the run are ignored, the bank stays invalid, FACT_STOPS counts
+HOST_MODE, an open upload or a pending bank at step 5   the run result is discarded without a failure, FACT_DISCARDS counts (specification, section 10.9)
 Register access in the first cycle after reset          accepted at the end of that cycle and answered normally
 Register access during the table sweep                  accepted, table writes are refused while busy
 Sensor beat in the first cycle after reset              not accepted: tready stays low until the sweep ends

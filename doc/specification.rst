@@ -674,8 +674,8 @@ i = 1 to D - 1, and within a row in order j = 0 to i - 1:
     Qm_ij = Qv_ij >> (g_i + 11), and Wq_ij = (Qm_ij x R_i) >> 34.
 
 An entry outside the 32-bit signed range stops the run with a range failure,
-which is handled as a pivot failure. As for Lq, the check applies to the exact
-value of (Qm_ij x R_i) >> 34.
+which is handled as a pivot failure and counted in RANGE_FAILS as well. As for
+Lq, the check applies to the exact value of (Qm_ij x R_i) >> 34.
 
 10.8 Output
 -----------
@@ -695,21 +695,29 @@ The pending flag is set when the last word is written.
 10.9 Failures and modes
 -----------------------
 
-A run ends in one of the outcomes below.
+A run ends in one of the outcomes below. Every outcome is counted, and the
+last one is held in FACT_STATUS, as the Inowroclaw-RXD Interface
+Specification, section 4.6, gives in full.
 
 ================================================ =====================================================================
 Event                                            Outcome
 ================================================ =====================================================================
-Normal end                                       inactive bank valid and pending, swapped in at the next block
-Window count n < MIN_COUNT or n = 0 after step 1 statistics restart from the next accepted line, LOW_COUNT status and interrupt, count
-Pivot P_j <= 0, or Lq or Wq entry out of range   run stopped, PIVOT_FAILS counts, PIVOT interrupt
+Normal end                                       inactive bank valid and pending, swapped in at the next block, FACT_RUNS counts
+Window count n < MIN_COUNT or n = 0 after step 1 statistics restart from the next accepted line, LOW_COUNT status and interrupt, LOW_COUNTS counts
+Pivot P_j <= 0                                   run stopped, PIVOT_FAILS counts, PIVOT interrupt
+Lq or Wq entry out of range                      run stopped, PIVOT_FAILS and RANGE_FAILS count, PIVOT interrupt
 Ring error in the first pass of steps 1 and 2    entry dead (ring), steps 1 and 2 run once more with the remaining entries
 Ring error in the repeated pass                  run aborted, FACT_ABORTS counts
 Uncorrectable work RAM word                      run aborted, FACT_ABORTS counts
-Statistics restart (first line of a new epoch)   run abandoned, nothing written, nothing counted
-HOST_MODE, upload or pending bank, end of step 4 run discarded without a bank write, nothing counted
-HOST_MODE or an open upload in a cycle of step 5 run ended at once, no further bank write, nothing counted
+Statistics restart (first line of a new epoch)   run abandoned, nothing written, FACT_ABANDONS counts
+HOST_MODE, upload or pending bank, end of step 4 run discarded without a bank write, FACT_DISCARDS counts, causes in FACT_STATUS
+HOST_MODE or an open upload in a cycle of step 5 run ended at once, no further bank write, FACT_STOPS counts
+HOST_MODE in the run end cycle                   run end ignored by the bank, which stays invalid, FACT_STOPS counts
 ================================================ =====================================================================
+
+A restart line ends a run as abandoned whatever else happens in that cycle,
+and an uncorrectable work RAM word ends it as aborted ahead of any event of
+the running step.
 
 A ring error is an uncorrectable word read by the engine, or a live entry
 that dies during the pass through any reader (the walker or the diagnostic

@@ -50,6 +50,12 @@
 #define INO_FACT_ABORTS         0x009Cu
 #define INO_LOW_COUNTS          0x00A0u
 #define INO_FACT_RUNS           0x00A4u
+#define INO_RANGE_FAILS         0x00A8u
+#define INO_FACT_DISCARDS       0x00ACu
+#define INO_FACT_STOPS          0x00B0u
+#define INO_FACT_ABANDONS       0x00B4u
+#define INO_FACT_STARTS         0x00B8u
+#define INO_FACT_STATUS         0x00BCu
 
 /* Error log */
 #define INO_ERR(m)              (0x0100u + 16u * (uint32_t)(m))
@@ -122,6 +128,26 @@
 #define INO_STATUS_UPLOAD_OPEN         (1u << 12)
 #define INO_STATUS_FACT_RUN            (1u << 13)
 #define INO_STATUS_LOW_COUNT           (1u << 14)
+
+/* FACT_STATUS */
+#define INO_FACT_OUTCOME_MASK          0x0000000Fu
+#define INO_FACT_OUTCOME_SHIFT         0u
+#define INO_FACT_CAUSE_MASK            0x00000070u
+#define INO_FACT_CAUSE_SHIFT           4u
+#define INO_FACT_CAUSE_HOST_MODE       (1u << 4)
+#define INO_FACT_CAUSE_UPLOAD          (1u << 5)
+#define INO_FACT_CAUSE_PENDING         (1u << 6)
+
+/* FACT_STATUS OUTCOME codes */
+#define INO_OUTCOME_NONE               0u
+#define INO_OUTCOME_GOOD               1u
+#define INO_OUTCOME_LOW_COUNT          2u
+#define INO_OUTCOME_PIVOT              3u
+#define INO_OUTCOME_RANGE              4u
+#define INO_OUTCOME_ABORT              5u
+#define INO_OUTCOME_DISCARD            6u
+#define INO_OUTCOME_STOP               7u
+#define INO_OUTCOME_ABANDON            8u
 
 /* Value registers */
 #define INO_SAT_LEVEL_MASK             0x0000FFFFu
