@@ -265,17 +265,21 @@ Code Outcome   Condition                                                       C
 ==== ========= =============================================================== ========================= ===================================
 1    GOOD      step 5 completed and the inactive bank took the result          FACT_RUNS                 bank valid and pending
 2    LOW_COUNT window count n < MIN_COUNT or n = 0 after step 1                LOW_COUNTS                STATUS.LOW_COUNT, LOW_COUNT interrupt, statistics restart
-3    PIVOT     a pivot P_j <= 0 in step 3                                      PIVOT_FAILS               PIVOT interrupt, active bank stale
-4    RANGE     an Lq entry in step 3 or a Wq entry in step 4 out of range      PIVOT_FAILS, RANGE_FAILS  PIVOT interrupt, active bank stale
-5    ABORT     a ring error in the repeated pass, or an uncorrectable work     FACT_ABORTS               active bank stale
+3    PIVOT     a pivot P_j <= 0 in step 3                                      PIVOT_FAILS               PIVOT interrupt
+4    RANGE     an Lq entry in step 3 or a Wq entry in step 4 out of range      PIVOT_FAILS, RANGE_FAILS  PIVOT interrupt
+5    ABORT     a ring error in the repeated pass, or an uncorrectable work     FACT_ABORTS               none
                RAM word
 6    DISCARD   HOST_MODE, an open upload or a pending inactive bank in the     FACT_DISCARDS             FACT_STATUS.CAUSE
-               last cycle of step 4 (4 + P + C + I)
-7    STOP      HOST_MODE or an open upload in a cycle of step 5 before the     FACT_STOPS                inactive bank left invalid
+               last cycle of step 4, 4 + P + C + I
+7    STOP      HOST_MODE or an open upload in a cycle of step 5 before the     FACT_STOPS                no further bank write, bank not pending
                run end cycle, or HOST_MODE in the run end cycle
 8    ABANDON   a restart line (section 9 of the specification) begins while    FACT_ABANDONS             nothing written
                the run is in progress
 ==== ========= =============================================================== ========================= ===================================
+
+After a repeated pass of steps 1 and 2 every cycle above moves by P + 1. The
+effects on the banks and the stale flag are those of the specification,
+section 10.9.
 
 The FACT_STATUS fields are listed below. Both fields are written with every
 outcome and hold until the next one.
@@ -288,6 +292,10 @@ Bits   Field   Content
 5      CAUSE   an upload was open, for OUTCOME = DISCARD, else 0
 6      CAUSE   the inactive bank was pending, for OUTCOME = DISCARD, else 0
 ====== ======= ================================================================
+
+A run always ends before the next line begins (Inowroclaw-RXD
+Specification, section 10.1), so ABANDON is not expected in operation. The
+engine still abandons and counts a run that a restart line meets.
 
 A DISCARD sets one CAUSE bit for each condition present in the sample cycle,
 so several bits can be set together. A run in the run end cycle of which only
@@ -303,8 +311,8 @@ j + 1 is formed. A run start can fall in the outcome cycle of the previous
 run, and both are then counted. Because each outcome is counted once,
 FACT_STARTS equals the sum of FACT_RUNS, LOW_COUNTS, PIVOT_FAILS, FACT_ABORTS,
 FACT_DISCARDS, FACT_STOPS and FACT_ABANDONS, modulo 2\ :sup:`32`, from the
-second cycle after STATUS.FACT_RUN falls until the next run start. RANGE_FAILS
-is not added, since PIVOT_FAILS includes it.
+cycle after an outcome until the next run start. RANGE_FAILS is not added,
+since PIVOT_FAILS includes it.
 
 5 Memory Ring Protocol
 ======================

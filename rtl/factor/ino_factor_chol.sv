@@ -352,6 +352,7 @@ module ino_factor_chol
   logic        [WORK_W-1:0] cache_wdata_r;
   logic        [       5:0] cache_ridx_r;
   logic signed [WORK_W-1:0] lq_value;
+  logic                     lq_fits;
   logic                     lq_over;
   logic        [WORK_W-1:0] pivot_held_r;
 
@@ -749,8 +750,8 @@ module ino_factor_chol
   // Lq = (Nm x R) >> 34 must fit 32 bits, and so must Nm, since an Nm of
   // 2^35 or more gives an Lq of 2^31 or more with R >= 2^30.
   assign lq_value = WORK_W'(i_mul_p >>> PROD_SHIFT);
-  assign lq_over  = product_tag.over
-      || !fits_signed(FIT_MAX_W'(i_mul_p), FPROD_W, PROD_SHIFT + WORK_W);
+  assign lq_fits  = fits_signed(FIT_MAX_W'(i_mul_p), FPROD_W, PROD_SHIFT + WORK_W);
+  assign lq_over  = product_tag.over || !lq_fits;
   assign lq_store = (product_tag.op == OP_SCALE) && !lq_over;
 
   always_ff @(posedge i_clk) begin

@@ -235,6 +235,13 @@ module ino_factor_engine
   logic [ CAUSE_W-1:0] discard_cause;
   logic                out_abort;
 
+  always_comb begin
+    discard_cause                = '0;
+    discard_cause[CAUSE_HOST]    = i_host_mode;
+    discard_cause[CAUSE_UPLOAD]  = i_upload_open;
+    discard_cause[CAUSE_PENDING] = i_bank_pending;
+  end
+
   // The count saturates at WINDOW_BLOCKS, so the block number can wrap
   // without holding runs back
   always_comb begin
@@ -251,10 +258,6 @@ module ino_factor_engine
     abandon    = restart_line & running;
     ram_error  = running & ram_rvalid & ram_rerr[0] & ~run_r.stopped;
     unit_abort = abandon | ram_error;
-    discard_cause                = '0;
-    discard_cause[CAUSE_HOST]    = i_host_mode;
-    discard_cause[CAUSE_UPLOAD]  = i_upload_open;
-    discard_cause[CAUSE_PENDING] = i_bank_pending;
     discard    = |discard_cause;
     out_abort  = unit_abort | run_r.stopped;
   end
@@ -384,9 +387,9 @@ module ino_factor_engine
     end
   end
 
-  assign o_running     = running;
-  assign o_fact_done   = run_r.done & ~run_r.stopped;
-  assign o_fact_fail   = run_r.pivot_fail | run_r.aborted;
+  assign o_running = running;
+  assign o_fact_done = run_r.done & ~run_r.stopped;
+  assign o_fact_fail = run_r.pivot_fail | run_r.aborted;
   assign o_restart_req = run_r.low_count;
 
   // The bank ignores a run end while HOST_MODE is set, so the run counts as

@@ -741,8 +741,8 @@ module ino_factor_inv
 
   always_comb begin
     wq = product_r[PROD_SHIFT+:WORK_W];
-    range_bad = mtok_r[ST_HOLD].over
-                || !fits_signed(FIT_MAX_W'(product_r), FPROD_W, PROD_SHIFT + WORK_W);
+    range_bad = mtok_r[ST_HOLD].over ||
+        !fits_signed(FIT_MAX_W'(product_r), FPROD_W, PROD_SHIFT + WORK_W);
     hold_set = '0;
     if (mtok_r[ST_HOLD].scale) begin
       hold_set[mtok_r[ST_HOLD].entry] = 1'b1;

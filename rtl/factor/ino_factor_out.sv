@@ -384,9 +384,12 @@ module ino_factor_out
     o_fact_mu_wr |-> int'(o_fact_mu_addr) < DET_BANDS);
 
   // |Wq| <= M, so every mantissa fits in 24 bits
+  logic mantissa_fits;
+
+  assign mantissa_fits = fits_signed(FIT_MAX_W'(fine), KEEP_W, WM_W);
+
   a_mantissa_fits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    mtok_r[ST_FINE].valid |-> fits_signed(FIT_MAX_W'(fine), KEEP_W, WM_W));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mtok_r[ST_FINE].valid |-> mantissa_fits);
 
   a_shift_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -348,9 +348,6 @@ module ino_regs
   logic      [                   31:0] count_r        [COUNTERS];
   logic      [           COUNTERS-1:0] count_inc;
   logic      [                    3:0] counter_index;
-  logic      [                   31:0] fact_count_r   [FACT_COUNTERS];
-  logic      [      FACT_COUNTERS-1:0] fact_count_inc;
-  logic      [       FACT_INDEX_W-1:0] fact_index;
   logic      [           STATUS_W-1:0] status;
 
   // ==========================================================================
@@ -773,6 +770,11 @@ module ino_regs
     count_inc[CNT_PIVOT_FAILS]    = pivot_event;
   end
 
+  // Factorization counters, read through their own index
+  logic [             31:0] fact_count_r   [FACT_COUNTERS];
+  logic [FACT_COUNTERS-1:0] fact_count_inc;
+  logic [ FACT_INDEX_W-1:0] fact_index;
+
   always_comb begin
     fact_count_inc                   = '0;
     fact_count_inc[FCNT_ABORTS]      = i_fact_outcome == OUTCOME_ABORT;
@@ -817,7 +819,7 @@ module ino_regs
   // Read channel
   // ==========================================================================
   assign counter_index = 4'((ar_addr_r - REG_COUNTERS) >> 2);
-  assign fact_index    = FACT_INDEX_W'((ar_addr_r - REG_FACT_COUNTERS) >> 2);
+  assign fact_index = FACT_INDEX_W'((ar_addr_r - REG_FACT_COUNTERS) >> 2);
 
   assign status = {
     low_count_r,
