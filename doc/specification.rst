@@ -696,8 +696,8 @@ The pending flag is set when the last word is written.
 -----------------------
 
 A run ends in one of the outcomes below. Every outcome is counted, and the
-last one is held in FACT_STATUS, as the Inowroclaw-RXD Interface
-Specification, section 4.6, gives in full.
+last one is held in FACT_STATUS (Inowroclaw-RXD Interface Specification,
+section 4.6).
 
 ================================================ =====================================================================
 Event                                            Outcome
