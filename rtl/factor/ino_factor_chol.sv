@@ -32,8 +32,9 @@ module ino_factor_chol
     output logic        [ WORK_W-1:0] o_cache_wdata,
     output logic        [        5:0] o_cache_ridx,
     input  logic        [ WORK_W-1:0] i_cache_rdata,
-    // Pivot failure and column exponents
+    // Pivot or range failure and column exponents
     output logic                      o_fail,
+    output logic                      o_range,
     output logic                      o_g_we,
     output logic        [        5:0] o_g_idx,
     output logic signed [    G_W-1:0] o_g_data
@@ -351,6 +352,7 @@ module ino_factor_chol
   logic        [WORK_W-1:0] cache_wdata_r;
   logic        [       5:0] cache_ridx_r;
   logic signed [WORK_W-1:0] lq_value;
+  logic                     lq_fits;
   logic                     lq_over;
   logic        [WORK_W-1:0] pivot_held_r;
 
@@ -497,7 +499,7 @@ module ino_factor_chol
       mul_a_nxt        = nm_r;
       mul_b_nxt        = FMUL_W'(r_r);
       mul_tag_nxt.op   = OP_SCALE;
-      mul_tag_nxt.over = !((&nm_head_r) || !(|nm_head_r));
+      mul_tag_nxt.over = !fits_signed(FIT_MAX_W'(nm_head_r), NM_FULL_W - FMUL_W + 1, 1);
     end
   end
 
@@ -748,8 +750,8 @@ module ino_factor_chol
   // Lq = (Nm x R) >> 34 must fit 32 bits, and so must Nm, since an Nm of
   // 2^35 or more gives an Lq of 2^31 or more with R >= 2^30.
   assign lq_value = WORK_W'(i_mul_p >>> PROD_SHIFT);
-  assign lq_over  = product_tag.over
-      || !((&i_mul_p[FPROD_W-1:PROD_SHIFT+WORK_W-1]) || !(|i_mul_p[FPROD_W-1:PROD_SHIFT+WORK_W-1]));
+  assign lq_fits  = fits_signed(FIT_MAX_W'(i_mul_p), FPROD_W, PROD_SHIFT + WORK_W);
+  assign lq_over  = product_tag.over || !lq_fits;
   assign lq_store = (product_tag.op == OP_SCALE) && !lq_over;
 
   always_ff @(posedge i_clk) begin
@@ -768,6 +770,7 @@ module ino_factor_chol
   logic signed [G_W-1:0] g_data_r;
   logic                  done_r;
   logic                  fail_r;
+  logic                  range_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || flush) begin
@@ -785,9 +788,11 @@ module ino_factor_chol
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fail_r <= 1'b0;
+      fail_r  <= 1'b0;
+      range_r <= 1'b0;
     end else begin
-      fail_r <= (pivot_fail || range_fail_r) && !i_abort;
+      fail_r  <= (pivot_fail || range_fail_r) && !i_abort;
+      range_r <= range_fail_r && !i_abort;
     end
   end
 
@@ -796,10 +801,15 @@ module ino_factor_chol
   assign o_g_data = g_data_r;
   assign o_done   = done_r;
   assign o_fail   = fail_r;
+  assign o_range  = range_r;
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
+  if (NM_FULL_W > FIT_MAX_W || FPROD_W > FIT_MAX_W) begin : g_fit_wide
+    $error("ino_factor_chol: Nm or the product wider than fits_signed takes");
+  end
+
 `ifndef SYNTHESIS
   logic               run_r;
   logic [       31:0] run_cycle_r;
@@ -883,6 +893,10 @@ module ino_factor_chol
   a_column_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     write_r_go |-> !scale_pending && !held_valid_r);
+
+  // Column j's Lq are all checked before the pivot of column j + 1 is read
+  a_one_failure :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pivot_fail && range_fail_r));
 
   a_one_cache_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pivot_store && lq_store));

@@ -27,6 +27,27 @@ package ino_factor_pkg;
   localparam int F_BIAS      = 21;  // F = gmin + 21
 
   // ==========================================================================
+  // Run outcomes
+  // ==========================================================================
+  typedef enum logic [3:0] {
+    OUTCOME_NONE    = 4'd0,
+    OUTCOME_GOOD    = 4'd1,  // inactive bank written
+    OUTCOME_LOW     = 4'd2,  // low window count
+    OUTCOME_PIVOT   = 4'd3,
+    OUTCOME_RANGE   = 4'd4,  // Lq or Wq out of range
+    OUTCOME_ABORT   = 4'd5,  // uncorrectable ring or work RAM word
+    OUTCOME_DISCARD = 4'd6,  // bank not free at the end of step 4
+    OUTCOME_STOP    = 4'd7,  // HOST_MODE or an upload in step 5
+    OUTCOME_ABANDON = 4'd8   // statistics restart
+  } fact_outcome_e;
+
+  // Discard causes, one bit each
+  localparam int CAUSE_W       = 3;
+  localparam int CAUSE_HOST    = 0;
+  localparam int CAUSE_UPLOAD  = 1;
+  localparam int CAUSE_PENDING = 2;
+
+  // ==========================================================================
   // Latencies (cycles)
   // ==========================================================================
   // Product of the operands presented in cycle c appears in cycle c + FMUL_LAT
@@ -46,6 +67,32 @@ package ino_factor_pkg;
   // Packed row-major triangle index of entry (i, j), i >= j
   function automatic int tri_index(input int i, input int j);
     return i * (i + 1) / 2 + j;
+  endfunction
+
+  // ==========================================================================
+  // Signed range
+  // ==========================================================================
+  // Widest value that fits_signed can take, above every product and shifted
+  // sum of the engine
+  localparam int FIT_MAX_W   = 128;
+
+  // A value of value_w bits, signed, fits a signed field of field_w bits when
+  // every bit from the field's sign bit up equals the value's sign. The
+  // widths are constants at every call, so the loop reduces to one AND and
+  // one NOR over the bits above the field.
+  function automatic logic fits_signed(input logic [FIT_MAX_W-1:0] value, input int value_w,
+                                       input int field_w);
+    logic ones;
+    logic zeros;
+    ones  = 1'b1;
+    zeros = 1'b1;
+    for (int b = 0; b < FIT_MAX_W; b++) begin
+      if (b >= field_w - 1 && b < value_w) begin
+        ones  &= value[b];
+        zeros &= ~value[b];
+      end
+    end
+    return ones | zeros;
   endfunction
 
   // ==========================================================================
