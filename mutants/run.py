@@ -14,6 +14,7 @@ import argparse
 import concurrent.futures
 import csv
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -71,8 +72,20 @@ flatten
 """
 
 
-def prove_equivalent(row, dest, proof, jobs):
-    """Run eqy on the original and the mutated unit, once per parameter set."""
+def unmatched_section(proof):
+    """Nets named in the optional unmatched column are left out of the
+    matching on both sides, so that eqy proves the logic around them as one
+    partition instead of the nets themselves."""
+    names = (proof.get("unmatched") or "").split()
+    if not names:
+        return ""
+    lines = [f"{side}-nomatch {name}" for name in names for side in ("gold", "gate")]
+    return "\n[match *]\n" + "\n".join(lines) + "\n"
+
+
+def prove_equivalent(row, dest, proof, timeout):
+    """Run eqy on the original and the mutated unit, once per parameter set.
+    A proof that fails, errs or runs out of time is not a proof."""
     for index, params in enumerate(proof["params"].split(";")):
         words = " ".join(f"-G {p}" for p in params.split())
         gold = " ".join(str(ROOT / f) for f in proof["files"].split())
@@ -82,16 +95,20 @@ def prove_equivalent(row, dest, proof, jobs):
             EQY_SIDE.format(side="gold", params=words, files=gold, top=proof["top"])
             + "\n"
             + EQY_SIDE.format(side="gate", params=words, files=gate, top=proof["top"])
+            + unmatched_section(proof)
             + "\n[strategy sat]\nuse sat\ndepth 5\n")
-        result = subprocess.run(["eqy", "-f", "-j", str(jobs), "-d",
-                                 str(dest / f"eqy_{index}"), str(config)],
-                                capture_output=True, text=True)
+        try:
+            result = subprocess.run(["eqy", "-f", "-j", "1", "-d",
+                                     str(dest / f"eqy_{index}"), str(config)],
+                                    capture_output=True, text=True, timeout=timeout)
+        except subprocess.TimeoutExpired:
+            return False
         if result.returncode != 0:
             return False
     return True
 
 
-def run_one(row, timeout):
+def run_one(row, timeout, proof):
     dest = make_copy(row)
     if dest is None:
         return row, "line-gone", ""
@@ -107,18 +124,21 @@ def run_one(row, timeout):
     except subprocess.TimeoutExpired:
         return row, "timeout", ""
     verdict = "killed" if test.returncode != 0 else "survived"
+    if verdict == "survived" and proof is not None:
+        if prove_equivalent(row, dest, proof, timeout):
+            verdict = "equivalent"
     return row, verdict, test.stdout[-1500:]
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--units", default="", help="comma-separated units")
+    parser.add_argument("--units", default="", help="units, separated by commas or spaces")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
     args = parser.parse_args()
 
     rows = load(TABLE)
-    units = set(u for u in args.units.split(",") if u)
+    units = set(u for u in re.split(r"[,\s]+", args.units) if u)
     if units:
         rows = [r for r in rows if r["unit"] in units]
     if not rows:
@@ -132,16 +152,12 @@ def main():
     WORK.mkdir(parents=True, exist_ok=True)
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, row, args.timeout) for row in rows]
+        futures = [pool.submit(run_one, row, args.timeout, proofs.get(row["id"]))
+                   for row in rows]
         for future in concurrent.futures.as_completed(futures):
             results.append(future.result())
 
     results.sort(key=lambda item: item[0]["id"])
-    for index, (row, verdict, log) in enumerate(results):
-        if verdict == "survived" and row["id"] in proofs:
-            proved = prove_equivalent(row, WORK / row["id"], proofs[row["id"]],
-                                      args.jobs)
-            results[index] = (row, "equivalent" if proved else "survived", log)
     failed = 0
     for row, verdict, log in results:
         ok = verdict in ("killed", "equivalent") or (
