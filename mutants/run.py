@@ -72,15 +72,20 @@ flatten
 """
 
 
-def unmatched_section(proof):
-    """Nets named in the optional unmatched column are left out of the
-    matching on both sides, so that eqy proves the logic around them as one
-    partition instead of the nets themselves."""
+def proof_sections(proof):
+    """Optional columns of a proof. Nets named in unmatched are left out of
+    the matching on both sides, so that eqy proves the logic around them
+    instead of the nets themselves. A partition of "one" joins the whole
+    unit into one partition, which saves the start-up of thousands of small
+    ones when the two sides differ in a constant or a few nets."""
+    text = ""
     names = (proof.get("unmatched") or "").split()
-    if not names:
-        return ""
-    lines = [f"{side}-nomatch {name}" for name in names for side in ("gold", "gate")]
-    return "\n[match *]\n" + "\n".join(lines) + "\n"
+    if names:
+        lines = [f"{side}-nomatch {name}" for name in names for side in ("gold", "gate")]
+        text += "\n[match *]\n" + "\n".join(lines) + "\n"
+    if (proof.get("partition") or "").strip() == "one":
+        text += "\n[collect *]\njoin *\n"
+    return text
 
 
 def prove_equivalent(row, dest, proof, timeout):
@@ -95,7 +100,7 @@ def prove_equivalent(row, dest, proof, timeout):
             EQY_SIDE.format(side="gold", params=words, files=gold, top=proof["top"])
             + "\n"
             + EQY_SIDE.format(side="gate", params=words, files=gate, top=proof["top"])
-            + unmatched_section(proof)
+            + proof_sections(proof)
             + "\n[strategy sat]\nuse sat\ndepth 5\n")
         try:
             result = subprocess.run(["eqy", "-f", "-j", "1", "-d",
