@@ -1,0 +1,1157 @@
+# ============================================================================
+# test_soak.py : constrained-random soak over many blocks
+# ============================================================================
+
+import collections
+import os
+import random
+
+import cocotb
+import numpy as np
+from cocotb.triggers import FallingEdge
+
+import factor_model
+import rxd_env as env_mod
+import rxd_model as rm
+from ram_paths import MEM_ID, flip_bits, ram_table, read_word, storage
+from rxd_env import RxdEnv, compare_records, fit_host_coefficients, stale_bit, \
+    stale_rise_problems
+from scene import Scene, target_spectrum
+from test_factor_top import after_run, check_factor_state, entry_of, run_start
+
+# ============================================================================
+# Seeds and length
+# ============================================================================
+# SOAK_SEED sets the seed of test_soak, and every other test runs its own
+# fixed seed. SOAK_LINES sets the number of line slots of every test.
+SEED_DEFAULT = 1
+SEEDS_FIXED  = (2, 3)
+TIMEOUT_MS   = 1000
+
+# Thirty line slots take about 200 s of simulation on the soak builds, so
+# three seeds fit in ten minutes per build.
+SLOTS_DEFAULT = 30
+
+SCORE_FIELD  = 0xFFFFFFFF << 64
+RECORD_MASK  = (1 << 128) - 1
+FIFO_OFFSETS = (0, 9, 128, 137, 146)
+SCENE_LINES  = 96
+
+# Relative weights of the random events
+WEIGHTS = {
+    "line":            40,
+    "background":       3,
+    "uniform":          2,
+    "bandmap_valid":    2,
+    "bandmap_invalid":  2,
+    "mask":             3,
+    "thresholds":       4,
+    "engine":           3,
+    "restart":          1,
+    "host_toggle":      3,
+    "upload":           2,
+    "upload_pending":   2,
+    "short":            2,
+    "long":             2,
+    "overrun":          2,
+    "backpressure":     3,
+    "ring_full":        2,
+    "reset":            1,
+    "dbl_row_accumulator": 1,
+    "dbl_transposer":   1,
+    "dbl_ring_run":     1,
+    "dbl_ring_idle":    1,
+    "dbl_w_active":     1,
+    "dbl_mu_active":    1,
+    "dbl_bank_inactive": 1,
+    "dbl_work_ram":     1,
+    "dbl_fifo":         1,
+    "dbl_bandmap":      1,
+    "dbl_mask":         1,
+}
+
+# Events that restart the statistics or leave on-board mode
+DISRUPTIVE = {"bandmap_valid", "restart", "reset", "uniform", "dbl_bandmap",
+              "host_toggle", "background"}
+RUN_EVENTS = {"dbl_work_ram", "dbl_ring_run"}
+
+# Memory kind of each double-bit event
+DOUBLE_KIND = {
+    "dbl_row_accumulator": "row accumulator",
+    "dbl_transposer":      "transposer",
+    "dbl_ring_run":        "ring",
+    "dbl_ring_idle":       "ring",
+    "dbl_w_active":        "W bank",
+    "dbl_mu_active":       "mu bank",
+    "dbl_work_ram":        "work RAM",
+    "dbl_fifo":            "event FIFO",
+    "dbl_bandmap":         "band map",
+    "dbl_mask":            "mask",
+}
+
+
+def default_lines(build):
+    return SLOTS_DEFAULT
+
+
+def random_bandmap(rng, build):
+    """a valid band map with random widths and gaps"""
+    widths = [1] * build.det_bands
+    spare = build.in_bands - build.det_bands
+    for band in rng.sample(range(build.det_bands), build.det_bands):
+        extra = rng.randint(0, min(3, spare))
+        widths[band] += extra
+        spare -= extra
+    bandmap, pos = [], 0
+    for width in widths:
+        gap = rng.randint(0, spare) if spare and rng.random() < 0.3 else 0
+        spare -= gap
+        pos += gap
+        bandmap.append((pos, width))
+        pos += width
+    return bandmap
+
+
+def invalid_bandmap(rng, bandmap, build):
+    bad = list(bandmap)
+    band = rng.randrange(1, len(bad))
+    choice = rng.randrange(3)
+    if choice == 0:
+        bad[band] = (bad[band - 1][0], 1)
+    elif choice == 1:
+        bad[-1] = (build.in_bands - 1, 2)
+    else:
+        bad[band - 1], bad[band] = bad[band], bad[band - 1]
+    assert not rm.bandmap_valid(bad, build.in_bands)
+    return bad
+
+
+def holds_sums(value, samples):
+    """the four partial sums of a row accumulator word, packed or with a bit between"""
+    if value is None:
+        return False
+    for stride, offset in ((16, 0), (17, 0), (17, 1)):
+        if all((value >> (stride * n + offset)) & 0xFFFF == samples[n] for n in range(4)):
+            return True
+    return False
+
+
+def pack_w_word(wm, word):
+    value = 0
+    for n in range(4):
+        entry = 4 * word + n
+        if entry < len(wm):
+            value |= (wm[entry] & 0xFFFFFF) << (24 * n)
+    return value
+
+
+# ============================================================================
+# Soak
+# ============================================================================
+class Soak:
+    def __init__(self, dut, seed, lines):
+        self.dut = dut
+        self.seed = seed
+        self.budget = lines
+        self.rng = random.Random(seed)
+        self.upset_rng = random.Random(seed * 1_000_003 + 1)
+        self.axi_rng = random.Random(seed * 1_000_003 + 2)
+        self.reader_rng = random.Random(seed * 1_000_003 + 3)
+        self.build = env_mod.build_from_env(dut)
+        b = self.build
+        self.env = RxdEnv(dut, max_cycles=lines * b.line_min * 4 + 2_000_000)
+        self.top, self.rams = None, {}
+        self.counts = collections.Counter()
+        self.upsets = collections.Counter()
+        self.double_totals = collections.Counter()
+        self.upset_skips = 0
+        self.hit = {}
+        self.upsets_on = False
+        self.slot = 0
+        self.accepted = 0
+        self.segments = 0
+        self.reader = None
+        self.upset_task = None
+
+        # Every event comes at least once, at a random slot
+        events = [name for name in WEIGHTS if name != "line"]
+        self.rng.shuffle(events)
+        span = max(1, int(lines * 0.75))
+        self.required = sorted((self.rng.randrange(span), name) for name in events)
+
+    @property
+    def model(self):
+        return self.env.model
+
+    def log(self, text, *args):
+        self.dut._log.info("soak %d slot %d cycle %d: " + text, self.seed, self.slot,
+                           self.env.cycle, *args)
+
+    # ------------------------------------------------------------------
+    # Segments between resets
+    # ------------------------------------------------------------------
+    async def start_segment(self, reset=True):
+        env, b, rng = self.env, self.build, self.rng
+        if reset:
+            await env.reset()
+        self.segments += 1
+        env.seen = []
+        env.beats = []
+        self.score_unknown = {}
+        self.lost = set()
+        self.doubles = collections.Counter()
+        self.fifo_lost = 0
+        self.write_base = len(env.ram.write_log)
+        self.collected = []
+        self.tail = 0
+        self.reader_paused = False
+        self.bp_left = 0
+        self.uniform_left = 0
+        self.bandmap_pending = False
+        self.mask_pending = False
+        self.upsets_on = True
+        self.clear_backpressure()
+
+        # A ring of two or three lines, often across a 4 KB boundary
+        size = 2 * (b.pixels + 1) + rng.randrange(b.pixels)
+        base = 2 * 4096 - env_mod.RECORD_BYTES * rng.randrange(1, 2 * size)
+        await env.set_ring(size, base=base)
+        await env.write(env_mod.REG_IRQ_ENABLE, 0x1FF)
+
+        # Configuration
+        self.bandmap = random_bandmap(rng, b)
+        accepted, status = await env.load_bandmap(self.bandmap)
+        assert accepted and not status & env_mod.ST_BANDMAP_REFUSED, f"STATUS 0x{status:x}"
+        self.mask = rng.sample(range(b.pixels), rng.randrange(3))
+        self.bandmap_pending = True
+        await env.load_mask(self.mask)
+        self.mask_pending = True
+        await self.random_thresholds()
+        await env.set_engine(load_shift=rng.choice((6, 8, 8, 10)), min_count=0)
+        self.new_scene()
+        self.host = rng.random() < 0.4
+        await env.set_ctrl(True, self.host)
+        if self.host:
+            await self.upload()
+        self.log("segment %d: ring %d at 0x%x, band map %s, mask %s, host %s", self.segments,
+                 size, base, self.bandmap, self.mask, self.host)
+        self.reader = cocotb.start_soon(self.read_ring())
+
+    async def end_segment(self, reset_next=False):
+        """every check of the segment; reset_next when a reset cuts the next line"""
+        env = self.env
+        await self.quiet()
+        await env.drain()
+        self.check_tap()
+        if not reset_next:
+            await self.check_memory()
+        counters = await env.check_counters()
+        assert counters["drop_full"] == 0, counters
+        assert counters["drop_uncorr"] == self.fifo_lost, \
+            f"REC_DROP_UNC {counters['drop_uncorr']}, expected {self.fifo_lost}"
+        self.check_bank_windows()
+        await check_factor_state(env)
+        await self.check_errors()
+        blocks = await env.check_window()
+        self.accepted += len(self.model.lines)
+        self.double_totals.update(self.doubles)
+        self.log("segment %d checked: %d lines, %d records, window blocks %s, runs %s",
+                 self.segments, len(self.model.lines), len(self.model.tap), blocks,
+                 [(r.block, r.outcome) for r in self.model.runs])
+
+    # ------------------------------------------------------------------
+    # Scene
+    # ------------------------------------------------------------------
+    def new_scene(self):
+        b, rng = self.build, self.rng
+        cond = rng.choice((1e2, 1e3, 1e4))
+        level = rng.choice((1500, 2000, 2500))
+        scene = Scene(b.pixels, b.in_bands, self.bandmap, SCENE_LINES, cond=cond,
+                      sigma_max=150.0, level=level, seed=rng.randrange(1 << 30))
+        for line in range(SCENE_LINES):
+            if rng.random() < 0.5:
+                kind = rng.choice(("fire", "plume", "flat"))
+                scene.implant(line, rng.randrange(b.pixels),
+                              target_spectrum(b.det_bands, kind), rng.uniform(400, 1500))
+            if rng.random() < 0.08:
+                first, width = self.bandmap[rng.randrange(b.det_bands)]
+                scene.saturate(line, rng.randrange(b.pixels), first + rng.randrange(width),
+                               rng.choice((0x3FFF, 0x4001, 0x8000)))
+        self.clean = scene.x.copy()
+        self.scene = scene
+        self.scene_line = 0
+
+    def next_beats(self):
+        if self.scene_line >= SCENE_LINES:
+            self.new_scene()
+        scene, line = self.scene, self.scene_line
+        self.scene_line += 1
+        if self.uniform_left:
+            self.uniform_left -= 1
+            scene.x[line] = self.uniform_vector
+            scene.overrides = [o for o in scene.overrides if o[0] != line]
+        return scene.beats(line)
+
+    async def send(self, beats=None):
+        await self.env.send_line(self.next_beats() if beats is None else beats)
+        self.line_sent()
+
+    def line_sent(self):
+        self.bandmap_pending = False
+        self.mask_pending = False
+        if self.bp_left:
+            self.bp_left -= 1
+            if not self.bp_left:
+                self.clear_backpressure()
+
+    # ------------------------------------------------------------------
+    # Host side
+    # ------------------------------------------------------------------
+    async def read_ring(self):
+        env = self.env
+        while True:
+            await env.cycles(self.reader_rng.randrange(40, 700))
+            if self.reader_paused:
+                continue
+            head = await env.read(env_mod.REG_RING_HEAD)
+            if head == self.tail:
+                continue
+            while self.tail != head:
+                self.collected.append(env.ram.record(self.tail))
+                self.tail = (self.tail + 1) % env.ring_size
+            await env.set_tail(self.tail)
+
+    def stop_reader(self):
+        if self.reader is not None:
+            self.reader.cancel()
+            self.reader = None
+
+    def set_backpressure(self):
+        rng = self.axi_rng
+
+        def stalls(chance, longest):
+            while True:
+                if rng.random() < chance:
+                    for _ in range(rng.randrange(1, longest + 1)):
+                        yield 1
+                else:
+                    yield 0
+
+        ram = self.env.ram
+        ram.aw_channel.set_pause_generator(stalls(rng.uniform(0.1, 0.5), 12))
+        ram.w_channel.set_pause_generator(stalls(rng.uniform(0.1, 0.6), 6))
+        ram.b_channel.set_pause_generator(stalls(rng.uniform(0.1, 0.5), 40))
+
+    def clear_backpressure(self):
+        ram = self.env.ram
+        for channel in (ram.aw_channel, ram.w_channel, ram.b_channel):
+            channel.clear_pause_generator()
+            channel.pause = False
+
+    async def random_thresholds(self, flag=None):
+        rng = self.rng
+        self.flag = rng.choice((8, 12, 16, 18, 24, 40)) << 16 if flag is None else flag
+        self.excl = rng.choice((10, 14, 20, 30)) << 16
+        if rng.random() < 0.15:
+            self.excl = rm.D_MAX
+        await self.env.set_thresholds(self.flag, self.excl)
+
+    async def upload(self):
+        """a whole upload from a fit of fresh scene lines"""
+        b = self.build
+        first = self.rng.randrange(SCENE_LINES - 4)
+        fit = fit_host_coefficients(self.clean[first:first + 4].reshape(-1, b.det_bands),
+                                    load_shift=self.rng.choice((6, 8)))
+        await self.env.upload(*fit[:3])
+        return fit
+
+    async def quiet(self):
+        """no run and no line schedule in progress"""
+        if self.model.run is not None:
+            await after_run(self.env)
+        await self.settle()
+
+    async def settle(self):
+        """the last line's schedule, scatter slots included, has ended"""
+        last = self.model.prev_last
+        if last is not None:
+            await self.env.wait_cycle(last + rm.INGEST_LAT + self.build.sched_cycles + 16)
+
+    async def tables_idle(self, bits, limit=3000):
+        start = self.env.cycle
+        while True:
+            status = await self.env.read(env_mod.REG_STATUS)
+            if not status & bits:
+                return True
+            if self.env.cycle - start > limit:
+                return False
+
+    def next_run_block(self):
+        """block of the next line when it starts a run, else None"""
+        m, b = self.model, self.build
+        if (m.run is not None or m.restart_request or m.restart_armed or m.bandmap_commit
+                or m.table_bad or m.block_line % b.block_lines):
+            return None
+        block = m.block_line // b.block_lines
+        return block if block >= b.window_blocks else None
+
+    def plain_line_ahead(self):
+        m = self.model
+        return not (m.table_bad or m.bandmap_commit or self.bandmap_pending)
+
+    # ------------------------------------------------------------------
+    # Upsets
+    # ------------------------------------------------------------------
+    async def single_upsets(self):
+        """single-bit upsets at random cycles over every memory kind in turn"""
+        rng = self.upset_rng
+        kinds = [k for k in self.rams if self.rams[k]]
+        turn = 0
+        while True:
+            await self.env.cycles(rng.randrange(30, 300))
+            await FallingEdge(self.dut.clk)
+            kind = kinds[turn % len(kinds)]
+            turn += 1
+            path = rng.choice(self.rams[kind])
+            array = storage(self.top, path)
+            addr = rng.randrange(len(array))
+            bit = rng.randrange(len(array[0]))
+            if not self.upsets_on or self.upset((path, addr)):
+                self.upset_skips += 1
+                continue
+            self.hit[(path, addr)] = self.env.cycle
+            if flip_bits(self.top, path, addr, [bit]) is None:
+                self.upset_skips += 1
+                continue
+            self.upsets[kind] += 1
+
+    def upset(self, place):
+        """an upset that may still sit in the word
+
+        Every word that a double-bit upset targets is rewritten, or swept
+        and written back, within two line periods, so an older upset has
+        gone by then.
+        """
+        cycle = self.hit.get(place)
+        return cycle is not None and self.env.cycle - cycle < 2 * self.build.line_min
+
+    def double(self, kind, path, addr, bits):
+        assert not self.upset((path, addr)), f"{path} word {addr} already upset"
+        assert flip_bits(self.top, path, addr, list(bits)) is not None, \
+            f"{kind} word {addr} of {path} holds no data"
+        self.hit[(path, addr)] = self.env.cycle
+        self.log("double-bit upset: %s %s word %d bits %s", kind, path, addr, list(bits))
+
+    def two_bits(self, path):
+        width = len(storage(self.top, path)[0])
+        return tuple(sorted(self.rng.sample(range(width), 2)))
+
+    # ------------------------------------------------------------------
+    # Main loop
+    # ------------------------------------------------------------------
+    async def run(self):
+        b = self.build
+        self.log("seed %d, %d line slots, build %s", self.seed, self.budget, b)
+        await self.start_segment()
+        self.top, self.rams = ram_table(self.dut)
+        self.upset_task = cocotb.start_soon(self.single_upsets())
+        while self.slot < self.budget:
+            await self.step()
+            self.slot += 1
+        self.upsets_on = False
+        await self.end_segment()
+        self.stop_reader()
+        self.upset_task.cancel()
+        done = {name: self.counts[name] for name in WEIGHTS}
+        missed = [name for name in WEIGHTS if not self.counts[name]]
+        self.log("events %s", done)
+        self.log("events never placed: %s", missed or "none")
+        self.log("double-bit upsets per kind %s", dict(self.double_totals))
+        self.log("single-bit upsets per kind %s, %d draws skipped", dict(self.upsets),
+                 self.upset_skips)
+        self.log("%d accepted lines in %d segments, %d cycles", self.accepted, self.segments,
+                 self.env.cycle)
+        return missed
+
+    async def step(self):
+        due = [entry for entry in self.required if entry[0] <= self.slot]
+        for entry in due:
+            if await self.try_event(entry[1]):
+                self.required.remove(entry)
+                return
+        waiting_run = any(name in RUN_EVENTS for _, name in due)
+        names = [n for n in WEIGHTS if not (waiting_run and n in DISRUPTIVE)]
+        name = self.rng.choices(names, weights=[WEIGHTS[n] for n in names])[0]
+        if not await self.try_event(name):
+            await self.send()
+            self.counts["line"] += 1
+
+    async def try_event(self, name):
+        handler = getattr(self, "ev_" + name)
+        done = await handler()
+        if done:
+            self.counts[name] += 1
+        return done
+
+    # ------------------------------------------------------------------
+    # Scenes and configuration
+    # ------------------------------------------------------------------
+    async def ev_line(self):
+        await self.send()
+        return True
+
+    async def ev_background(self):
+        self.new_scene()
+        await self.send()
+        return True
+
+    async def ev_uniform(self):
+        b = self.build
+        self.uniform_left = self.rng.randint(b.block_lines, b.block_lines * (b.window_blocks + 2))
+        line = min(self.scene_line, SCENE_LINES - 1)
+        self.uniform_vector = np.rint(self.scene.x[line]).astype(np.int64)[0].copy()
+        self.log("uniform scene for %d lines", self.uniform_left)
+        await self.send()
+        return True
+
+    async def ev_bandmap_valid(self):
+        if self.bandmap_pending or not await self.tables_idle(env_mod.ST_BANDMAP_BUSY):
+            return False
+        bandmap = random_bandmap(self.rng, self.build)
+        accepted, status = await self.env.load_bandmap(bandmap)
+        assert accepted and not status & env_mod.ST_BANDMAP_REFUSED, f"STATUS 0x{status:x}"
+        self.bandmap = bandmap
+        self.bandmap_pending = True
+        self.new_scene()
+        self.log("band map %s committed", bandmap)
+        await self.send()
+        return True
+
+    async def ev_bandmap_invalid(self):
+        if self.bandmap_pending or not await self.tables_idle(env_mod.ST_BANDMAP_BUSY):
+            return False
+        bad = invalid_bandmap(self.rng, self.bandmap, self.build)
+        accepted, status = await self.env.load_bandmap(bad)
+        assert not accepted and status & env_mod.ST_BANDMAP_REFUSED, f"STATUS 0x{status:x}"
+        irq = await self.env.read(env_mod.REG_IRQ_STATUS)
+        assert irq & env_mod.IRQ_BANDMAP_REFUSED, f"IRQ_STATUS 0x{irq:x}"
+        await self.env.write(env_mod.REG_IRQ_STATUS, env_mod.IRQ_BANDMAP_REFUSED)
+        await self.send()
+        return True
+
+    async def ev_mask(self):
+        if self.mask_pending or not await self.tables_idle(env_mod.ST_MASK_BUSY):
+            return False
+        self.mask = self.rng.sample(range(self.build.pixels), self.rng.randrange(4))
+        await self.env.load_mask(self.mask)
+        self.mask_pending = True
+        await self.send()
+        return True
+
+    async def ev_thresholds(self):
+        await self.random_thresholds()
+        await self.send()
+        return True
+
+    async def ev_engine(self):
+        b, rng = self.build, self.rng
+        per_block = b.pixels * b.block_lines
+        load_shift = rng.choice((None, 4, 6, 8, 10, 12))
+        min_count = rng.choice((None, 0, per_block, per_block * (b.window_blocks - 1)))
+        await self.env.set_engine(load_shift=load_shift, min_count=min_count)
+        await self.send()
+        return True
+
+    async def ev_restart(self):
+        await self.env.write(env_mod.REG_CMD, env_mod.CMD_STATS_RESTART)
+        self.model.stats_restart()
+        await self.send()
+        return True
+
+    async def ev_host_toggle(self):
+        await self.quiet()
+        self.host = not self.host
+        await self.env.set_ctrl(True, self.host)
+        if self.host and self.rng.random() < 0.7:
+            await self.upload()
+        await self.send()
+        return True
+
+    async def host_on(self):
+        await self.quiet()
+        if not self.host:
+            self.host = True
+            await self.env.set_ctrl(True, True)
+
+    async def ev_upload(self):
+        await self.host_on()
+        await self.upload()
+        await self.send()
+        return True
+
+    async def ev_upload_pending(self):
+        m, b = self.model, self.build
+        await self.host_on()
+        if not m.banks[1 - m.active].pending:
+            await self.upload()
+        first = self.rng.randrange(SCENE_LINES - 4)
+        fit = fit_host_coefficients(self.clean[first:first + 4].reshape(-1, b.det_bands),
+                                    load_shift=8)
+        await self.env.upload_begin(*fit[:3])
+        status = await self.env.read(env_mod.REG_STATUS)
+        assert not status & env_mod.ST_PENDING and status & env_mod.ST_UPLOAD_OPEN, \
+            f"upload over a pending bank: STATUS 0x{status:x}"
+        await self.send()
+        await self.quiet()
+        await self.env.upload(*fit[:3])
+        return True
+
+    # ------------------------------------------------------------------
+    # Framing
+    # ------------------------------------------------------------------
+    async def ev_short(self):
+        env = self.env
+        beats = self.next_beats()
+        cut = self.rng.randrange(4, len(beats) - 1)
+        await env.space_for(cut)
+        await env.send_line(beats[:cut], spacing=False)
+        self.line_sent()
+        await self.send()
+        return True
+
+    async def ev_long(self):
+        beats = self.next_beats()
+        await self.env.send_line(beats + beats[:self.rng.randrange(1, 9)])
+        self.line_sent()
+        await self.send()
+        return True
+
+    async def ev_overrun(self):
+        env, b = self.env, self.build
+        if self.model.prev_last is None:
+            return False
+        early = (self.model.prev_last + b.line_min - self.rng.randrange(8, 200)
+                 - b.beats_per_line)
+        if env.cycle > early - 4:
+            return False
+        beats = self.next_beats()
+        await env.wait_cycle(early)
+        await env.send_line(beats, spacing=False)
+        self.line_sent()
+        await self.send()
+        return True
+
+    # ------------------------------------------------------------------
+    # Memory port
+    # ------------------------------------------------------------------
+    async def ev_backpressure(self):
+        self.set_backpressure()
+        self.bp_left = self.rng.randint(2, 8)
+        await self.send()
+        return True
+
+    async def ev_ring_full(self):
+        return await self.ring_full(fifo_upset=False)
+
+    async def ev_dbl_fifo(self):
+        return await self.ring_full(fifo_upset=True)
+
+    async def ring_full(self, fifo_upset):
+        env, b = self.env, self.build
+        if env.ring_size > 4 * b.pixels or not self.plain_line_ahead():
+            return False
+        self.reader_paused = True
+        old_flag = self.flag
+        await env.set_thresholds(0, self.excl)
+        lines = env.ring_size // (b.pixels + 1) + 2
+        for _ in range(lines):
+            await self.send()
+        await env.drain()
+        await env.cycles(400)
+        status = await env.read(env_mod.REG_STATUS)
+        assert status & env_mod.ST_WRITER_WAIT, f"ring full but STATUS 0x{status:x}"
+        if fifo_upset:
+            lost = self.fifo_double()
+        else:
+            lost = None
+        self.flag = old_flag
+        await env.set_thresholds(self.flag, self.excl)
+        self.reader_paused = False
+        if lost is not None:
+            start = env.cycle
+            while await env.read(env_mod.COUNTERS["drop_uncorr"]) < self.fifo_lost:
+                assert env.cycle - start < 100_000, "the lost FIFO record was never counted"
+                await env.cycles(200)
+            self.model.record_lost()
+        written = len(self.model.tap)
+        start = env.cycle
+        while len(self.collected) < written:
+            assert env.cycle - start < 200_000, \
+                f"{len(self.collected)} of {written} records reached the host"
+            await env.cycles(200)
+        self.log("ring of %d full over %d lines, FIFO upset %s", env.ring_size, lines,
+                 lost is not None)
+        return True
+
+    def fifo_double(self):
+        expected = [r for _, r in sorted(self.model.tap)]
+        written = len(self.env.ram.write_log) - self.write_base
+        queued = expected[written:]
+        inside = set(queued[4:-3])
+        path = self.rams["event FIFO"][0]
+        candidates = []
+        for addr in range(len(storage(self.top, path))):
+            stored = read_word(self.top, path, addr)
+            if stored is None or self.upset((path, addr)):
+                continue
+            for offset in FIFO_OFFSETS:
+                value = (stored >> offset) & RECORD_MASK
+                if value in inside:
+                    candidates.append((addr, offset, value))
+        if not candidates:
+            self.log("no queued record in the FIFO storage, %d queued", len(queued))
+            return None
+        addr, offset, value = self.rng.choice(candidates)
+        self.double("event FIFO", path, addr, (offset, offset + 1))
+        self.lost.add(value)
+        self.fifo_lost += 1
+        self.doubles["event FIFO"] += 1
+        return value
+
+    # ------------------------------------------------------------------
+    # Reset in mid-traffic
+    # ------------------------------------------------------------------
+    async def ev_reset(self):
+        env, b = self.env, self.build
+        self.set_backpressure()
+        await self.end_segment(reset_next=True)
+        beats = self.next_beats()
+        await env.space_for(len(beats))
+        frame = env_mod.AxiStreamFrame(tdata=env_mod.beats_to_bytes(beats),
+                                       tuser=[1] * 8 + [0] * (8 * len(beats) - 8))
+        await env.axis.send(frame)
+        await env.cycles(self.rng.randrange(1, len(beats)))
+        await FallingEdge(self.dut.clk)
+        cycle = env.cycle
+        last = max((c for c, _ in self.model.tap), default=0)
+        assert last < cycle, "a record was due after the reset"
+        self.upsets_on = False
+        self.stop_reader()
+        self.check_memory_prefix()
+        self.log("reset in mid-line, %d records collected", len(self.collected))
+        await env.reset()
+        await env.axis.wait()
+        await self.start_segment(reset=False)
+        await self.send()
+        return True
+
+    # ------------------------------------------------------------------
+    # Double-bit upsets
+    # ------------------------------------------------------------------
+    async def ev_dbl_transposer(self):
+        env, b, m = self.env, self.build, self.model
+        if not self.plain_line_ahead():
+            return False
+        words = b.pixels // 4
+        choices = [w for w in range(words) if (4 * w) // b.lanes >= 2]
+        word = self.rng.choice(choices)
+        band = self.rng.randrange(b.det_bands)
+        addr = band * words + word
+        paths = self.rams["transposer"]
+        if any(self.upset((p, addr)) for p in paths):
+            return False
+        pixels = set(range(4 * word, 4 * word + 4))
+        await env.set_thresholds(0, self.excl)
+        m.mark_uncorrectable(pixels)
+        self.upsets_on = False
+        task = await env.line_in_background(self.next_beats())
+        await env.wait_cycle(m.prev_last + rm.INGEST_LAT + b.slot_cycles)
+        for path in paths:
+            self.double("transposer", path, addr, self.two_bits(path))
+        self.score_unknown[m.lines[-1].line & 0x3FFF] = pixels
+        await task
+        self.line_sent()
+        self.upsets_on = True
+        await env.set_thresholds(self.flag, self.excl)
+        self.doubles["transposer"] += 1
+        return True
+
+    async def ev_dbl_row_accumulator(self):
+        env, b, m = self.env, self.build, self.model
+        if not self.plain_line_ahead() or self.mask_pending:
+            return False
+        bins = [(first, width) for first, width in m.bandmap_active
+                if width >= 2 and first + width < b.in_bands]
+        if not bins:
+            return False
+        first, _ = self.rng.choice(bins)
+        word = self.rng.randrange(b.pixels // 4)
+        beats = self.next_beats()
+        raw = rm.beats_to_raw(beats, b)
+        samples = [int(raw[first, 4 * word + n]) & 0xFFFF for n in range(4)]
+        paths = self.rams["row accumulator"]
+        places = [(p, a) for p in paths for a in range(len(storage(self.top, p)))]
+        before = {place: read_word(self.top, *place) for place in places}
+        await env.set_thresholds(0, self.excl)
+        self.upsets_on = False
+        await env.space_for(len(beats))
+        lines = len(m.lines)
+        task = cocotb.start_soon(env.send_line(beats, spacing=False))
+        found = None
+        while found is None and not task.done() and len(m.lines) == lines:
+            await FallingEdge(self.dut.clk)
+            for place in places:
+                value = read_word(self.top, *place)
+                if (value is not None and holds_sums(value, samples)
+                        and not holds_sums(before[place], samples)
+                        and not self.upset(place)):
+                    found = place
+                    break
+                before[place] = value
+        if found is not None and len(m.lines) == lines:
+            self.double("row accumulator", found[0], found[1], self.two_bits(found[0]))
+            pixels = set(range(4 * word, 4 * word + 4))
+            m.mark_uncorrectable(pixels)
+            self.doubles["row accumulator"] += 1
+        else:
+            self.log("row accumulator: partial sums of band %d word %d never seen", first, word)
+        await task
+        self.line_sent()
+        if found is not None:
+            self.score_unknown[m.lines[-1].line & 0x3FFF] = set(range(4 * word, 4 * word + 4))
+        self.upsets_on = True
+        await env.set_thresholds(self.flag, self.excl)
+        return found is not None
+
+    async def ev_dbl_ring_run(self):
+        env, b, m = self.env, self.build, self.model
+        block = self.next_run_block()
+        if block is None:
+            return False
+        live = [k for k in range(block - b.window_blocks, block)
+                if k in m.blocks and k not in m.dead_blocks]
+        if not live:
+            return False
+        victim = self.rng.choice(live)
+        await self.settle()
+        entry = await entry_of(env, victim)
+        path = self.rams["ring"][entry]
+        word = self.rng.randrange(b.ring_words)
+        if self.upset((path, word)):
+            return False
+        self.upsets_on = False
+        task = await env.line_in_background(self.next_beats())
+        assert m.run is not None and m.run.block == block, "no run at the block start"
+        await env.wait_cycle(run_start(env))
+        self.double("ring", path, word, self.two_bits(path))
+        m.kill_block(victim)
+        await task
+        self.line_sent()
+        self.upsets_on = True
+        self.doubles["ring"] += 1
+        return True
+
+    async def ev_dbl_ring_idle(self):
+        env, b, m = self.env, self.build, self.model
+        if not self.plain_line_ahead() or m.restart_request or m.restart_armed:
+            return False
+        await self.quiet()
+        if m.restart_request:
+            return False
+        lines = m.block_line
+        oldest = 0
+        if lines % b.block_lines == 0:
+            oldest = lines // b.block_lines - b.window_blocks
+        blocks = [k for k in m.complete_blocks() if k >= oldest]
+        if not blocks:
+            return False
+        victim = self.rng.choice(blocks)
+        entry = await entry_of(env, victim)
+        path = self.rams["ring"][entry]
+        word = self.rng.randrange(b.ring_words)
+        if self.upset((path, word)):
+            return False
+        self.double("ring", path, word, self.two_bits(path))
+        m.kill_block(victim)
+        await env.cycles(8 * (2 * b.ring_words + b.det_bands))
+        await self.send()
+        self.doubles["ring"] += 1
+        return True
+
+    def bank_word(self, kind, bank):
+        """a word of the named bank whose content no other bank holds"""
+        b = self.build
+        paths = self.rams[kind]
+        if kind == "W bank":
+            count, width = b.w_words, (1 << 96) - 1
+            value_of = lambda w: pack_w_word(bank.wm, w)  # noqa: E731
+        else:
+            count, width = b.det_bands, (1 << 32) - 1
+            value_of = lambda w: bank.mu[w] & width  # noqa: E731
+        words = list(range(count))
+        self.rng.shuffle(words)
+        for word in words:
+            owners = [p for p in paths
+                      if (read_word(self.top, p, word) or 0) & width == value_of(word)
+                      and read_word(self.top, p, word) is not None]
+            if len(owners) == 1 and not self.upset((owners[0], word)):
+                return owners[0], word
+        return None
+
+    def walker_wait(self):
+        """four bank sweep periods"""
+        b = self.build
+        spare = max(1, b.slot_cycles - b.w_words)
+        return 4 * (rm.ceil_div(b.w_words, spare) * b.slot_cycles + 2 * b.w_words)
+
+    async def active_bank_upset(self, kind):
+        env, b, m = self.env, self.build, self.model
+        await self.quiet()
+        await env.drain()
+        bank = m.banks[m.active]
+        if not bank.valid:
+            return False
+        place = self.bank_word(kind, bank)
+        if place is None:
+            return False
+        self.double(kind, place[0], place[1], self.two_bits(place[0]))
+        m.invalidate_active_bank()
+        await env.cycles(self.walker_wait())
+        await self.send()
+        self.doubles[kind] += 1
+        return True
+
+    async def ev_dbl_w_active(self):
+        return await self.active_bank_upset("W bank")
+
+    async def ev_dbl_mu_active(self):
+        return await self.active_bank_upset("mu bank")
+
+    async def ev_dbl_bank_inactive(self):
+        env, b, m = self.env, self.build, self.model
+        await self.quiet()
+        bank = m.banks[1 - m.active]
+        if not (bank.valid and bank.pending):
+            return False
+        kind = self.rng.choice(("W bank", "mu bank"))
+        place = self.bank_word(kind, bank)
+        if place is None:
+            return False
+        self.double(kind, place[0], place[1], self.two_bits(place[0]))
+        bank.valid = False
+        bank.pending = False
+        if bank.run is not None:
+            bank.run.outcome = "lost"
+        await env.cycles(self.walker_wait())
+        await self.send()
+        self.doubles[kind] += 1
+        return True
+
+    async def ev_dbl_work_ram(self):
+        env, b, m = self.env, self.build, self.model
+        block = self.next_run_block()
+        if block is None or m.upload_open or m.banks[1 - m.active].pending:
+            return False
+        if self.host:
+            self.host = False
+            await env.set_ctrl(True, False)
+        path = self.rams["work RAM"][0]
+        mu_base = 2 * b.tri
+        previous = [read_word(self.top, path, mu_base + j) for j in range(b.det_bands)]
+        self.upsets_on = False
+        task = await env.line_in_background(self.next_beats())
+        run = m.run
+        assert run is not None and run.block == block, "no run at the block start"
+        count, sums, packed = m.window_sums(run.live)
+        expected = factor_model.factorize(count, sums, packed, b.det_bands, run.load_shift,
+                                          run.min_count)
+        bands = [j for j in range(b.det_bands)
+                 if (previous[j] is None or previous[j] & 0xFFFFFFFF != expected.mu[j])
+                 and not self.upset((path, mu_base + j))]
+        done = False
+        if expected.status == "ok" and bands:
+            band = self.rng.choice(bands)
+            limit = run_start(env) + b.factor_cycles
+            while True:
+                await FallingEdge(self.dut.clk)
+                word = read_word(self.top, path, mu_base + band)
+                if word is not None and word & 0xFFFFFFFF == expected.mu[band]:
+                    break
+                assert env.cycle < limit, f"mu of band {band} never reached the work RAM"
+            self.double("work RAM", path, mu_base + band, self.two_bits(path))
+            m.work_ram_error()
+            self.doubles["work RAM"] += 1
+            done = True
+        else:
+            self.log("work RAM: run of block %d expects %s, no upset", block, expected.status)
+        await task
+        self.line_sent()
+        self.upsets_on = True
+        return done
+
+    async def table_upset(self, table):
+        env, b, m = self.env, self.build, self.model
+        busy = env_mod.ST_BANDMAP_BUSY | env_mod.ST_MASK_BUSY
+        if (self.bandmap_pending or self.mask_pending or m.table_bad
+                or not await self.tables_idle(busy)):
+            return False
+        paths = self.rams[table]
+        words = b.det_bands if table == "band map" else (b.pixels + 31) // 32
+        addr = self.rng.randrange(words)
+        if any(self.upset((p, addr)) for p in paths):
+            return False
+        self.upsets_on = False
+        bits = self.two_bits(paths[0])
+        for path in paths:
+            self.double(table, path, addr, bits)
+        m.table_error(table)
+        await self.send()
+        status = await env.read(env_mod.REG_STATUS)
+        assert status & env_mod.ST_TABLE_ERR, f"STATUS 0x{status:x} after a table error"
+        if table == "band map":
+            accepted, _ = await env.load_bandmap(self.bandmap)
+            assert accepted
+            self.bandmap_pending = True
+        else:
+            await env.load_mask(self.mask)
+            self.mask_pending = True
+        await self.send()
+        self.upsets_on = True
+        self.doubles[table] += 1
+        return True
+
+    async def ev_dbl_bandmap(self):
+        return await self.table_upset("band map")
+
+    async def ev_dbl_mask(self):
+        return await self.table_upset("mask")
+
+    # ------------------------------------------------------------------
+    # Checks
+    # ------------------------------------------------------------------
+    def mask_for(self, record):
+        if rm.record_type(record) != rm.REC_PIXEL:
+            return 0
+        fields = rm.decode_record(record)
+        if fields["pixel"] in self.score_unknown.get(fields["line_low"], ()):
+            return SCORE_FIELD
+        return 0
+
+    def check_tap(self):
+        env = self.env
+        expected = sorted(self.model.tap)
+        seen = sorted(env.seen)
+        problems = compare_records(expected, seen, self.model, mask_for=self.mask_for)
+        problems += stale_rise_problems(seen, self.model)
+        for text in problems[:12]:
+            self.dut._log.error("soak %d tap: %s", self.seed, text)
+        assert not problems, f"seed {self.seed}: {len(problems)} record mismatches on the tap"
+
+    def expected_memory(self):
+        rising = {record for res in self.model.lines if res.stale_may_rise
+                  for _, record in res.records}
+        records = []
+        for _, record in sorted(self.model.tap):
+            ignore = self.mask_for(record)
+            if record in rising:
+                ignore |= stale_bit(record)
+            records.append((0 if record in self.lost else record, ignore))
+        return records
+
+    def compare_memory(self, collected, expected):
+        bad = []
+        for k, (got, (want, ignore)) in enumerate(zip(collected, expected)):
+            if (got & ~ignore) != (want & ~ignore):
+                bad.append(f"ring record {k}: expected {rm.decode_record(want)}, "
+                           f"seen {rm.decode_record(got)}")
+        for text in bad[:8]:
+            self.dut._log.error("soak %d: %s", self.seed, text)
+        assert not bad, f"seed {self.seed}: {len(bad)} ring records differ"
+        assert not self.env.ram.faults, self.env.ram.faults[:4]
+
+    async def check_memory(self):
+        env = self.env
+        expected = self.expected_memory()
+        start = env.cycle
+        while len(self.collected) < len(expected):
+            assert env.cycle - start < 400_000, \
+                f"{len(self.collected)} of {len(expected)} records reached the host"
+            await env.cycles(500)
+        assert len(self.collected) == len(expected), \
+            f"{len(self.collected)} records in memory, expected {len(expected)}"
+        self.compare_memory(self.collected, expected)
+
+    def check_memory_prefix(self):
+        expected = self.expected_memory()
+        assert len(self.collected) <= len(expected), \
+            f"{len(self.collected)} records in memory, {len(expected)} formed"
+        self.compare_memory(self.collected, expected[:len(self.collected)])
+
+    def check_bank_windows(self):
+        """every line with on-board W against the run that made it"""
+        b = self.build
+        seen = dict(self.env.seen)
+        runs = {(run.epoch, run.block): run for run in self.model.runs}
+        problems = []
+        for res in self.model.lines:
+            record = seen.get(res.last_cycle + b.summary_cycle)
+            if record is None or rm.record_type(record) != rm.REC_SUMMARY:
+                problems.append(f"line {res.line}: no summary at its cycle")
+                continue
+            run = res.bank_run
+            previous = runs.get((res.epoch, res.block - 1))
+            if (previous is not None and previous.outcome == "ok" and run is not previous
+                    and not res.no_stats):
+                problems.append(f"line {res.line} (block {res.block}): W not from the run "
+                                f"of block {previous.block}")
+            if run is None:
+                continue
+            if run.epoch != res.epoch or run.block >= res.block:
+                problems.append(f"line {res.line} (epoch {res.epoch}, block {res.block}): W "
+                                f"from the run of block {run.block} in epoch {run.epoch}")
+        for text in problems[:12]:
+            self.dut._log.error("soak %d bank window: %s", self.seed, text)
+        assert not problems, f"seed {self.seed}: {len(problems)} bank window faults"
+
+    async def check_errors(self):
+        env = self.env
+        counts = {kind: await env.error_counts(mem) for kind, mem in MEM_ID.items()}
+        uncorrectable = {kind: c["uncorrectable"] for kind, c in counts.items()}
+        self.log("uncorrectable per memory %s, double-bit upsets %s", uncorrectable,
+                 dict(self.doubles))
+        for kind, count in uncorrectable.items():
+            if self.doubles[kind]:
+                assert count >= self.doubles[kind], \
+                    f"{kind}: {count} uncorrectable, {self.doubles[kind]} double-bit upsets"
+            else:
+                assert count == 0, f"{kind}: {count} uncorrectable without a double-bit upset"
+        if sum(self.doubles.values()):
+            irq = await env.read(env_mod.REG_IRQ_STATUS)
+            assert irq & env_mod.IRQ_UNCORR, f"IRQ_STATUS 0x{irq:x}"
+
+
+# ============================================================================
+# Tests
+# ============================================================================
+async def soak(dut, seed):
+    lines = int(os.environ.get("SOAK_LINES", "0")) or default_lines(env_mod.build_from_env(dut))
+    dut._log.info("soak seed %d (rerun with SOAK_SEED=%d and the test test_soak)", seed, seed)
+    runner = Soak(dut, seed, lines)
+    await runner.run()
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_soak(dut):
+    await soak(dut, int(os.environ.get("SOAK_SEED", str(SEED_DEFAULT))))
+
+
+def fixed_seed(seed):
+    async def body(dut):
+        await soak(dut, seed)
+    body.__name__ = f"test_soak_seed_{seed}"
+    body.__qualname__ = body.__name__
+    return cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")(body)
+
+
+for _seed in SEEDS_FIXED:
+    globals()[f"test_soak_seed_{_seed}"] = fixed_seed(_seed)
