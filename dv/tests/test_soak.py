@@ -28,8 +28,8 @@ SEED_DEFAULT = 1
 SEEDS_FIXED  = (2, 3)
 TIMEOUT_MS   = 1000
 
-# A slot takes about 9 s of simulation on a loaded machine, so three seeds
-# of 22 slots fit in ten minutes per build.
+# A slot takes 6 to 12 s of simulation with the machine's load, so three
+# seeds of 22 slots take 7 to 11 minutes per build.
 SLOTS_DEFAULT = 22
 
 SCORE_FIELD  = 0xFFFFFFFF << 64
@@ -44,35 +44,35 @@ TP_STATUS_BITS = range(64, 76)
 
 # Relative weights of the random events
 WEIGHTS = {
-    "line":            40,
-    "background":       3,
-    "uniform":          2,
-    "bandmap_valid":    2,
-    "bandmap_invalid":  2,
-    "mask":             3,
-    "thresholds":       4,
-    "engine":           3,
-    "restart":          1,
-    "host_toggle":      3,
-    "upload":           2,
-    "upload_pending":   2,
-    "short":            2,
-    "long":             2,
-    "overrun":          2,
-    "backpressure":     3,
-    "ring_full":        2,
-    "reset":            1,
-    "dbl_row_accumulator": 1,
-    "dbl_transposer":   1,
-    "dbl_ring_run":     1,
-    "dbl_ring_idle":    1,
-    "dbl_w_active":     1,
-    "dbl_mu_active":    1,
-    "dbl_bank_inactive": 1,
-    "dbl_work_ram":     1,
-    "dbl_fifo":         1,
-    "dbl_bandmap":      1,
-    "dbl_mask":         1,
+    "line":                 40,
+    "background":            3,
+    "uniform":               2,
+    "bandmap_valid":         2,
+    "bandmap_invalid":       2,
+    "mask":                  3,
+    "thresholds":            4,
+    "engine":                3,
+    "restart":               1,
+    "host_toggle":           3,
+    "upload":                2,
+    "upload_pending":        2,
+    "short":                 2,
+    "long":                  2,
+    "overrun":               2,
+    "backpressure":          3,
+    "ring_full":             2,
+    "reset":                 1,
+    "dbl_row_accumulator":   1,
+    "dbl_transposer":        1,
+    "dbl_ring_run":          1,
+    "dbl_ring_idle":         1,
+    "dbl_w_active":          1,
+    "dbl_mu_active":         1,
+    "dbl_bank_inactive":     1,
+    "dbl_work_ram":          1,
+    "dbl_fifo":              1,
+    "dbl_bandmap":           1,
+    "dbl_mask":              1,
 }
 
 # Events that restart the statistics or leave on-board mode
@@ -83,24 +83,6 @@ RUN_EVENTS = {"dbl_work_ram", "dbl_ring_run"}
 # Events that only configure, ahead of the line of their slot
 SETUP = {"background", "uniform", "bandmap_valid", "bandmap_invalid", "mask",
          "thresholds", "engine", "restart", "host_toggle", "upload", "backpressure"}
-
-# Memory kind of each double-bit event
-DOUBLE_KIND = {
-    "dbl_row_accumulator": "row accumulator",
-    "dbl_transposer":      "transposer",
-    "dbl_ring_run":        "ring",
-    "dbl_ring_idle":       "ring",
-    "dbl_w_active":        "W bank",
-    "dbl_mu_active":       "mu bank",
-    "dbl_work_ram":        "work RAM",
-    "dbl_fifo":            "event FIFO",
-    "dbl_bandmap":         "band map",
-    "dbl_mask":            "mask",
-}
-
-
-def default_lines(build):
-    return SLOTS_DEFAULT
 
 
 def random_bandmap(rng, build):
@@ -188,7 +170,7 @@ class Soak:
         self.reader = None
         self.upset_task = None
 
-        # Every event comes at least once, at a random slot
+        # Every event is due once, at a random slot
         events = [name for name in WEIGHTS if name != "line"]
         self.rng.shuffle(events)
         span = max(1, int(lines * 0.75))
@@ -1212,7 +1194,7 @@ class Soak:
 # Tests
 # ============================================================================
 async def soak(dut, seed):
-    lines = int(os.environ.get("SOAK_LINES", "0")) or default_lines(env_mod.build_from_env(dut))
+    lines = int(os.environ.get("SOAK_LINES", "0")) or SLOTS_DEFAULT
     dut._log.info("soak seed %d (rerun with SOAK_SEED=%d and the test test_soak)", seed, seed)
     runner = Soak(dut, seed, lines)
     await runner.run()
