@@ -1057,7 +1057,7 @@ class Soak:
 
         The stale bit is compared only where an on-board bank scored the
         line. Elsewhere the design and the record definition of the
-        interface specification disagree (a host bank or an invalid bank
+        Inowroclaw-RXD Interface Specification disagree (a host bank or an invalid bank
         that was active at a failed run, and a restart that invalidates a
         stale bank), and the case is open.
         """
