@@ -148,6 +148,79 @@ if {[llength $opt(units)]} {
 }
 
 # ============================================================================
+# Cells and area by unit
+# ============================================================================
+# Logic cells of the flat netlist have made-up names. A unit therefore holds
+# the cells that its pattern names (registers, macros, kept copies) and the
+# logic in the fan-in of their inputs, back to other registers, macros and
+# ports. Logic that feeds two units counts in both, and so does a unit that
+# lies inside another, so the rows do not add up to the design row.
+proc report_unit_area {units report} {
+  array set register {}
+  array set boundary {}
+  foreach cell [all_registers -cells] {
+    set register([get_full_name $cell]) 1
+    set boundary([get_full_name $cell]) 1
+  }
+  foreach cell [get_cells -quiet -filter "is_macro == 1" *] {
+    set boundary([get_full_name $cell]) 1
+  }
+
+  set channel [open $report w]
+  puts $channel [format "%-16s %10s %10s %14s" unit cells registers area]
+  foreach unit $units {
+    set split [string first = $unit]
+    set name [string range $unit 0 [expr {$split - 1}]]
+    set pattern [string range $unit [expr {$split + 1}] end]
+    set own [get_cells -quiet $pattern]
+    if {![llength $own]} {
+      puts $channel [format "%-16s %10s %10s %14s  no cell matches %s" $name - - - $pattern]
+      continue
+    }
+
+    array unset seen
+    set cells 0
+    set registers 0
+    set area 0.0
+    foreach cell $own {
+      set full [get_full_name $cell]
+      set seen($full) 1
+      incr cells
+      if {[info exists register($full)]} {
+        incr registers
+      }
+      set area [expr {$area + [get_property $cell area]}]
+    }
+    set inputs [get_pins -quiet -of_objects $own -filter "direction == input"]
+    foreach cell [get_fanin -to $inputs -only_cells] {
+      set full [get_full_name $cell]
+      if {[info exists seen($full)] || [info exists boundary($full)]} {
+        continue
+      }
+      set seen($full) 1
+      incr cells
+      set area [expr {$area + [get_property $cell area]}]
+    }
+    puts $channel [format "%-16s %10d %10d %14.3f" $name $cells $registers $area]
+  }
+
+  set all [get_cells *]
+  set area 0.0
+  foreach cell $all {
+    set area [expr {$area + [get_property $cell area]}]
+  }
+  puts $channel [format "%-16s %10d %10d %14.3f" design [llength $all] \
+                   [array size register] $area]
+  close $channel
+}
+
+if {[llength $opt(units)]} {
+  set area_start [clock milliseconds]
+  report_unit_area $opt(units) $out/units_area.rpt
+  puts [format "units_area.rpt: %.1f s" [expr {([clock milliseconds] - $area_start) / 1000.0}]]
+}
+
+# ============================================================================
 # TMR copies
 # ============================================================================
 # Count the register bits of every voted copy by fate. The three copies of
