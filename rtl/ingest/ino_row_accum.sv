@@ -49,6 +49,7 @@ module ino_row_accum
   localparam int ROW_W = 4 * LANE_W + 1;
   localparam int UNC_B = 4 * LANE_W;
   localparam int RI_W = $clog2(NR);
+  localparam int RAM_CODES = 1 << RI_W;
 
   typedef struct packed {
     logic              first;
@@ -79,30 +80,30 @@ module ino_row_accum
   // ==========================================================================
   // Declarations
   // ==========================================================================
-  beat_t             beat_s4;
-  beat_t             beat_s5_r;
-  beat_t             beat_s6_r;
-  sum_t              sum_s6;
-  sum_t              sum_s7_r;
-  logic              valid_s5_r;
-  logic              valid_s6_r;
-  logic              valid_s7_r;
+  beat_t                 beat_s4;
+  beat_t                 beat_s5_r;
+  beat_t                 beat_s6_r;
+  sum_t                  sum_s6;
+  sum_t                  sum_s7_r;
+  logic                  valid_s5_r;
+  logic                  valid_s6_r;
+  logic                  valid_s7_r;
 
-  logic              rd_go;
-  logic  [ RI_W-1:0] rd_ram;
-  logic  [ RI_W-1:0] rd_ram_s5_r;
-  logic  [ RI_W-1:0] rd_ram_s6_r;
-  logic              wr_go;
-  logic  [ RI_W-1:0] wr_ram;
-  logic  [ROW_W-1:0] wr_word;
+  logic                  rd_go;
+  logic  [     RI_W-1:0] rd_ram;
+  logic  [     RI_W-1:0] rd_ram_s5_r;
+  logic  [     RI_W-1:0] rd_ram_s6_r;
+  logic                  wr_go;
+  logic  [     RI_W-1:0] wr_ram;
+  logic  [    ROW_W-1:0] wr_word;
 
-  logic  [   NR-1:0] ram_rd;
-  logic  [   NR-1:0] ram_wr;
-  logic  [ROW_W-1:0] ram_rdata   [NR];
-  logic  [   NR-1:0] ram_rerr;
+  logic  [       NR-1:0] ram_rd;
+  logic  [       NR-1:0] ram_wr;
+  logic  [    ROW_W-1:0] ram_rdata   [RAM_CODES];
+  logic  [RAM_CODES-1:0] ram_rerr;
 
-  logic  [ROW_W-1:0] part;
-  logic              part_err;
+  logic  [    ROW_W-1:0] part;
+  logic                  part_err;
 
   // ==========================================================================
   // Read stage
@@ -235,6 +236,12 @@ module ino_row_accum
     );
 
     assign o_evt[r] = evt[0];
+  end
+
+  // Unused codes of the RAM index read as zero
+  for (genvar r = NR; r < RAM_CODES; r++) begin : g_unused
+    assign ram_rdata[r] = '0;
+    assign ram_rerr[r]  = 1'b0;
   end
 
   // ==========================================================================

@@ -250,6 +250,24 @@ module ino_stat_ring
   end
 
   // ==========================================================================
+  // Read views
+  // ==========================================================================
+  // Indexed reads go through these copies, zero-filled up to the full range
+  // of their index, so that no read can pass the end of an array. The view
+  // of the diagnostic data follows its register.
+  localparam int ENTRY_CODES = 1 << ENTRY_W;
+  localparam int HOST_CODES = 16;
+  localparam int DIAG_CODES = 8;
+
+  logic   [ENTRY_CODES-1:0][RING_WORD_W-1:0] rdata_view;
+  logic   [ENTRY_CODES-1:0]                  rerr_view;
+  entry_t [ HOST_CODES-1:0]                  entry_view;
+
+  assign rdata_view = (ENTRY_CODES * RING_WORD_W)'(ram_rdata);
+  assign rerr_view  = ENTRY_CODES'(ram_rerr);
+  assign entry_view = (HOST_CODES * $bits(entry_t))'(entry_r);
+
+  // ==========================================================================
   // Scatter access
   // ==========================================================================
   logic [    ENTRY_W-1:0]              scat_rd_entry;
@@ -291,7 +309,7 @@ module ino_stat_ring
     scat_rd_entry_d <= {scat_rd_entry_d[EDAC_RD_LAT-2:0], scat_rd_entry};
   end
 
-  assign o_scat_rdata = ram_rdata[scat_rd_entry_d[EDAC_RD_LAT-1]];
+  assign o_scat_rdata = rdata_view[scat_rd_entry_d[EDAC_RD_LAT-1]];
 
   // ==========================================================================
   // Window snapshot
@@ -507,7 +525,7 @@ module ino_stat_ring
       end
       if (diag_pipe_r[EDAC_RD_LAT-1]) begin
         diag_done_r <= 1'b1;
-        diag_err_r  <= ram_rerr[diag_entry_r];
+        diag_err_r  <= rerr_view[diag_entry_r];
       end
       if (host_diag_write && diag_sel_ok) begin
         diag_entry_r <= ENTRY_W'(host_entry);
@@ -521,9 +539,13 @@ module ino_stat_ring
 
   always_ff @(posedge i_clk) begin
     if (diag_pipe_r[EDAC_RD_LAT-1]) begin
-      diag_data_r <= ram_rdata[diag_entry_r];
+      diag_data_r <= rdata_view[diag_entry_r];
     end
   end
+
+  logic [DIAG_CODES-1:0][AXIL_DATA_W-1:0] diag_view;
+
+  assign diag_view = (DIAG_CODES * AXIL_DATA_W)'(diag_data_r);
 
   // ==========================================================================
   // Host window
@@ -546,15 +568,15 @@ module ino_stat_ring
         host_rsp_nxt.err = 1'b1;
       end else if (host_addr[15:6] == ADDR_TABLE[15:6]) begin
         if (int'(host_index) < ENTRIES) begin
-          host_rsp_nxt.rdata[31:30] = entry_r[host_index].state;
-          host_rsp_nxt.rdata[29:26] = entry_r[host_index].epoch;
-          host_rsp_nxt.rdata[15:0]  = entry_r[host_index].block;
+          host_rsp_nxt.rdata[31:30] = entry_view[host_index].state;
+          host_rsp_nxt.rdata[29:26] = entry_view[host_index].epoch;
+          host_rsp_nxt.rdata[15:0]  = entry_view[host_index].block;
         end else begin
           host_rsp_nxt.err = 1'b1;
         end
       end else if (host_addr[15:6] == ADDR_COUNT[15:6]) begin
         if (int'(host_index) < ENTRIES) begin
-          host_rsp_nxt.rdata = 32'(entry_r[host_index].count);
+          host_rsp_nxt.rdata = 32'(entry_view[host_index].count);
         end else begin
           host_rsp_nxt.err = 1'b1;
         end
@@ -566,7 +588,7 @@ module ino_stat_ring
         host_rsp_nxt.rdata[1] = diag_err_r;
       end else if (host_addr >= ADDR_DIAG_DATA
                    && host_addr < ADDR_DIAG_DATA + 16'(4 * DIAG_PIECES)) begin
-        host_rsp_nxt.rdata = diag_data_r[AXIL_DATA_W*host_piece+:AXIL_DATA_W];
+        host_rsp_nxt.rdata = diag_view[host_piece];
       end else begin
         host_rsp_nxt.err = 1'b1;
       end
