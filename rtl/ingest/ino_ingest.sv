@@ -141,6 +141,7 @@ module ino_ingest
   // Beat pipeline
   beat_t                         beat_s0;
   beat_t                         beat_s1_r;
+  logic                          any_first_s0;
   logic                          any_first_s1_r;
   lane_t                         lane_s1;
   lane_t                         lane_s2_r;
@@ -204,6 +205,10 @@ module ino_ingest
   logic                          mk_swap;
   logic                          mk_ahead_rd;
   logic           [  WORD_W-1:0] word_m_s1;
+  logic                          mk_ahead_s0;
+  logic           [  WORD_W-1:0] word_m_s0;
+  logic                          mk_rd_r;
+  logic           [ MASK_AW-1:0] mk_rd_addr_r;
   logic           [         1:0] mk_tag_w0_r;
   logic           [         1:0] mk_tag_slot_r;
   logic           [         1:0] mk_tag_id_r;
@@ -326,11 +331,13 @@ module ino_ingest
     end
   end
 
+  assign any_first_s0 = beat_acc && i_s_axis_tuser;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       any_first_s1_r <= 1'b0;
     end else begin
-      any_first_s1_r <= beat_acc && i_s_axis_tuser;
+      any_first_s1_r <= any_first_s0;
     end
   end
 
@@ -529,23 +536,24 @@ module ino_ingest
       .CHECK   (1'b1),
       .IN_BANDS(IN_BANDS)
   ) u_bandmap (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_rd        (bm_rd),
-      .i_rd_addr   (bm_rd_addr),
-      .o_rd_valid  (bm_rd_valid),
-      .o_rd_data   (bm_rd_data),
-      .o_rd_err    (bm_rd_err),
-      .i_line_start(any_first_s1_r),
-      .o_swap      (bm_swap),
-      .i_commit    (i_bandmap_commit),
-      .i_host      (i_bandmap_host),
-      .o_host      (o_bandmap_rsp),
-      .o_ready     (bm_ready),
-      .o_busy      (o_bandmap_busy),
-      .o_refused   (o_bandmap_refused),
-      .o_err       (bm_err),
-      .o_evt       (bm_evt)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_rd            (bm_rd),
+      .i_rd_addr       (bm_rd_addr),
+      .o_rd_valid      (bm_rd_valid),
+      .o_rd_data       (bm_rd_data),
+      .o_rd_err        (bm_rd_err),
+      .i_line_start    (any_first_s1_r),
+      .i_line_start_nxt(any_first_s0),
+      .o_swap          (bm_swap),
+      .i_commit        (i_bandmap_commit),
+      .i_host          (i_bandmap_host),
+      .o_host          (o_bandmap_rsp),
+      .o_ready         (bm_ready),
+      .o_busy          (o_bandmap_busy),
+      .o_refused       (o_bandmap_refused),
+      .o_err           (bm_err),
+      .o_evt           (bm_evt)
   );
 
   // ==========================================================================
@@ -559,16 +567,27 @@ module ino_ingest
                     && (beat_s1_r.word[2:0] == 3'd1)
                     && ((int'(word_m_s1) + 1) < MW);
 
-  always_comb begin
-    mk_rd      = 1'b0;
-    mk_rd_addr = '0;
-    if (bm_start_rd) begin
-      mk_rd = 1'b1;
-    end else if (mk_ahead_rd) begin
-      mk_rd      = 1'b1;
-      mk_rd_addr = MASK_AW'(word_m_s1) + MASK_AW'(1);
+  // The same reads are decoded from the beat entering stage 1 and
+  // registered, so the table's RAM request starts at a flop.
+  assign word_m_s0 = WORD_W'({3'b000, beat_s0.word} >> 3);
+  assign mk_ahead_s0 = beat_s0.live && !beat_s0.first
+                    && (beat_s0.word[2:0] == 3'd1)
+                    && ((int'(word_m_s0) + 1) < MW);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mk_rd_r <= 1'b0;
+    end else begin
+      mk_rd_r <= (beat_s0.live && beat_s0.first) || mk_ahead_s0;
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    mk_rd_addr_r <= mk_ahead_s0 ? MASK_AW'(word_m_s0) + MASK_AW'(1) : '0;
+  end
+
+  assign mk_rd      = mk_rd_r;
+  assign mk_rd_addr = mk_rd_addr_r;
 
   always_ff @(posedge i_clk) begin
     mk_tag_w0_r   <= {mk_tag_w0_r[0], bm_start_rd};
@@ -598,23 +617,24 @@ module ino_ingest
       .CHECK   (1'b0),
       .IN_BANDS(IN_BANDS)
   ) u_mask (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_rd        (mk_rd),
-      .i_rd_addr   (mk_rd_addr),
-      .o_rd_valid  (mk_rd_valid),
-      .o_rd_data   (mk_rd_data),
-      .o_rd_err    (mk_rd_err),
-      .i_line_start(any_first_s1_r),
-      .o_swap      (mk_swap),
-      .i_commit    (i_mask_commit),
-      .i_host      (i_mask_host),
-      .o_host      (o_mask_rsp),
-      .o_ready     (mk_ready),
-      .o_busy      (o_mask_busy),
-      .o_refused   (),
-      .o_err       (mk_err),
-      .o_evt       (mk_evt)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_rd            (mk_rd),
+      .i_rd_addr       (mk_rd_addr),
+      .o_rd_valid      (mk_rd_valid),
+      .o_rd_data       (mk_rd_data),
+      .o_rd_err        (mk_rd_err),
+      .i_line_start    (any_first_s1_r),
+      .i_line_start_nxt(any_first_s0),
+      .o_swap          (mk_swap),
+      .i_commit        (i_mask_commit),
+      .i_host          (i_mask_host),
+      .o_host          (o_mask_rsp),
+      .o_ready         (mk_ready),
+      .o_busy          (o_mask_busy),
+      .o_refused       (),
+      .o_err           (mk_err),
+      .o_evt           (mk_evt)
   );
 
   assign o_table_err = bm_err || mk_err;
@@ -689,6 +709,13 @@ module ino_ingest
   a_mk_one_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(bm_start_rd && mk_ahead_rd))
   else $error("two mask reads in one cycle");
+
+  a_mk_read_early :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    mk_rd == (bm_start_rd || mk_ahead_rd)
+    && (!mk_ahead_rd || mk_rd_addr == MASK_AW'(word_m_s1) + MASK_AW'(1))
+    && (!bm_start_rd || mk_rd_addr == '0))
+  else $error("registered mask read differs from stage 1");
 
   a_acc_lat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_line_acc |-> $past(

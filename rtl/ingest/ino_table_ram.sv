@@ -26,6 +26,7 @@ module ino_table_ram
 
     // Copy swap point and commit
     input  logic i_line_start,
+    input  logic i_line_start_nxt,
     output logic o_swap,
     input  logic i_commit,
 
@@ -64,6 +65,8 @@ module ino_table_ram
   logic                        active_q;
   logic                        active_now;
   logic                        swap_now;
+  logic                        swap_nxt;
+  logic      [            1:0] act_sel_r;
 
   logic      [         AW-1:0] sweep_addr_r;
   logic                        sweep_last;
@@ -144,6 +147,22 @@ module ino_table_ram
       .o_q    (active_q)
   );
 
+  // Per-copy selects
+  // Plain flops loaded with the active copy of the next cycle, from the vote
+  // and the swap that the next state and line start will make. They keep the
+  // vote and the swap off the RAM request and address paths. An upset in one
+  // lasts a single cycle, as in the registered write enables.
+  assign swap_nxt = (state_nxt == ST_PENDING) && i_line_start_nxt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      act_sel_r <= 2'b01;
+    end else begin
+      act_sel_r[0] <= !(active_now ^ swap_nxt);
+      act_sel_r[1] <= active_now ^ swap_nxt;
+    end
+  end
+
   // ==========================================================================
   // Reset sweep
   // ==========================================================================
@@ -160,10 +179,16 @@ module ino_table_ram
   // ==========================================================================
   // Access selection
   // ==========================================================================
+  // Host, check and copy reads are decided a cycle ahead, from next state.
+  // Only the owner read is taken as it comes, and a copy read yields to it.
+  logic hst_go_r;
+  logic chk_go_r;
+  logic cp_pre_r;
+
   assign own_go = i_rd && (state_r != ST_SWEEP);
-  assign hst_go = hst_pend_r && !cp_wr_v_r;
-  assign chk_go = (state_r == ST_CHECK) && !chk_issued_r && !hst_pend_r;
-  assign cp_go  = (state_r == ST_COPY) && !cp_issued_r && !i_rd && !hst_pend_r;
+  assign hst_go = hst_go_r;
+  assign chk_go = chk_go_r;
+  assign cp_go  = cp_pre_r && !i_rd;
 
   // ==========================================================================
   // Registered writes
@@ -182,6 +207,7 @@ module ino_table_ram
   logic               wr_sweep_r;
   logic               wr_copy_r;
   logic [AW-1:0]      wr_addr_r;
+  logic [AW-1:0]      wr_addr_nxt;
   logic [DATA_W-1:0]  wr_data;
 
   always_comb begin
@@ -195,6 +221,13 @@ module ino_table_ram
     for (int j = 0; j < 2; j++) begin
       wr_nxt[j] = sweep_nxt || ((1'(j) == shadow_nxt) && (cp_v_r[1] || hst_wr_nxt));
     end
+    if (sweep_nxt) begin
+      wr_addr_nxt = sweep_addr_nxt;
+    end else if (cp_v_r[1]) begin
+      wr_addr_nxt = cp_addr_p2_r;
+    end else begin
+      wr_addr_nxt = hst_addr_nxt;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -207,13 +240,7 @@ module ino_table_ram
       wr_r       <= wr_nxt;
       wr_sweep_r <= sweep_nxt;
       wr_copy_r  <= cp_v_r[1];
-      if (sweep_nxt) begin
-        wr_addr_r <= sweep_addr_nxt;
-      end else if (cp_v_r[1]) begin
-        wr_addr_r <= cp_addr_p2_r;
-      end else begin
-        wr_addr_r <= hst_addr_nxt;
-      end
+      wr_addr_r  <= wr_addr_nxt;
     end
   end
 
@@ -228,38 +255,97 @@ module ino_table_ram
   end
 
   // ==========================================================================
-  // Access mux
+  // Port registers
   // ==========================================================================
-  // Each side picks its read first, between the registered write and the
-  // read requests, and the side of a copy is chosen last. The active-copy
-  // vote and the swap then reach the RAM address through one multiplexer.
-  logic          act_read;
-  logic [AW-1:0] act_addr;
-  logic          shd_read;
-  logic [AW-1:0] shd_addr;
+  // Request and address of each copy for every access but the owner read,
+  // from next state. The owner read takes the port of the active copy, so
+  // the RAM request and address come from flops and one gate.
+  logic          chk_issued_nxt;
+  logic [AW-1:0] chk_addr_nxt;
+  logic          cp_issued_nxt;
+  logic [AW-1:0] cp_addr_nxt;
+  logic          hst_go_nxt;
+  logic          chk_go_nxt;
+  logic          cp_pre_nxt;
+  logic          active_nxt;
+  logic          shd_read_nxt;
+  logic [AW-1:0] shd_addr_nxt;
+  logic [   1:0] port_req_nxt;
+  logic [AW-1:0] port_addr_nxt  [2];
+  logic [   1:0] port_req_r;
+  logic [AW-1:0] port_addr_r    [2];
+  logic [   1:0] own_hit;
 
   always_comb begin
-    act_read = own_go || cp_go;
-    shd_read = (hst_go && !hst_we_r) || chk_go;
-    act_addr = own_go ? i_rd_addr : cp_addr_r;
-    shd_addr = chk_go ? chk_addr_r : hst_addr_r;
+    chk_issued_nxt = chk_issued_r;
+    chk_addr_nxt   = chk_addr_r;
+    if (state_r != ST_CHECK) begin
+      chk_issued_nxt = 1'b0;
+      chk_addr_nxt   = '0;
+    end else if (chk_go) begin
+      chk_issued_nxt = (chk_addr_r == AW'(ENTRIES - 1));
+      chk_addr_nxt   = chk_addr_r + AW'(1);
+    end
+
+    cp_issued_nxt = cp_issued_r;
+    cp_addr_nxt   = cp_addr_r;
+    if (state_r != ST_COPY) begin
+      cp_issued_nxt = 1'b0;
+      cp_addr_nxt   = '0;
+    end else if (cp_go) begin
+      cp_issued_nxt = (cp_addr_r == AW'(ENTRIES - 1));
+      cp_addr_nxt   = cp_addr_r + AW'(1);
+    end
+
+    hst_go_nxt   = hst_pend_nxt && !cp_v_r[1];
+    chk_go_nxt   = (state_nxt == ST_CHECK) && !chk_issued_nxt && !hst_pend_nxt;
+    cp_pre_nxt   = (state_nxt == ST_COPY) && !cp_issued_nxt && !hst_pend_nxt;
+    active_nxt   = active_now ^ swap_nxt;
+    shd_read_nxt = (hst_go_nxt && !hst_we_nxt) || chk_go_nxt;
+    shd_addr_nxt = chk_go_nxt ? chk_addr_nxt : hst_addr_nxt;
 
     for (int j = 0; j < 2; j++) begin
-      logic [AW-1:0] act_port_addr;
-      logic [AW-1:0] shd_port_addr;
-      act_port_addr = act_read ? act_addr : wr_addr_r;
-      shd_port_addr = shd_read ? shd_addr : wr_addr_r;
-      if (j == int'(active_now)) begin
-        ram_req[j]   = wr_r[j] || act_read;
-        ram_addr[j]  = act_port_addr;
-        ram_users[j] = 3'(wr_r[j]) + 3'(own_go) + 3'(cp_go);
+      if (1'(j) == active_nxt) begin
+        port_req_nxt[j]  = wr_nxt[j] || cp_pre_nxt;
+        port_addr_nxt[j] = cp_pre_nxt ? cp_addr_nxt : wr_addr_nxt;
       end else begin
-        ram_req[j]   = wr_r[j] || shd_read;
-        ram_addr[j]  = shd_port_addr;
-        ram_users[j] = 3'(wr_r[j]) + 3'(hst_go && !hst_we_r) + 3'(chk_go);
+        port_req_nxt[j]  = wr_nxt[j] || shd_read_nxt;
+        port_addr_nxt[j] = shd_read_nxt ? shd_addr_nxt : wr_addr_nxt;
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hst_go_r    <= 1'b0;
+      chk_go_r    <= 1'b0;
+      cp_pre_r    <= 1'b0;
+      port_req_r  <= '1;
+      port_addr_r <= '{default: '0};
+    end else begin
+      hst_go_r    <= hst_go_nxt;
+      chk_go_r    <= chk_go_nxt;
+      cp_pre_r    <= cp_pre_nxt;
+      port_req_r  <= port_req_nxt;
+      port_addr_r <= port_addr_nxt;
+    end
+  end
+
+  // ==========================================================================
+  // Access mux
+  // ==========================================================================
+  always_comb begin
+    for (int j = 0; j < 2; j++) begin
+      own_hit[j]   = own_go && act_sel_r[j];
+      ram_req[j]   = port_req_r[j] || own_hit[j];
+      ram_addr[j]  = own_hit[j] ? i_rd_addr : port_addr_r[j];
       ram_we[j]    = wr_r[j];
       ram_wdata[j] = wr_data;
+      if (act_sel_r[j]) begin
+        ram_users[j] = 3'(wr_r[j]) + 3'(own_go) + 3'(cp_go);
+      end else begin
+        ram_users[j] = 3'(wr_r[j]) + 3'(hst_go && !hst_we_r) + 3'(chk_go);
+      end
     end
   end
 
@@ -539,6 +625,40 @@ module ino_table_ram
       wr_r[j] == ((state_r == ST_SWEEP)
                   || ((j != int'(active_now)) && (cp_wr_v_r || (hst_go && hst_we_r)))));
   end
+
+  // Port registers against the requests decoded in the cycle itself
+  logic [1:0] ref_req;
+  logic [AW-1:0] ref_addr[2];
+
+  always_comb begin
+    for (int j = 0; j < 2; j++) begin
+      if (act_sel_r[j]) begin
+        ref_req[j]  = wr_r[j] || own_go || cp_go;
+        ref_addr[j] = own_go ? i_rd_addr : (cp_go ? cp_addr_r : wr_addr_r);
+      end else begin
+        ref_req[j]  = wr_r[j] || (hst_go && !hst_we_r) || chk_go;
+        ref_addr[j] = chk_go ? chk_addr_r : ((hst_go && !hst_we_r) ? hst_addr_r : wr_addr_r);
+      end
+    end
+  end
+
+  a_go_early :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    hst_go_r == (hst_pend_r && !cp_wr_v_r)
+    && chk_go_r == ((state_r == ST_CHECK) && !chk_issued_r && !hst_pend_r)
+    && cp_pre_r == ((state_r == ST_COPY) && !cp_issued_r && !hst_pend_r))
+  else $error("early access decision differs from the state");
+
+  for (genvar j = 0; j < 2; j++) begin : g_check_port
+    a_port :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ram_req[j] == ref_req[j] && (!ram_req[j] || ram_addr[j] == ref_addr[j]))
+    else $error("table copy %0d: port register differs from the request", j);
+  end
+
+  a_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) act_sel_r == {active_now, !active_now})
+  else $error("copy select differs from the active copy");
 
   a_rd_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd |-> o_ready)
