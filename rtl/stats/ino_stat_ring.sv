@@ -160,7 +160,36 @@ module ino_stat_ring
   logic                                pick_second_ok;
   logic [ENTRY_W-1:0]                  done_entry;
   logic [ENTRY_W-1:0]                  drop_entry;
-  logic [BLOCK_W-1:0]                  age;
+  logic [BLOCK_W-1:0]                  block_age;
+  logic [BLOCK_W-1:0]                  block_prev_r;
+  logic [ENTRIES-1:0]                  same_window_nxt;
+  logic [ENTRIES-1:0]                  next_window_nxt;
+  logic [ENTRIES-1:0]                  same_window_r;
+  logic [ENTRIES-1:0]                  next_window_r;
+  logic [ENTRIES-1:0]                  in_window;
+
+  // Window test of the block start
+  // Taken a cycle early from the registered block numbers, for the block
+  // number of that cycle and for the one after it, to keep the age subtract
+  // off the block-start path. A block start then takes the first if its
+  // block number has not changed and the second if it has. An entry's block
+  // changes only at a block start, and a restart frees every entry anyway.
+  always_comb begin
+    block_age = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      block_age = i_ctx.block_num - entry_r[e].block;
+      same_window_nxt[e] = block_age != '0 && int'(block_age) <= WINDOW_BLOCKS;
+      next_window_nxt[e] = int'(block_age) < WINDOW_BLOCKS;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    block_prev_r  <= i_ctx.block_num;
+    same_window_r <= same_window_nxt;
+    next_window_r <= next_window_nxt;
+  end
+
+  assign in_window = (i_ctx.block_num == block_prev_r) ? same_window_r : next_window_r;
 
   always_comb begin
     entry_nxt      = entry_r;
@@ -173,7 +202,6 @@ module ino_stat_ring
     pick_second    = '0;
     pick_first_ok  = 1'b0;
     pick_second_ok = 1'b0;
-    age            = '0;
     done_entry     = i_block_sel ? pair_r.second : pair_r.first;
     drop_entry     = i_block_sel ? pair_r.first : pair_r.second;
 
@@ -213,9 +241,8 @@ module ino_stat_ring
     // block start: keep the window's blocks, take the two lowest free entries
     if (i_sched.line_start && i_ctx.block_first) begin
       for (int e = 0; e < ENTRIES; e++) begin
-        age = i_ctx.block_num - entry_nxt[e].block;
         retained[e] = (entry_nxt[e].state == ENTRY_COMPLETE || entry_nxt[e].state == ENTRY_DEAD)
-                      && age != '0 && int'(age) <= WINDOW_BLOCKS;
+                      && in_window[e];
         free_mask[e] = !retained[e];
         if (!retained[e]) begin
           entry_nxt[e].state = ENTRY_FREE;
@@ -435,10 +462,22 @@ module ino_stat_ring
   // ==========================================================================
   // Window sum
   // ==========================================================================
-  logic [  EDAC_RD_LAT-1:0][ENTRIES-1:0] win_en_d;
-  logic [   WIN_RD_LAT-1:0]              win_valid_d;
-  logic [WIN_TREE_STAGES:0]              win_err_d;
-  logic [   STAT_LANES-1:0][  WIN_W-1:0] win_tree    [WIN_TREE_STAGES+1][WIN_LEAVES];
+  // Each value is summed in a low and a high half, so that no carry runs
+  // over more than half a value in one cycle. The low halves are paired at
+  // the leaves and their tree runs a stage ahead. Each low sum passes its
+  // carry, registered, to the high sum of the same leaves a stage later.
+  localparam int WIN_LO_W = WIN_W / 2;
+  localparam int WIN_HI_W = WIN_W - WIN_LO_W;
+
+  logic [  EDAC_RD_LAT-1:0][ ENTRIES-1:0] win_en_d;
+  logic [   WIN_RD_LAT-1:0]               win_valid_d;
+  logic [WIN_TREE_STAGES:0]               win_err_d;
+  logic [   STAT_LANES-1:0][WIN_LO_W-1:0] win_leaf_lo  [     WIN_LEAVES];
+  logic [   STAT_LANES-1:0][WIN_LO_W-1:0] win_lo       [WIN_TREE_STAGES] [WIN_LEAVES/2];
+  logic [   STAT_LANES-1:0]               win_carry    [WIN_TREE_STAGES] [WIN_LEAVES/2];
+  logic [   STAT_LANES-1:0][WIN_HI_W-1:0] win_hi       [WIN_TREE_STAGES] [  WIN_LEAVES];
+  logic [   STAT_LANES-1:0][WIN_LO_W-1:0] win_lo_out_r;
+  logic [   STAT_LANES-1:0][WIN_HI_W-1:0] win_hi_out_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -454,31 +493,76 @@ module ino_stat_ring
     end
   end
 
+  // Leaves
   for (genvar k = 0; k < WIN_LEAVES; k++) begin : g_win_leaf
     if (k < ENTRIES) begin : g_used
+      always_comb begin
+        for (int n = 0; n < STAT_LANES; n++) begin
+          win_leaf_lo[k][n] = win_en_d[EDAC_RD_LAT-1][k] ? ram_rdata[k][STAT_W*n+:WIN_LO_W] : '0;
+        end
+      end
+
       always_ff @(posedge i_clk) begin
         for (int n = 0; n < STAT_LANES; n++) begin
-          win_tree[0][k][n] <= win_en_d[EDAC_RD_LAT-1][k]
-                               ? WIN_W'(ram_rdata[k][STAT_W*n+:STAT_W]) : '0;
+          win_hi[0][k][n] <= win_en_d[EDAC_RD_LAT-1][k]
+                             ? WIN_HI_W'(ram_rdata[k][STAT_W*n+WIN_LO_W+:STAT_W-WIN_LO_W]) : '0;
         end
       end
     end else begin : g_pad
-      assign win_tree[0][k] = '0;
+      assign win_leaf_lo[k] = '0;
+      assign win_hi[0][k]   = '0;
     end
   end
 
-  for (genvar s = 0; s < WIN_TREE_STAGES; s++) begin : g_win_tree
+  // Low halves, paired at the leaves
+  for (genvar k = 0; k < WIN_LEAVES / 2; k++) begin : g_win_lo_leaf
+    always_ff @(posedge i_clk) begin
+      for (int n = 0; n < STAT_LANES; n++) begin
+        {win_carry[0][k][n], win_lo[0][k][n]} <= (WIN_LO_W + 1)'(win_leaf_lo[2*k][n])
+                                                 + (WIN_LO_W + 1)'(win_leaf_lo[2*k+1][n]);
+      end
+    end
+  end
+
+  for (genvar s = 1; s < WIN_TREE_STAGES; s++) begin : g_win_lo
     for (genvar k = 0; k < (WIN_LEAVES >> (s + 1)); k++) begin : g_node
       always_ff @(posedge i_clk) begin
         for (int n = 0; n < STAT_LANES; n++) begin
-          win_tree[s+1][k][n] <= win_tree[s][2*k][n] + win_tree[s][2*k+1][n];
+          {win_carry[s][k][n], win_lo[s][k][n]} <= (WIN_LO_W + 1)'(win_lo[s-1][2*k][n])
+                                                   + (WIN_LO_W + 1)'(win_lo[s-1][2*k+1][n]);
         end
       end
+    end
+  end
+
+  // High halves, each with the carry of the same leaves' low sum
+  for (genvar s = 1; s < WIN_TREE_STAGES; s++) begin : g_win_hi
+    for (genvar k = 0; k < (WIN_LEAVES >> s); k++) begin : g_node
+      always_ff @(posedge i_clk) begin
+        for (int n = 0; n < STAT_LANES; n++) begin
+          win_hi[s][k][n] <= win_hi[s-1][2*k][n] + win_hi[s-1][2*k+1][n]
+                             + WIN_HI_W'(win_carry[s-1][k][n]);
+        end
+      end
+    end
+  end
+
+  // Last stage
+  always_ff @(posedge i_clk) begin
+    for (int n = 0; n < STAT_LANES; n++) begin
+      win_lo_out_r[n] <= win_lo[WIN_TREE_STAGES-1][0][n];
+      win_hi_out_r[n] <= win_hi[WIN_TREE_STAGES-1][0][n] + win_hi[WIN_TREE_STAGES-1][1][n]
+                         + WIN_HI_W'(win_carry[WIN_TREE_STAGES-1][0][n]);
+    end
+  end
+
+  always_comb begin
+    for (int n = 0; n < STAT_LANES; n++) begin
+      o_win_data[n] = {win_hi_out_r[n], win_lo_out_r[n]};
     end
   end
 
   assign o_win_valid = win_valid_d[WIN_RD_LAT-1];
-  assign o_win_data  = win_tree[WIN_TREE_STAGES][0];
   assign o_win_err   = win_err_d[WIN_TREE_STAGES];
 
   // ==========================================================================
@@ -687,6 +771,26 @@ module ino_stat_ring
   a_pair_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pair_r.valid |-> pair_r.first != pair_r.second);
+
+  // The early window test agrees with the age at the block start for every
+  // entry that can be retained
+  logic [ENTRIES-1:0] window_check;
+  logic [BLOCK_W-1:0] window_age;
+
+  always_comb begin
+    window_age = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      window_age = i_ctx.block_num - entry_r[e].block;
+      window_check[e] = (entry_nxt[e].state != ENTRY_COMPLETE && entry_nxt[e].state != ENTRY_DEAD)
+                        || (in_window[e] == (window_age != '0
+                                               && int'(window_age) <= WINDOW_BLOCKS));
+    end
+  end
+
+  a_window_early :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_sched.line_start && i_ctx.block_first) |-> &window_check)
+  else $error("early window test differs from the block age");
 
   a_window_size :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(o_win_blocks) <= WINDOW_BLOCKS);
