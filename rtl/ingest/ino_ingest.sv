@@ -207,6 +207,8 @@ module ino_ingest
   logic           [  WORD_W-1:0] word_m_s1;
   logic                          mk_ahead_s0;
   logic           [  WORD_W-1:0] word_m_s0;
+  logic                          mk_rd_nxt;
+  logic           [ MASK_AW-1:0] mk_rd_addr_nxt;
   logic                          mk_rd_r;
   logic           [ MASK_AW-1:0] mk_rd_addr_r;
   logic           [         1:0] mk_tag_w0_r;
@@ -540,6 +542,8 @@ module ino_ingest
       .i_rst_n         (i_rst_n),
       .i_rd            (bm_rd),
       .i_rd_addr       (bm_rd_addr),
+      .i_rd_nxt        (1'b0),
+      .i_rd_addr_nxt   ('0),
       .o_rd_valid      (bm_rd_valid),
       .o_rd_data       (bm_rd_data),
       .o_rd_err        (bm_rd_err),
@@ -568,22 +572,26 @@ module ino_ingest
                     && ((int'(word_m_s1) + 1) < MW);
 
   // The same reads are decoded from the beat entering stage 1 and
-  // registered, so the table's RAM request starts at a flop.
+  // registered. The table takes them a cycle ahead, so its RAM request
+  // starts at a flop.
   assign word_m_s0 = WORD_W'({3'b000, beat_s0.word} >> 3);
   assign mk_ahead_s0 = beat_s0.live && !beat_s0.first
                     && (beat_s0.word[2:0] == 3'd1)
                     && ((int'(word_m_s0) + 1) < MW);
 
+  assign mk_rd_nxt = (beat_s0.live && beat_s0.first) || mk_ahead_s0;
+  assign mk_rd_addr_nxt = mk_ahead_s0 ? MASK_AW'(word_m_s0) + MASK_AW'(1) : '0;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mk_rd_r <= 1'b0;
     end else begin
-      mk_rd_r <= (beat_s0.live && beat_s0.first) || mk_ahead_s0;
+      mk_rd_r <= mk_rd_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    mk_rd_addr_r <= mk_ahead_s0 ? MASK_AW'(word_m_s0) + MASK_AW'(1) : '0;
+    mk_rd_addr_r <= mk_rd_addr_nxt;
   end
 
   assign mk_rd      = mk_rd_r;
@@ -615,12 +623,15 @@ module ino_ingest
       .MEM     (MEM_MASK),
       .IDENTITY(1'b0),
       .CHECK   (1'b0),
+      .EARLY_RD(1'b1),
       .IN_BANDS(IN_BANDS)
   ) u_mask (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_rd            (mk_rd),
       .i_rd_addr       (mk_rd_addr),
+      .i_rd_nxt        (mk_rd_nxt),
+      .i_rd_addr_nxt   (mk_rd_addr_nxt),
       .o_rd_valid      (mk_rd_valid),
       .o_rd_data       (mk_rd_data),
       .o_rd_err        (mk_rd_err),

@@ -10,6 +10,7 @@ module ino_table_ram
     parameter  mem_id_e MEM       = MEM_BANDMAP,
     parameter  bit      IDENTITY  = 1'b0,
     parameter  bit      CHECK     = 1'b0,
+    parameter  bit      EARLY_RD  = 1'b0,
     parameter  int      IN_BANDS  = 256,
     localparam int      RAM_WORDS = ENTRIES,
     localparam int      AW        = (RAM_WORDS > 1) ? $clog2(RAM_WORDS) : 1
@@ -20,6 +21,8 @@ module ino_table_ram
     // Owner reads of the active copy
     input  logic              i_rd,
     input  logic [    AW-1:0] i_rd_addr,
+    input  logic              i_rd_nxt,
+    input  logic [    AW-1:0] i_rd_addr_nxt,
     output logic              o_rd_valid,
     output logic [DATA_W-1:0] o_rd_data,
     output logic              o_rd_err,
@@ -259,7 +262,9 @@ module ino_table_ram
   // ==========================================================================
   // Request and address of each copy for every access but the owner read,
   // from next state. The owner read takes the port of the active copy, so
-  // the RAM request and address come from flops and one gate.
+  // the RAM request and address come from flops and one gate. With EARLY_RD
+  // the owner gives its read a cycle ahead too, and the port registers hold
+  // it as well.
   logic          chk_issued_nxt;
   logic [AW-1:0] chk_addr_nxt;
   logic          cp_issued_nxt;
@@ -268,6 +273,7 @@ module ino_table_ram
   logic          chk_go_nxt;
   logic          cp_pre_nxt;
   logic          active_nxt;
+  logic          own_nxt;
   logic          shd_read_nxt;
   logic [AW-1:0] shd_addr_nxt;
   logic [   1:0] port_req_nxt;
@@ -301,13 +307,14 @@ module ino_table_ram
     chk_go_nxt   = (state_nxt == ST_CHECK) && !chk_issued_nxt && !hst_pend_nxt;
     cp_pre_nxt   = (state_nxt == ST_COPY) && !cp_issued_nxt && !hst_pend_nxt;
     active_nxt   = active_now ^ swap_nxt;
+    own_nxt      = EARLY_RD && i_rd_nxt && (state_nxt != ST_SWEEP);
     shd_read_nxt = (hst_go_nxt && !hst_we_nxt) || chk_go_nxt;
     shd_addr_nxt = chk_go_nxt ? chk_addr_nxt : hst_addr_nxt;
 
     for (int j = 0; j < 2; j++) begin
       if (1'(j) == active_nxt) begin
-        port_req_nxt[j]  = wr_nxt[j] || cp_pre_nxt;
-        port_addr_nxt[j] = cp_pre_nxt ? cp_addr_nxt : wr_addr_nxt;
+        port_req_nxt[j]  = wr_nxt[j] || cp_pre_nxt || own_nxt;
+        port_addr_nxt[j] = own_nxt ? i_rd_addr_nxt : (cp_pre_nxt ? cp_addr_nxt : wr_addr_nxt);
       end else begin
         port_req_nxt[j]  = wr_nxt[j] || shd_read_nxt;
         port_addr_nxt[j] = shd_read_nxt ? shd_addr_nxt : wr_addr_nxt;
@@ -336,7 +343,7 @@ module ino_table_ram
   // ==========================================================================
   always_comb begin
     for (int j = 0; j < 2; j++) begin
-      own_hit[j]   = own_go && act_sel_r[j];
+      own_hit[j]   = !EARLY_RD && own_go && act_sel_r[j];
       ram_req[j]   = port_req_r[j] || own_hit[j];
       ram_addr[j]  = own_hit[j] ? i_rd_addr : port_addr_r[j];
       ram_we[j]    = wr_r[j];
@@ -654,6 +661,12 @@ module ino_table_ram
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ram_req[j] == ref_req[j] && (!ram_req[j] || ram_addr[j] == ref_addr[j]))
     else $error("table copy %0d: port register differs from the request", j);
+  end
+
+  if (!EARLY_RD) begin : g_late_rd
+    a_no_early_rd :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_rd_nxt && i_rd_addr_nxt == '0)
+    else $error("early owner read given to a table that takes it late");
   end
 
   a_select :
