@@ -494,11 +494,17 @@ module ino_stat_ring
   end
 
   // Leaves
+  // Low halves are summed ungated and the enables pick the sum, one half or
+  // zero behind the adder, to keep their wide fan-out off the carry path.
+  logic [WIN_LEAVES-1:0] win_leaf_en;
+
   for (genvar k = 0; k < WIN_LEAVES; k++) begin : g_win_leaf
     if (k < ENTRIES) begin : g_used
+      assign win_leaf_en[k] = win_en_d[EDAC_RD_LAT-1][k];
+
       always_comb begin
         for (int n = 0; n < STAT_LANES; n++) begin
-          win_leaf_lo[k][n] = win_en_d[EDAC_RD_LAT-1][k] ? ram_rdata[k][STAT_W*n+:WIN_LO_W] : '0;
+          win_leaf_lo[k][n] = ram_rdata[k][STAT_W*n+:WIN_LO_W];
         end
       end
 
@@ -509,6 +515,7 @@ module ino_stat_ring
         end
       end
     end else begin : g_pad
+      assign win_leaf_en[k] = 1'b0;
       assign win_leaf_lo[k] = '0;
       assign win_hi[0][k]   = '0;
     end
@@ -516,10 +523,27 @@ module ino_stat_ring
 
   // Low halves, paired at the leaves
   for (genvar k = 0; k < WIN_LEAVES / 2; k++) begin : g_win_lo_leaf
+    logic [1:0] pair_en;
+
+    assign pair_en = {win_leaf_en[2*k+1], win_leaf_en[2*k]};
+
     always_ff @(posedge i_clk) begin
       for (int n = 0; n < STAT_LANES; n++) begin
-        {win_carry[0][k][n], win_lo[0][k][n]} <= (WIN_LO_W + 1)'(win_leaf_lo[2*k][n])
-                                                 + (WIN_LO_W + 1)'(win_leaf_lo[2*k+1][n]);
+        case (pair_en)
+          2'b11: begin
+            {win_carry[0][k][n], win_lo[0][k][n]} <= (WIN_LO_W + 1)'(win_leaf_lo[2*k][n])
+                                                     + (WIN_LO_W + 1)'(win_leaf_lo[2*k+1][n]);
+          end
+          2'b01: begin
+            {win_carry[0][k][n], win_lo[0][k][n]} <= (WIN_LO_W + 1)'(win_leaf_lo[2*k][n]);
+          end
+          2'b10: begin
+            {win_carry[0][k][n], win_lo[0][k][n]} <= (WIN_LO_W + 1)'(win_leaf_lo[2*k+1][n]);
+          end
+          default: begin
+            {win_carry[0][k][n], win_lo[0][k][n]} <= '0;
+          end
+        endcase
       end
     end
   end
