@@ -71,3 +71,18 @@ $(SYN_TARGETS): synth-%:
 	  > $(SYN_BUILD)/$*/synth.log 2>&1 \
 	  || { tail -n 30 $(SYN_BUILD)/$*/synth.log; exit 1; }
 	@cat $(SYN_BUILD)/$*/summary.txt
+
+# ============================================================================
+# Check
+# ============================================================================
+# The default build must meet timing with every TMR copy kept and leave
+# complete reports. Reports of an earlier run are removed first, so that a
+# run that stops early fails here.
+SYN_CHECK_REPORTS := summary.txt units.rpt units_area.rpt
+
+.PHONY: synth-check
+
+synth-check:
+	@rm -f $(addprefix $(SYN_BUILD)/default/,$(SYN_CHECK_REPORTS))
+	@$(MAKE) --no-print-directory synth-default
+	@python3 $(ROOT)/syn/check_synth.py --units '$(SYN_UNITS)' $(SYN_BUILD)/default
