@@ -93,6 +93,13 @@ set_design_rules -same_polarity
 
 read_sdc $opt(sdc)
 
+# gatesyn stops where its own layout estimate meets the clock. That estimate
+# counts nets to many register pins as buffered by layout, and static timing
+# of the netlist then found such nets unbuffered and paths up to 80 ps late.
+# Buffer trees are therefore built in synthesis from 16 pins on, and paths
+# between registers are derated by 5% in the estimate.
+set_layout_estimate -figures {derate 0.05 pin_trees 16}
+
 # ============================================================================
 # Synthesis
 # ============================================================================
