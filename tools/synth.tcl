@@ -163,14 +163,18 @@ if {[llength $opt(units)]} {
 # ports. Logic that feeds two units counts in both, and so does a unit that
 # lies inside another, so the rows do not add up to the design row.
 proc report_unit_area {units report} {
+  # SRAM macros count as registers there, so they are kept apart
   array set register {}
   array set boundary {}
-  foreach cell [all_registers -cells] {
-    set register([get_full_name $cell]) 1
-    set boundary([get_full_name $cell]) 1
-  }
   foreach cell [get_cells -quiet -filter "is_macro == 1" *] {
     set boundary([get_full_name $cell]) 1
+  }
+  foreach cell [all_registers -cells] {
+    set full [get_full_name $cell]
+    if {![info exists boundary($full)]} {
+      set register($full) 1
+    }
+    set boundary($full) 1
   }
 
   set channel [open $report w]
