@@ -18,6 +18,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -114,6 +115,12 @@ def prove_equivalent(row, dest, proof, timeout):
 
 
 def run_one(row, timeout, proof):
+    start = time.monotonic()
+    row, verdict, log = check_one(row, timeout, proof)
+    return row, verdict, log, time.monotonic() - start
+
+
+def check_one(row, timeout, proof):
     dest = make_copy(row)
     if dest is None:
         return row, "line-gone", ""
@@ -164,12 +171,12 @@ def main():
 
     results.sort(key=lambda item: item[0]["id"])
     failed = 0
-    for row, verdict, log in results:
+    for row, verdict, log, seconds in results:
         ok = verdict in ("killed", "equivalent") or (
             verdict == "survived" and row["id"] in waived)
         note = f" (waived: {waived[row['id']]})" if row["id"] in waived else ""
-        print(f"{row['id']} {row['unit']:<10} {row['file']}:{row['line']} "
-              f"{verdict}{note}")
+        print(f"{row['id']} {row['unit']:<16} {row['file']}:{row['line']} "
+              f"{verdict}{note} {seconds:.0f} s")
         if not ok:
             failed += 1
             if log:
