@@ -43,6 +43,7 @@ module ino_ingest
     output logic o_bandmap_busy,
     output logic o_mask_busy,
     output logic o_bandmap_refused,
+    output logic o_bandmap_refuse,
     output logic o_table_err,
 
     // Sequencer
@@ -556,6 +557,7 @@ module ino_ingest
       .o_ready         (bm_ready),
       .o_busy          (o_bandmap_busy),
       .o_refused       (o_bandmap_refused),
+      .o_refuse        (o_bandmap_refuse),
       .o_err           (bm_err),
       .o_evt           (bm_evt)
   );
@@ -644,6 +646,7 @@ module ino_ingest
       .o_ready         (mk_ready),
       .o_busy          (o_mask_busy),
       .o_refused       (),
+      .o_refuse        (),
       .o_err           (mk_err),
       .o_evt           (mk_evt)
   );

@@ -41,6 +41,7 @@ module ino_table_ram
     output logic            o_ready,
     output logic            o_busy,
     output logic            o_refused,
+    output logic            o_refuse,
     output logic            o_err,
     output edac_evt_t [1:0] o_evt
 );
@@ -119,6 +120,7 @@ module ino_table_ram
   host_rsp_t                   rsp_r;
 
   logic                        refused_r;
+  logic                        refuse_r;
   logic                        err_r;
   logic                        err_set;
 
@@ -592,6 +594,7 @@ module ino_table_ram
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       refused_r <= 1'b0;
+      refuse_r  <= 1'b0;
       err_r     <= 1'b0;
     end else begin
       if (err_set) begin
@@ -606,6 +609,7 @@ module ino_table_ram
         end else if (chk_done) begin
           refused_r <= chk_fail_final;
         end
+        refuse_r <= (i_commit && (state_r != ST_IDLE)) || (chk_done && chk_fail_final);
       end
     end
   end
@@ -613,6 +617,7 @@ module ino_table_ram
   assign o_ready   = (state_r != ST_SWEEP);
   assign o_busy    = (state_r != ST_IDLE);
   assign o_refused = refused_r;
+  assign o_refuse  = refuse_r;
   assign o_err     = err_r;
   assign o_swap    = swap_now;
 

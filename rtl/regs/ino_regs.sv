@@ -80,6 +80,7 @@ module ino_regs
     input logic i_bandmap_busy,
     input logic i_mask_busy,
     input logic i_bandmap_refused,
+    input logic i_bandmap_refuse,
     input logic i_table_err,
     input logic i_writer_err,
     input logic i_writer_wait,
@@ -339,7 +340,6 @@ module ino_regs
   logic                                irq_r;
   logic                                writer_err_r;
   logic                                table_err_r;
-  logic                                refused_r;
   logic                                low_count_r;
   logic                                pivot_event;
   logic      [          OUTCOME_W-1:0] outcome_r;
@@ -700,7 +700,7 @@ module ino_regs
     irq_set[IRQ_WRITER_ERR] = i_writer_err & ~writer_err_r;
     irq_set[IRQ_PIVOT]      = pivot_event;
     irq_set[IRQ_REC_DROP]   = i_rec_drop_full | i_rec_drop_uncorr;
-    irq_set[IRQ_REFUSED]    = i_bandmap_refused & ~refused_r;
+    irq_set[IRQ_REFUSED]    = i_bandmap_refuse;
     irq_set[IRQ_TABLE_ERR]  = i_table_err & ~table_err_r;
     irq_set[IRQ_LOW_COUNT]  = i_fact_outcome == OUTCOME_LOW;
   end
@@ -715,13 +715,11 @@ module ino_regs
       irq_r        <= 1'b0;
       writer_err_r <= 1'b0;
       table_err_r  <= 1'b0;
-      refused_r    <= 1'b0;
     end else begin
       irq_status_r <= irq_status_nxt;
       irq_r        <= |(irq_status_r & irq_enable_q);
       writer_err_r <= i_writer_err;
       table_err_r  <= i_table_err;
-      refused_r    <= i_bandmap_refused;
     end
   end
 

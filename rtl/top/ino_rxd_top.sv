@@ -139,6 +139,7 @@ module ino_rxd_top
   logic                   bandmap_busy;
   logic                   mask_busy;
   logic                   bandmap_refused;
+  logic                   bandmap_refuse;
   logic                   table_err;
   logic                   gap_ok;
   logic                   tp_wr;
@@ -299,6 +300,7 @@ module ino_rxd_top
     .o_bandmap_busy   (bandmap_busy),
     .o_mask_busy      (mask_busy),
     .o_bandmap_refused(bandmap_refused),
+    .o_bandmap_refuse (bandmap_refuse),
     .o_table_err      (table_err),
     .i_gap_ok         (gap_ok),
     .o_tp_wr          (tp_wr),
@@ -707,6 +709,7 @@ module ino_rxd_top
     .i_bandmap_busy   (bandmap_busy),
     .i_mask_busy      (mask_busy),
     .i_bandmap_refused(bandmap_refused),
+    .i_bandmap_refuse (bandmap_refuse),
     .i_table_err      (table_err),
     .i_writer_err     (writer_err),
     .i_writer_wait    (writer_wait),

@@ -348,6 +348,14 @@ async def test_bandmap_refused(dut):
     env = Env(dut, seed=11)
     await env.start()
     await env.wait_ready()
+    refusals = [0]
+
+    async def count_refusals():
+        while True:
+            await RisingEdge(dut.i_clk)
+            refusals[0] += int(dut.o_bandmap_refuse.value)
+
+    cocotb.start_soon(count_refusals())
     d = env.det_bands
     good = ref.random_map(env.rng, d, env.in_bands)
     env.runs = good
@@ -368,6 +376,8 @@ async def test_bandmap_refused(dut):
         await env.load_bandmap(runs)
         await env.wait_not_busy("bandmap", limit=d + 20)
         assert int(dut.o_bandmap_refused.value), f"{name} map accepted"
+        # one event for every refusal, also while the status is still set
+        assert refusals[0] == 1 + ("overlap", "beyond", "backward").index(name), refusals
         await env.good_line(f"kept_{name}", restart=0)
         # restore the shadow so the next invalid map differs in one place only
         for b, (f, w) in enumerate(good):
@@ -377,6 +387,7 @@ async def test_bandmap_refused(dut):
     await env.load_bandmap(env.runs)
     await env.idle(d + 8)
     assert not int(dut.o_bandmap_refused.value), "valid map refused"
+    assert refusals[0] == 3, refusals
     await env.good_line("identity_again", restart=1)
     await env.finish()
 

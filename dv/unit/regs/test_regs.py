@@ -46,7 +46,7 @@ OUTCOME_CODES = {"fact_run_done": 1, "low_count": 2, "pivot_fail": 3, "range_fai
 COMMANDS = ("stats_restart", "bandmap_commit", "mask_commit", "upload_done", "writer_clear",
             "log_clear")
 PIN_COUNTERS = tuple(name for name in COUNTERS if name not in OUTCOME_CODES)
-PULSES = PIN_COUNTERS + ("line_done", "log_uncorr")
+PULSES = PIN_COUNTERS + ("line_done", "log_uncorr", "bandmap_refuse")
 REG_FACT_STATUS = 0xBC
 
 REG_STATUS     = 0x28
@@ -562,7 +562,7 @@ async def test_interrupts(dut):
     env = Env(dut)
     await env.start()
     sources = ("line_done", "drop_overrun", "log_uncorr", "writer_err", "pivot_fail",
-               "rec_drop_uncorr", "bandmap_refused", "table_err", "low_count")
+               "rec_drop_uncorr", "bandmap_refuse", "table_err", "low_count")
     for bit, name in enumerate(sources):
         await env.pulse(name)
         await RisingEdge(dut.clk)
@@ -578,6 +578,15 @@ async def test_interrupts(dut):
     dut.fact_running.value = 0
     await RisingEdge(dut.clk)
     assert await env.read(0x60) == (0, OKAY)
+
+    # every refusal raises its bit, also while the refused status holds
+    dut.bandmap_refused.value = 1
+    for _ in range(2):
+        await env.pulse("bandmap_refuse")
+        await RisingEdge(dut.clk)
+        assert await env.read(0x60) == (1 << 6, OKAY)
+        assert await env.write(0x60, 1 << 6) == OKAY
+    dut.bandmap_refused.value = 0
 
     # a level source raises its bit on the rising edge only
     dut.table_err.value = 1
