@@ -1,0 +1,199 @@
+// ============================================================================
+// edac_formal.sv : proof harness, SECDED RAM wrapper access and write-back
+// ============================================================================
+
+module edac_formal
+  import ino_pkg::*;
+  import ino_secded_pkg::*;
+#(
+    parameter int WORDS  = 4,
+    parameter int DATA_W = 8,
+    parameter int SPLIT  = 1,
+    parameter int SWEEP  = 1,
+    parameter int ADDR_W = $clog2(WORDS)
+) (
+    input logic              i_clk,
+    input logic              i_rst_n,
+    input logic              i_req,
+    input logic              i_we,
+    input logic [ADDR_W-1:0] i_addr,
+    input logic [DATA_W-1:0] i_wdata,
+    input logic              i_free,
+    input logic              i_sweep_en,
+    input logic [      7:0]  i_flip_bit,
+    input logic              i_flip
+);
+
+  localparam int PART_W = DATA_W / SPLIT;
+  localparam int PART_CHECK_W = secded_check_w(PART_W);
+  localparam int RAM_W = DATA_W + SPLIT * PART_CHECK_W;
+
+  logic                         rvalid;
+  logic      [      DATA_W-1:0] rdata;
+  logic      [       SPLIT-1:0] rerr;
+  edac_evt_t [       SPLIT-1:0] evt;
+  logic                         sweep_dbl;
+
+  ino_edac_ram #(
+      .WORDS     (WORDS),
+      .DATA_W    (DATA_W),
+      .MEM       (MEM_WORK),
+      .INST      (0),
+      .WRITE_BACK(1),
+      .SWEEP     (SWEEP),
+      .SPLIT     (SPLIT)
+  ) u_edac (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (i_req),
+      .i_we       (i_we),
+      .i_addr     (i_addr),
+      .i_wdata    (i_wdata),
+      .i_free     (i_free),
+      .i_sweep_en (i_sweep_en),
+      .o_rvalid   (rvalid),
+      .o_rdata    (rdata),
+      .o_rerr     (rerr),
+      .o_evt      (evt),
+      .o_sweep_dbl(sweep_dbl)
+  );
+
+  // ==========================================================================
+  // Environment
+  // ==========================================================================
+  // Reset in the first cycle, free later. The owner keeps to its range and
+  // gives free cycles only without a request. The watched address is
+  // a constant picked by the solver. The script cuts the RAM write data, and every
+  // write, write-backs included, may store its word with one bit flipped,
+  // so a stored word never holds more than one flip.
+  logic              first_r = 1'b1;
+  logic [ RAM_W-1:0] flip_mask;
+  logic [ADDR_W-1:0] watch_addr_r;
+
+  assign flip_mask = i_flip ? (RAM_W'(1) << i_flip_bit) : '0;
+
+  // The watched address has no reset and no initial value, so it keeps the
+  // value the solver gives it at the start
+  always_ff @(posedge i_clk) begin
+    first_r      <= 1'b0;
+    watch_addr_r <= watch_addr_r;
+  end
+
+  always_comb begin
+    assume (!first_r || !i_rst_n);
+    assume (!(i_req && i_free));
+    assume (!i_req || int'(i_addr) < WORDS);
+    assume (int'(watch_addr_r) < WORDS);
+    assume (!i_flip || int'(i_flip_bit) < RAM_W);
+    assume (u_edac.u_ram.i_wdata == (u_edac.ram_wdata ^ flip_mask));
+  end
+
+  // ==========================================================================
+  // Reference word
+  // ==========================================================================
+  // Last owner data written to the watched address, its codeword, and the
+  // expected result of an owner read of it two cycles on
+  logic              ref_valid_r = 1'b0;
+  logic [DATA_W-1:0] ref_data_r;
+  logic [ RAM_W-1:0] ref_code;
+  logic [       1:0] exp_valid_r = '0;
+  logic [DATA_W-1:0] exp_data_r  [2];
+
+  for (genvar p = 0; p < SPLIT; p++) begin : g_ref_enc
+    ino_secded_enc #(
+        .DATA_W(PART_W)
+    ) u_enc (
+        .i_data (ref_data_r[p*PART_W+:PART_W]),
+        .o_check(ref_code[DATA_W+p*PART_CHECK_W+:PART_CHECK_W])
+    );
+  end
+
+  assign ref_code[DATA_W-1:0] = ref_data_r;
+
+  logic [ RAM_W-1:0] ref_flip_r;
+
+  always_ff @(posedge i_clk) begin
+    if (u_edac.ram_en && u_edac.ram_we && u_edac.ram_addr == watch_addr_r) begin
+      ref_flip_r <= flip_mask;
+    end
+    if (i_req && i_we && i_addr == watch_addr_r) begin
+      ref_valid_r <= 1'b1;
+      ref_data_r  <= i_wdata;
+    end
+    exp_valid_r[0] <= i_rst_n && i_req && !i_we && i_addr == watch_addr_r && ref_valid_r;
+    exp_valid_r[1] <= i_rst_n && exp_valid_r[0];
+    exp_data_r[0]  <= ref_data_r;
+    exp_data_r[1]  <= exp_data_r[0];
+  end
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+  logic ram_wb;
+  logic ram_walk;
+
+  assign ram_wb   = u_edac.writeback_go;
+  assign ram_walk = u_edac.walk_go;
+
+  always_comb begin
+    if (!first_r && i_rst_n) begin
+      // One access per cycle, and the granted one drives the port
+      assert ((2'(i_req) + 2'(ram_wb) + 2'(ram_walk)) <= 2'd1);
+      assert (u_edac.ram_en == (i_req || ram_wb || ram_walk));
+      if (i_req) begin
+        assert (u_edac.ram_we == i_we && u_edac.ram_addr == i_addr);
+      end
+      if (ram_wb) begin
+        assert (u_edac.ram_we && u_edac.ram_addr == u_edac.hold_addr_r);
+        assert (u_edac.ram_wdata == u_edac.hold_code_r);
+      end
+      if (ram_walk) begin
+        assert (!u_edac.ram_we);
+      end
+
+      // A write-back to the watched word carries the newest owner data
+      if (ram_wb && u_edac.hold_addr_r == watch_addr_r && ref_valid_r) begin
+        assert (u_edac.ram_wdata == ref_code);
+      end
+      if (u_edac.hold_valid_r && u_edac.hold_addr_r == watch_addr_r && ref_valid_r) begin
+        assert (u_edac.hold_code_r == ref_code);
+      end
+
+      // Read pipeline, strengthening for induction
+      if (exp_valid_r[0]) begin
+        assert (u_edac.owner_read_r && u_edac.read_addr_r == watch_addr_r);
+        assert (ref_valid_r && exp_data_r[0] == ref_data_r);
+      end
+      if (exp_valid_r[1]) begin
+        assert (u_edac.rvalid_r);
+      end
+
+      // An owner read of the watched word returns the written data
+      if (exp_valid_r[1]) begin
+        assert (rvalid && rdata == exp_data_r[1] && rerr == '0);
+      end
+    end
+  end
+
+  // Strengthening for induction, with or without reset: the watched word
+  // holds the reference codeword with at most the flip of its last write,
+  // and so does a read of it in flight.
+  always_comb begin
+    if (!first_r && ref_valid_r) begin
+      assert ((ref_flip_r & (ref_flip_r - 1'b1)) == '0);
+      assert (u_edac.u_ram.mem[watch_addr_r] == (ref_code ^ ref_flip_r));
+      if (u_edac.read_valid && u_edac.read_addr_r == watch_addr_r) begin
+        assert (u_edac.ram_rdata == (ref_code ^ ref_flip_r));
+      end
+    end
+  end
+
+  // Flips are corrected and written back
+  always_comb begin
+    if (!first_r && i_rst_n) begin
+      cover (exp_valid_r[1] && evt[0].valid && !evt[0].dbl);
+      cover (ram_wb && u_edac.hold_addr_r == watch_addr_r);
+    end
+  end
+
+endmodule
