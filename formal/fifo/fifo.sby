@@ -1,0 +1,40 @@
+# Record FIFO, FIFO_WORDS 4. Order, loss, duplication and drops: unbounded,
+# k-induction of depth 3. Progress with a reader that pops every valid
+# record (at most 4 cycles without a pop while the FIFO holds a record):
+# unbounded, k-induction of depth 10. The cover run shows the tagged record
+# leaving and a dropped push.
+[tasks]
+order
+progress
+cover
+
+[options]
+order: mode prove
+order: depth 3
+progress: mode prove
+progress: depth 10
+cover: mode cover
+cover: depth 24
+
+[engines]
+order: smtbmc yices
+progress: smtbmc yices
+cover: smtbmc yices
+
+[script]
+order: read_slang -D SYNTHESIS -G FIFO_WORDS=4 ino_pkg.sv ino_secded_pkg.sv ino_secded_enc.sv ino_secded_dec.sv ino_ram_pkg.sv ino_ram_sp.sv ino_scrub_walker.sv ino_edac_ram.sv ino_event_fifo.sv fifo_formal.sv --top fifo_formal
+cover: read_slang -D SYNTHESIS -G FIFO_WORDS=4 ino_pkg.sv ino_secded_pkg.sv ino_secded_enc.sv ino_secded_dec.sv ino_ram_pkg.sv ino_ram_sp.sv ino_scrub_walker.sv ino_edac_ram.sv ino_event_fifo.sv fifo_formal.sv --top fifo_formal
+progress: read_slang -D SYNTHESIS -G FIFO_WORDS=4 -G DRAIN=1 -G STALL=5 ino_pkg.sv ino_secded_pkg.sv ino_secded_enc.sv ino_secded_dec.sv ino_ram_pkg.sv ino_ram_sp.sv ino_scrub_walker.sv ino_edac_ram.sv ino_event_fifo.sv fifo_formal.sv --top fifo_formal
+prep -top fifo_formal
+
+[files]
+../../rtl/pkg/ino_pkg.sv
+../../rtl/prim/ino_secded_pkg.sv
+../../rtl/prim/ino_secded_enc.sv
+../../rtl/prim/ino_secded_dec.sv
+../../rtl/prim/ino_ram_pkg.sv
+../../rtl/prim/ino_ram_sp.sv
+../../rtl/prim/ino_scrub_walker.sv
+../../rtl/prim/ino_edac_ram.sv
+../../rtl/writer/ino_event_fifo.sv
+fifo_formal.sv

@@ -1,0 +1,269 @@
+// ============================================================================
+// fifo_formal.sv : proof harness, record FIFO order, loss and overflow
+// ============================================================================
+
+module fifo_formal
+  import ino_pkg::*;
+#(
+    parameter int FIFO_WORDS = 4,
+    parameter int DRAIN      = 0,
+    parameter int STALL      = 8
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_push,
+    input logic i_pop,
+    input logic i_pick
+);
+
+  localparam int CAPACITY = 2 * FIFO_WORDS + 1 + 6;
+  localparam int OCC_W = $clog2(CAPACITY + 1) + 1;
+  localparam int WAIT_W = 8;
+
+  typedef enum logic [1:0] {
+    REC_IDLE,
+    REC_WAIT,
+    REC_DONE,
+    REC_DROPPED
+  } rec_state_e;
+
+  logic                  push_drop;
+  logic                  pop_valid;
+  logic      [REC_W-1:0] pop_data;
+  logic                  pop_bad;
+  logic      [REC_W-1:0] push_data;
+  edac_evt_t [      1:0] evt;
+
+  ino_event_fifo #(
+      .FIFO_WORDS(FIFO_WORDS)
+  ) u_fifo (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_push     (i_push),
+      .i_push_data(push_data),
+      .o_push_drop(push_drop),
+      .i_pop      (i_pop),
+      .o_pop_valid(pop_valid),
+      .o_pop_data (pop_data),
+      .o_pop_bad  (pop_bad),
+      .o_evt      (evt)
+  );
+
+  // ==========================================================================
+  // Environment
+  // ==========================================================================
+  // Reset in the first cycle only. The reader pops only a valid record, and
+  // with DRAIN set it pops every valid record at once.
+  logic first_r = 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    first_r <= 1'b0;
+  end
+
+  always_comb begin
+    assume (i_rst_n == !first_r);
+    assume (!i_pop || pop_valid);
+    if (DRAIN != 0) begin
+      assume (i_pop == pop_valid);
+    end
+  end
+
+  // ==========================================================================
+  // Tagged record
+  // ==========================================================================
+  // One push picked by the solver carries a tag in its lowest and highest
+  // bit, every other record is zero. The FIFO moves every bit of a record
+  // along the same path, so the tag shows where the record goes. The
+  // harness counts the records ahead of the tagged one, so the pick covers
+  // every position: each kept push leaves exactly once and in push order.
+  rec_state_e              tag_state_r = REC_IDLE;
+  logic       [ OCC_W-1:0] occ_r = '0;
+  logic       [ OCC_W-1:0] ahead_r;
+  logic       [WAIT_W-1:0] stall_r = '0;
+  logic                    pick;
+  logic                    kept;
+  logic                    tag_slot;
+  logic       [       1:0] pop_tag;
+
+  assign pick      = i_rst_n && i_push && i_pick && tag_state_r == REC_IDLE;
+  assign push_data = {pick, {(REC_W - 2) {1'b0}}, pick};
+  assign pop_tag   = {pop_data[REC_W-1], pop_data[0]};
+  assign kept      = i_push && !push_drop;
+  assign tag_slot  = i_pop && tag_state_r == REC_WAIT && ahead_r == '0;
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n) begin
+      occ_r   <= occ_r + OCC_W'(kept) - OCC_W'(i_pop);
+      stall_r <= (occ_r != '0 && !i_pop) ? stall_r + 1'b1 : '0;
+      if (pick) begin
+        tag_state_r <= push_drop ? REC_DROPPED : REC_WAIT;
+        ahead_r     <= occ_r - OCC_W'(i_pop);
+      end else if (tag_state_r == REC_WAIT) begin
+        if (tag_slot) begin
+          tag_state_r <= REC_DONE;
+        end else if (i_pop) begin
+          ahead_r <= ahead_r - 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+  always_comb begin
+    if (!first_r) begin
+      // Counts, and a drop only for a push that finds the FIFO full
+      assert (occ_r <= OCC_W'(CAPACITY));
+      assert (!pop_valid || occ_r != '0);
+      assert (!push_drop || i_push);
+      assert (!push_drop || occ_r >= OCC_W'(2 * FIFO_WORDS + 1));
+
+      // The tagged record leaves in its place and no other record is tagged
+      assert (!pop_valid || !pop_bad);
+      if (tag_slot) begin
+        assert (pop_tag == 2'b11);
+      end else if (i_pop) begin
+        assert (pop_tag == 2'b00);
+      end
+      assert (tag_state_r != REC_WAIT || ahead_r < occ_r);
+
+      // With a reader that pops every valid record, a FIFO that holds a
+      // record pops one at least every STALL cycles, so a record with k
+      // records ahead leaves within (k + 1) x STALL cycles.
+      if (DRAIN != 0) begin
+        assert (stall_r < WAIT_W'(STALL));
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Strengthening for induction
+  // ==========================================================================
+  // The records of the FIFO, oldest first: the output queue, the word read
+  // two cycles ago (at the wrapper output), the word read one cycle ago (at
+  // the RAM output), the RAM words from the read pointer, and the staging
+  // register. Every stored record is zero but for its tag bits, every
+  // stored word carries a valid code, and exactly the record at position
+  // ahead_r carries the tag while the tagged record waits.
+  localparam int PART_CHECK_W = ino_secded_pkg::secded_check_w(REC_W);
+  localparam int OUT_RECORDS = 6;
+  localparam int RAM_AW = $clog2(FIFO_WORDS);
+
+  function automatic logic [1:0] rec_tag(input logic [REC_W-1:0] data);
+    return {data[REC_W-1], data[0]};
+  endfunction
+
+  function automatic logic rec_clean(input logic [REC_W-1:0] data);
+    return data[REC_W-2:1] == '0;
+  endfunction
+
+  localparam ino_secded_pkg::secded_matrix_t MATRIX = ino_secded_pkg::secded_matrix(
+      REC_W, PART_CHECK_W
+  );
+
+  function automatic logic [PART_CHECK_W-1:0] tag_check(input logic [1:0] tag);
+    return (tag[0] ? MATRIX[0][PART_CHECK_W-1:0] : '0)
+           ^ (tag[1] ? MATRIX[REC_W-1][PART_CHECK_W-1:0] : '0);
+  endfunction
+
+  localparam int STORE_W = 2 * REC_W + 2 * PART_CHECK_W;
+
+  function automatic logic word_clean(input logic [STORE_W-1:0] word);
+    logic [REC_W-1:0] lo;
+    logic [REC_W-1:0] hi;
+    lo = word[REC_W-1:0];
+    hi = word[2*REC_W-1:REC_W];
+    return rec_clean(lo) && rec_clean(hi)
+           && word[2*REC_W+:PART_CHECK_W] == tag_check(rec_tag(lo))
+           && word[2*REC_W+PART_CHECK_W+:PART_CHECK_W] == tag_check(rec_tag(hi));
+  endfunction
+
+  logic [OCC_W-1:0] out_count;
+  logic [OCC_W-1:0] flight;
+  logic [OCC_W-1:0] ram_words;
+  logic [OCC_W-1:0] base_wb;
+  logic [OCC_W-1:0] base_rd;
+  logic [OCC_W-1:0] base_ram;
+  logic [OCC_W-1:0] base_lo;
+
+  assign out_count = OCC_W'(u_fifo.out_count_r);
+  assign flight    = OCC_W'(u_fifo.flight_r);
+  assign ram_words = OCC_W'(u_fifo.ram_words_r);
+  assign base_wb   = out_count;
+  assign base_rd   = out_count + (u_fifo.u_edac_ram.rvalid_r ? OCC_W'(2) : '0);
+  assign base_ram  = out_count + OCC_W'(2) * flight;
+  assign base_lo   = base_ram + OCC_W'(2) * ram_words;
+
+  always_comb begin
+    if (!first_r && i_rst_n) begin
+      assert (occ_r == base_lo + OCC_W'(u_fifo.lo_valid_r));
+      assert (flight == OCC_W'(u_fifo.u_edac_ram.owner_read_r) + OCC_W'(u_fifo.u_edac_ram.rvalid_r));
+      assert (u_fifo.wr_ptr_r == u_fifo.rd_ptr_r + RAM_AW'(u_fifo.ram_words_r));
+      assert (u_fifo.out_wr_r == 3'((int'(u_fifo.out_rd_r) + int'(u_fifo.out_count_r)) % OUT_RECORDS));
+      assert (u_fifo.out_rd_r < OUT_RECORDS && u_fifo.out_wr_r < OUT_RECORDS);
+      assert (u_fifo.ram_words_r <= FIFO_WORDS);
+      assert (u_fifo.ram_full_r == (u_fifo.ram_words_r == FIFO_WORDS));
+      assert (u_fifo.ram_empty_r == (u_fifo.ram_words_r == 0));
+      assert (u_fifo.out_committed <= OUT_RECORDS);
+      assert (!u_fifo.u_edac_ram.walk_read_r && !u_fifo.u_edac_ram.hold_valid_r);
+
+      // Output queue
+      for (int k = 0; k < OUT_RECORDS; k++) begin
+        if (k < int'(u_fifo.out_count_r)) begin
+          assert (rec_clean(u_fifo.out_data_r[(int'(u_fifo.out_rd_r) + k) % OUT_RECORDS]));
+          assert (!u_fifo.out_bad_r[(int'(u_fifo.out_rd_r) + k) % OUT_RECORDS]);
+          assert (rec_tag(u_fifo.out_data_r[(int'(u_fifo.out_rd_r) + k) % OUT_RECORDS])
+                  == ((tag_state_r == REC_WAIT && ahead_r == OCC_W'(k)) ? 2'b11 : 2'b00));
+        end
+      end
+
+      // Word at the wrapper output
+      if (u_fifo.u_edac_ram.rvalid_r) begin
+        assert (u_fifo.u_edac_ram.rerr_r == '0);
+        for (int half = 0; half < 2; half++) begin
+          assert (rec_clean(u_fifo.ram_rdata[half*REC_W+:REC_W]));
+          assert (rec_tag(u_fifo.ram_rdata[half*REC_W+:REC_W])
+                  == ((tag_state_r == REC_WAIT && ahead_r == base_wb + OCC_W'(half)) ? 2'b11 : 2'b00));
+        end
+      end
+
+      // Word at the RAM output
+      if (u_fifo.u_edac_ram.owner_read_r) begin
+        assert (word_clean(u_fifo.u_edac_ram.ram_rdata));
+        for (int half = 0; half < 2; half++) begin
+          assert (rec_tag(u_fifo.u_edac_ram.ram_rdata[half*REC_W+:REC_W])
+                  == ((tag_state_r == REC_WAIT && ahead_r == base_rd + OCC_W'(half)) ? 2'b11 : 2'b00));
+        end
+      end
+
+      // RAM words
+      for (int w = 0; w < FIFO_WORDS; w++) begin
+        if (w < int'(u_fifo.ram_words_r)) begin
+          assert (word_clean(u_fifo.u_edac_ram.u_ram.mem[RAM_AW'(int'(u_fifo.rd_ptr_r) + w)]));
+          for (int half = 0; half < 2; half++) begin
+            assert (rec_tag(u_fifo.u_edac_ram.u_ram.mem[RAM_AW'(int'(u_fifo.rd_ptr_r) + w)][half*REC_W+:REC_W])
+                    == ((tag_state_r == REC_WAIT && ahead_r == base_ram + OCC_W'(2 * w + half))
+                        ? 2'b11 : 2'b00));
+          end
+        end
+      end
+
+      // Staging register
+      if (u_fifo.lo_valid_r) begin
+        assert (rec_clean(u_fifo.lo_data_r));
+        assert (rec_tag(u_fifo.lo_data_r)
+                == ((tag_state_r == REC_WAIT && ahead_r == base_lo) ? 2'b11 : 2'b00));
+      end
+    end
+  end
+
+  // The tagged record passes, and a push is dropped
+  always_comb begin
+    if (!first_r) begin
+      cover (tag_state_r == REC_DONE);
+      cover (tag_state_r == REC_DROPPED);
+    end
+  end
+
+endmodule
