@@ -1,9 +1,12 @@
+# Sequencer fixed start latency and schedule. Build PIXELS 16, DET_BANDS 8,
+# LANES 4, BLOCK_LINES 2, WINDOW_BLOCKS 2 (the small build with the smallest
+# window). Unbounded, k-induction of depth 4.
 [options]
-mode bmc
-depth 180
+mode prove
+depth 4
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS ino_pkg.sv ino_tmr_copy.sv ino_tmr_reg.sv ino_sequencer.sv sequencer_formal.sv --top sequencer_formal

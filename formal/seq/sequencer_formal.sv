@@ -20,6 +20,9 @@ module sequencer_formal
   localparam int SCHED_CYCLES = sched_cycles(PIXELS, DET_BANDS, LANES);
   localparam int START_LAT = INGEST_LAT - ACC_LAT;
   localparam int COUNT_W = 20;
+  localparam int LINE_MIN = line_min(PIXELS, DET_BANDS, LANES);
+  localparam int GAP_OPEN = LINE_MIN - ACC_LAT;
+  localparam int START_WAIT = START_LAT - 2;
 
   sched_t          sched;
   seq_ctx_t        ctx;
@@ -110,6 +113,53 @@ module sequencer_formal
       assert (sched.slot_start == (sched.run && (sched.cyc == '0)));
       assert (sched.run || ((sched.slot == '0) && (sched.cyc == '0)));
       assert (line_done == (!ref_run_r && (ref_count_r == COUNT_W'(SCHED_CYCLES))));
+    end
+  end
+
+  // ==========================================================================
+  // Strengthening for induction
+  // ==========================================================================
+  // The cycles since the last accepted line tie the pending start, the
+  // reference schedule and the gap check together.
+  logic [31:0] since;
+  logic        have_line;
+
+  assign since     = u_sequencer.gap_r.since_acc;
+  assign have_line = u_sequencer.gap_r.have_line;
+
+  always_comb begin
+    if (!first_r) begin
+      assert (u_sequencer.gap_r.gap_wait == (have_line && since < 32'(GAP_OPEN)));
+      assert (!have_line || since != '0);
+      assert (since_acc_r == (have_line ? ((since < 32'(MIN_BEATS)) ? BEATS_W'(since)
+                                           : BEATS_W'(MIN_BEATS)) : BEATS_W'(MIN_BEATS)));
+      for (int k = 0; k < ACC_LAT; k++) begin
+        assert (!gap_hist_r[k] || !have_line || since >= 32'(GAP_OPEN + k + 1)
+                || since <= 32'(k + 1));
+      end
+      assert (have_line || (acc_hist_r == '0 && !ref_run_r && ref_count_r == '0));
+      for (int m = 0; m < START_LAT; m++) begin
+        if (acc_hist_r[m]) begin
+          assert (have_line && since == 32'(m + 1));
+          if (m < START_LAT - 1) begin
+            assert (!ref_run_r);
+            assert (ref_count_r == '0 || ref_count_r == COUNT_W'(SCHED_CYCLES));
+          end else begin
+            assert (ref_run_r && ref_count_r == '0);
+          end
+        end
+      end
+      assert (u_sequencer.start_r.pending == (acc_hist_r[START_LAT-2:0] != '0));
+      for (int m = 0; m < START_LAT - 1; m++) begin
+        if (acc_hist_r[m]) begin
+          assert (u_sequencer.start_r.wait_count == 3'(START_WAIT - m));
+        end
+      end
+      assert (!ref_run_r || since == 32'(ref_count_r) + 32'(START_LAT));
+      assert (!ref_run_r || ref_count_r < COUNT_W'(SCHED_CYCLES));
+      assert (ref_run_r || ref_count_r == '0 || ref_count_r == COUNT_W'(SCHED_CYCLES));
+      assert (ref_run_r || ref_count_r != COUNT_W'(SCHED_CYCLES)
+              || since == 32'(SCHED_CYCLES + START_LAT));
     end
   end
 
