@@ -293,6 +293,29 @@ module ino_edac_ram
 
   a_owner_address_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req |-> (int'(i_addr) < WORDS));
+
+  // The granted access alone drives the RAM port
+  a_owner_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_req |-> ram_en && (ram_we == i_we) && (ram_addr == i_addr));
+
+  a_writeback_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   writeback_go |-> ram_en && ram_we && (ram_addr == hold_addr_r)
+                                    && (ram_wdata == hold_code_r));
+
+  a_walk_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   walk_go |-> ram_en && !ram_we && (ram_addr == walk_addr));
+
+  // An owner write cancels a correction of its word, held or on its way
+  a_superseded_not_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) superseded |-> !capture);
+
+  a_owner_write_cancels :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   owner_write && hold_valid_r && (i_addr == hold_addr_r) && !capture
+                   |=> !hold_valid_r);
 `endif
 
 endmodule

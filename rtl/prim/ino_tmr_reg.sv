@@ -71,6 +71,29 @@ module ino_tmr_reg #(
   a_copies_agree_after_refresh :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    ##1 ((copy_0 == copy_1) || (copy_0 == copy_2) || (copy_1 == copy_2)));
+
+  // Output changes only by a load. The antecedents take the sampled reset,
+  // because disable iff sees a reset released in the same time step as the
+  // clock edge, which the copies do not.
+  a_output_holds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !i_en |=> $stable(o_q));
+
+  a_output_loads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_rst_n && i_en |=> (o_q == $past(i_d)));
+
+  // An upset copy is refreshed in the next cycle
+  a_refresh_0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_rst_n && (copy_0 != vote) |=> (copy_0 == $past(load)));
+
+  a_refresh_1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_rst_n && (copy_1 != vote) |=> (copy_1 == $past(load)));
+
+  a_refresh_2 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_rst_n && (copy_2 != vote) |=> (copy_2 == $past(load)));
 `endif
 
 endmodule

@@ -239,6 +239,53 @@ module ino_event_fifo
   assert property (!(bypass && ram_rvalid));
   a_no_sweep :
   assert property (!ram_sweep_dbl);
+
+  // Record count and scoreboard
+  localparam int RECORDS_W = COUNT_W + 3;
+
+  logic [RECORDS_W-1:0] a_records;
+  logic                 a_kept;
+  logic [    REC_W-1:0] a_queue   [$];
+  logic [    REC_W-1:0] a_head;
+
+  assign a_records = RECORDS_W'(lo_valid_r) + RECORDS_W'(ram_words_r) * RECORDS_W'(RAM_SPLIT)
+                     + RECORDS_W'(flight_r) * RECORDS_W'(RAM_SPLIT) + RECORDS_W'(out_count_r);
+  assign a_kept    = i_push && !o_push_drop;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      a_queue.delete();
+    end else begin
+      if (i_pop && a_queue.size() != 0) begin
+        void'(a_queue.pop_front());
+      end
+      if (a_kept) begin
+        a_queue.push_back(i_push_data);
+      end
+    end
+  end
+
+  always_comb begin
+    a_head = (a_queue.size() != 0) ? a_queue[0] : '0;
+  end
+
+  // Nothing lost or duplicated, and records leave in push order. A record
+  // read with an uncorrectable part carries no data to compare.
+  a_record_count :
+  assert property (1 |=> a_records == $past(a_records) + RECORDS_W'($past(a_kept))
+                                      - RECORDS_W'($past(i_pop)));
+  a_scoreboard_count :
+  assert property (a_records == RECORDS_W'(a_queue.size()));
+  a_order :
+  assert property (i_pop && !o_pop_bad |-> o_pop_data == a_head);
+
+  // A push is dropped only when it finds the RAM and the staging register full
+  a_drop_when_full :
+  assert property (o_push_drop |-> i_push && a_records >= RECORDS_W'(2 * FIFO_WORDS + 1));
+
+  // A held record is offered within five cycles
+  a_offer_bound :
+  assert property (a_records != '0 |-> ##[0:4] o_pop_valid);
 `endif
 
 endmodule

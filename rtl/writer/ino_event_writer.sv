@@ -502,6 +502,28 @@ module ino_event_writer
   assert property (aw_fire |-> PTR_W'(len_r) <= PTR_W'(avail_r));
   a_written_bound :
   assert property (written_r < WRITTEN_W'(255));
+
+  // Every record in the FIFO is either owed to an issued burst or counted
+  // as available for the next one
+  logic [AVAIL_W+2:0] a_owed;
+
+  always_comb begin
+    a_owed = '0;
+    for (int slot = 0; slot < MAX_FLIGHT; slot++) begin
+      if (INDEX_W'(slot) < INDEX_W'(aw_index_r - w_index_r)) begin
+        a_owed += (AVAIL_W + 3)'(burst_len_r[FLIGHT_SLOT_W'(w_index_r + INDEX_W'(slot))]);
+      end
+    end
+    a_owed -= (AVAIL_W + 3)'(beat_r);
+  end
+
+  a_records_owned :
+  assert property ((AVAIL_W + 3)'(u_fifo.a_records) == (AVAIL_W + 3)'(avail_r) + a_owed);
+
+  // Every push that finds the FIFO full is counted
+  a_drop_counted :
+  assert property (push_drop |=> dropped_r == 8'(DROPPED_MAX)
+                                  || dropped_r >= ($past(i_sum_taken) ? 8'd1 : $past(dropped_r) + 8'd1));
 `endif
 
 endmodule
