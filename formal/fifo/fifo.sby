@@ -1,16 +1,20 @@
 # Record FIFO, FIFO_WORDS 4. Order, loss, duplication and drops: unbounded,
-# k-induction of depth 3. Progress with a reader that pops every valid
-# record (at most 4 cycles without a pop while the FIFO holds a record):
-# unbounded, k-induction of depth 10. The cover run shows the tagged record
+# k-induction of depth 3. Progress: a record is offered within 5 cycles of
+# the FIFO holding one, and with a reader that pops every valid record there
+# are at most 4 cycles in a row without a pop while the FIFO holds a record.
+# Both unbounded, k-induction of depth 10. The cover run shows the tagged record
 # leaving and a dropped push.
 [tasks]
 order
+offer
 progress
 cover
 
 [options]
 order: mode prove
 order: depth 3
+offer: mode prove
+offer: depth 10
 progress: mode prove
 progress: depth 10
 cover: mode cover
@@ -18,11 +22,13 @@ cover: depth 24
 
 [engines]
 order: smtbmc yices
+offer: smtbmc yices
 progress: smtbmc yices
 cover: smtbmc yices
 
 [script]
 order: read_slang -D SYNTHESIS -G FIFO_WORDS=4 ino_pkg.sv ino_secded_pkg.sv ino_secded_enc.sv ino_secded_dec.sv ino_ram_pkg.sv ino_ram_sp.sv ino_scrub_walker.sv ino_edac_ram.sv ino_event_fifo.sv fifo_formal.sv --top fifo_formal
+offer: read_slang -D SYNTHESIS -G FIFO_WORDS=4 -G OFFER=1 ino_pkg.sv ino_secded_pkg.sv ino_secded_enc.sv ino_secded_dec.sv ino_ram_pkg.sv ino_ram_sp.sv ino_scrub_walker.sv ino_edac_ram.sv ino_event_fifo.sv fifo_formal.sv --top fifo_formal
 cover: read_slang -D SYNTHESIS -G FIFO_WORDS=4 ino_pkg.sv ino_secded_pkg.sv ino_secded_enc.sv ino_secded_dec.sv ino_ram_pkg.sv ino_ram_sp.sv ino_scrub_walker.sv ino_edac_ram.sv ino_event_fifo.sv fifo_formal.sv --top fifo_formal
 progress: read_slang -D SYNTHESIS -G FIFO_WORDS=4 -G DRAIN=1 -G STALL=5 ino_pkg.sv ino_secded_pkg.sv ino_secded_enc.sv ino_secded_dec.sv ino_ram_pkg.sv ino_ram_sp.sv ino_scrub_walker.sv ino_edac_ram.sv ino_event_fifo.sv fifo_formal.sv --top fifo_formal
 prep -top fifo_formal

@@ -6,8 +6,9 @@ module fifo_formal
   import ino_pkg::*;
 #(
     parameter int FIFO_WORDS = 4,
+    parameter int OFFER      = 0,
     parameter int DRAIN      = 0,
-    parameter int STALL      = 8
+    parameter int STALL      = 5
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -80,6 +81,7 @@ module fifo_formal
   logic       [ OCC_W-1:0] occ_r = '0;
   logic       [ OCC_W-1:0] ahead_r;
   logic       [WAIT_W-1:0] stall_r = '0;
+  logic       [WAIT_W-1:0] empty_r = '0;
   logic                    pick;
   logic                    kept;
   logic                    tag_slot;
@@ -95,6 +97,7 @@ module fifo_formal
     if (i_rst_n) begin
       occ_r   <= occ_r + OCC_W'(kept) - OCC_W'(i_pop);
       stall_r <= (occ_r != '0 && !i_pop) ? stall_r + 1'b1 : '0;
+      empty_r <= (occ_r != '0 && !pop_valid) ? empty_r + 1'b1 : '0;
       if (pick) begin
         tag_state_r <= push_drop ? REC_DROPPED : REC_WAIT;
         ahead_r     <= occ_r - OCC_W'(i_pop);
@@ -127,6 +130,11 @@ module fifo_formal
         assert (pop_tag == 2'b00);
       end
       assert (tag_state_r != REC_WAIT || ahead_r < occ_r);
+
+      // A record is offered within STALL cycles of the FIFO holding one
+      if (OFFER != 0) begin
+        assert (empty_r < WAIT_W'(STALL));
+      end
 
       // With a reader that pops every valid record, a FIFO that holds a
       // record pops one at least every STALL cycles, so a record with k

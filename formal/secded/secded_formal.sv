@@ -5,49 +5,45 @@
 module secded_formal
   import ino_secded_pkg::*;
 #(
-    parameter int DATA_W    = 32,
-    parameter int FLIPS     = 1,
-    parameter int FREE_DATA = 1
+    parameter  int DATA_W = 32,
+    parameter  int FLIPS  = 1,
+    parameter  int CHUNK  = 32,
+    parameter  int FIRST  = -1,
+    parameter  int FREE   = 1,
+    localparam int CODE_W = DATA_W + secded_check_w(DATA_W),
+    localparam int CHUNKS = (CODE_W + CHUNK - 1) / CHUNK,
+    localparam int IDX_W  = $clog2(CHUNK)
 ) (
-    input logic [                       DATA_W-1:0] i_data,
-    input logic [$clog2(secded_code_w(DATA_W))-1:0] i_bit_a,
-    input logic [$clog2(secded_code_w(DATA_W))-1:0] i_bit_b
+    input logic [              DATA_W-1:0] i_data,
+    input logic [CHUNKS*CHUNKS*IDX_W-1:0] i_index_a,
+    input logic [CHUNKS*CHUNKS*IDX_W-1:0] i_index_b
 );
 
   localparam int CHECK_W = secded_check_w(DATA_W);
-  localparam int CODE_W = DATA_W + CHECK_W;
 
-  logic [ DATA_W-1:0] data;
+  logic [DATA_W-1:0] data_in;
+  logic [DATA_W-1:0] clean_data;
+  logic              clean_single;
+  logic              clean_double;
   logic [CHECK_W-1:0] check;
   logic [ CODE_W-1:0] code;
-  logic [ CODE_W-1:0] flips;
-  logic [ DATA_W-1:0] clean_data;
-  logic               clean_single;
-  logic               clean_double;
-  logic [ DATA_W-1:0] flipped_data;
-  logic               flipped_single;
-  logic               flipped_double;
 
   // ==========================================================================
-  // Stimulus
+  // Encoder and clean decode
   // ==========================================================================
-  // With FREE_DATA = 0 the data word is zero. The encoder is then checked to
-  // be a pure XOR network with a zero code for zero data, so it is linear
-  // and the syndrome of a flipped word does not depend on the data.
-  assign data  = (FREE_DATA != 0) ? i_data : '0;
-  assign flips = (CODE_W'(1) << i_bit_a) ^ ((FLIPS == 2) ? (CODE_W'(1) << i_bit_b) : '0);
+  // With FREE = 0 the data word is zero. The script then checks that
+  // the encoder is a pure XOR network, so it is linear and the syndrome of a
+  // flipped word does not depend on the data.
+  assign data_in = (FREE != 0) ? i_data : '0;
 
-  // ==========================================================================
-  // Encoder and decoders
-  // ==========================================================================
   ino_secded_enc #(
       .DATA_W(DATA_W)
   ) u_enc (
-      .i_data (data),
+      .i_data (data_in),
       .o_check(check)
   );
 
-  assign code = {check, data};
+  assign code = {check, data_in};
 
   ino_secded_dec #(
       .DATA_W(DATA_W)
@@ -59,31 +55,64 @@ module secded_formal
       .o_syndrome()
   );
 
-  ino_secded_dec #(
-      .DATA_W(DATA_W)
-  ) u_dec_flipped (
-      .i_code    (code ^ flips),
-      .o_data    (flipped_data),
-      .o_single  (flipped_single),
-      .o_double  (flipped_double),
-      .o_syndrome()
-  );
-
-  // ==========================================================================
-  // Properties
-  // ==========================================================================
   always_comb begin
-    assume (int'(i_bit_a) < CODE_W);
-    assume (int'(i_bit_b) < CODE_W);
-    assume (i_bit_a != i_bit_b);
-    assert (clean_data == data && !clean_single && !clean_double);
-    if (FREE_DATA == 0) begin
+    assert (clean_data == data_in && !clean_single && !clean_double);
+    if (FREE == 0) begin
       assert (check == '0);
     end
-    if (FLIPS == 1) begin
-      assert (flipped_data == data && flipped_single && !flipped_double);
-    end else begin
-      assert (flipped_double && !flipped_single);
+  end
+
+  // ==========================================================================
+  // Flipped decodes
+  // ==========================================================================
+  // The code word is cut into chunks of CHUNK bits. One decoder takes each
+  // chunk (single flips) or each pair of chunks (double flips), with a free
+  // flip position in each chunk, so every position or pair of positions is
+  // covered, all with the same free data. FIRST >= 0 keeps the pairs whose
+  // first chunk is FIRST, so a width can be split over several tasks. Flips
+  // confined to a chunk leave the other encoder inputs equal to those of
+  // the clean word, which the script shares after balancing the XOR trees.
+  for (genvar i = 0; i < CHUNKS; i++) begin : g_first
+    for (genvar j = i; j < ((FLIPS == 2) ? CHUNKS : i + 1); j++) begin : g_second
+      if (FIRST < 0 || FIRST == i) begin : g_decode
+        localparam int PAIR = i * CHUNKS + j;
+
+        logic [ IDX_W-1:0] index_a;
+        logic [ IDX_W-1:0] index_b;
+        logic [ CHUNK-1:0] field_a;
+        logic [ CHUNK-1:0] field_b;
+        logic [CODE_W-1:0] flips;
+        logic [DATA_W-1:0] data;
+        logic              single;
+        logic              double;
+
+        assign index_a = i_index_a[PAIR*IDX_W+:IDX_W];
+        assign index_b = i_index_b[PAIR*IDX_W+:IDX_W];
+        assign field_a = CHUNK'(1) << index_a;
+        assign field_b = (FLIPS == 2) ? (CHUNK'(1) << index_b) : '0;
+        assign flips   = (CODE_W'(field_a) << (i * CHUNK)) ^ (CODE_W'(field_b) << (j * CHUNK));
+
+        ino_secded_dec #(
+            .DATA_W(DATA_W)
+        ) u_dec (
+            .i_code    (code ^ flips),
+            .o_data    (data),
+            .o_single  (single),
+            .o_double  (double),
+            .o_syndrome()
+        );
+
+        always_comb begin
+          assume (i * CHUNK + int'(index_a) < CODE_W);
+          if (FLIPS == 2) begin
+            assume (j * CHUNK + int'(index_b) < CODE_W);
+            assume (i != j || index_a != index_b);
+            assert (double && !single);
+          end else begin
+            assert (data == data_in && single && !double);
+          end
+        end
+      end
     end
   end
 

@@ -1,6 +1,9 @@
 # Sequencer fixed start latency and schedule. Build PIXELS 16, DET_BANDS 8,
 # LANES 4, BLOCK_LINES 2, WINDOW_BLOCKS 2 (the small build with the smallest
 # window). Unbounded, k-induction of depth 4.
+[tasks]
+prove
+
 [options]
 mode prove
 depth 4
