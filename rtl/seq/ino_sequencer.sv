@@ -329,6 +329,24 @@ module ino_sequencer
 
   a_block_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(ctx_r.line_in_block) < BLOCK_LINES);
+
+  // Fixed start latency, and a schedule that runs its full length
+  a_fixed_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_line_acc |-> ##(INGEST_LAT - ACC_LAT) sched_r.line_start);
+
+  a_start_from_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sched_r.line_start |-> $past(i_line_acc, INGEST_LAT - ACC_LAT));
+
+  a_schedule_advance :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sched_r.run && !sched_end |=> sched_r.run
+      && (sched_r.cyc == (($past(sched_r.cyc) == CYC_W'(SC - 1)) ? '0 : $past(sched_r.cyc) + 1'b1)));
+
+  a_schedule_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sched_end |=> o_line_done && (!sched_r.run || sched_r.line_start));
 `endif
 
 endmodule
