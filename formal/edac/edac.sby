@@ -1,6 +1,6 @@
-# SECDED RAM wrapper, WORDS 4, DATA_W 8, write-back on, walker on,
-# one or two parts. Unbounded (PDR), with a cover run to show that flips,
-# corrections and write-backs are reached.
+# SECDED RAM wrapper, WORDS 4, DATA_W 8, write-back on, walker on, one or
+# two parts. Unbounded, k-induction of depth 4, with a cover run to show
+# that flips, corrections and write-backs are reached.
 [tasks]
 split1
 split2
