@@ -13,7 +13,8 @@ SBY_tmr    := tmr/tmr.sby
 SBY_edac   := edac/edac.sby
 SBY_fifo   := fifo/fifo.sby
 SBY_seq    := seq/sequencer.sby
-PARTS      := seq tmr edac fifo secded
+SBY_writer := writer/writer.sby
+PARTS      := seq tmr edac fifo writer secded
 
 tasks_of = $(shell sed -n '/^\[tasks\]/,/^$$/p' $(FORM)/$(SBY_$(1)) | sed '1d;/^$$/d')
 
