@@ -8,6 +8,8 @@
 # Fails unless the results file exists, ran at least one test and records
 # no failure or error. A failure of a test named in the known-issues file
 # (one "module.test reason" per line) is reported and does not fail the run.
+# SIM_CACHE=DIR keeps the compiled design in DIR for later runs of the same
+# sources and parameters. SIM_COMPILE_ONLY=1 compiles into it and stops.
 set -euo pipefail
 
 build=""; top=""; flist=""; modules=""; pypath=""; seed="1"; filter=""; known=""
@@ -46,10 +48,30 @@ export GPI_USERS="$(cocotb-config --libpython);$(python3 -m cocotb_tools.config 
 export PYTHONPATH="${pypath}${PYTHONPATH:+:$PYTHONPATH}"
 [[ -n "$filter" ]] && export COCOTB_TEST_FILTER="$filter"
 
+cache=()
+[[ -n "${SIM_CACHE:-}" ]] && cache=(--cache "$SIM_CACHE")
+
 cd "$build"
 status=0
+
+# Without the cocotb plug-in nothing drives the clock, so the run ends at
+# time zero and leaves the compiled image in the cache. The cache key leaves
+# out the plug-in, the plusargs and the seed.
+if [[ "${SIM_COMPILE_ONLY:-0}" == 1 ]]; then
+  [[ ${#cache[@]} -gt 0 ]] || { echo "run-cocotb: SIM_COMPILE_ONLY needs SIM_CACHE" >&2; exit 2; }
+  poppy sim -F "$flist" --top "$top" "${params[@]}" "${defines[@]}" \
+    --timescale 1ns/1ps --seed "$seed" "${cache[@]}" > "$build/compile.log" 2>&1 || status=$?
+  if [[ $status -ne 0 ]] || ! ls "$SIM_CACHE"/*.image > /dev/null 2>&1; then
+    tail -n 40 "$build/compile.log"
+    echo "run-cocotb: compile failed (status $status)"
+    exit 1
+  fi
+  echo "run-cocotb: compiled into $SIM_CACHE"
+  exit 0
+fi
+
 poppy sim -F "$flist" --top "$top" "${params[@]}" "${defines[@]}" \
-  --timescale 1ns/1ps --seed "$seed" \
+  --timescale 1ns/1ps --seed "$seed" "${cache[@]}" \
   -vpi "$(cocotb-config --lib-name-path vpi icarus)" > "$build/sim.log" 2>&1 || status=$?
 tail -n 40 "$build/sim.log"
 
