@@ -151,6 +151,76 @@ def excluded(entries, name, lines, kind, used):
 
 
 # ============================================================================
+# Functional cover points
+# ============================================================================
+def cover_labels(path):
+    """labels of the cover statements of the bind module, in file order"""
+    pattern = re.compile(r"^\s*(c_\w+)\s*:\s*cover\s+property\b")
+    with open(path, encoding="utf-8") as handle:
+        return [m.group(1) for m in map(pattern.match, handle) if m]
+
+
+def cover_hits(path, module):
+    """hit count of each cover point of one module, summed over instances"""
+    page = f"v_user/{module}"
+    hits = defaultdict(int)
+    with open(path, encoding="utf-8", errors="replace") as handle:
+        for raw in handle:
+            if not raw.startswith("C '"):
+                continue
+            body, count = raw.rstrip("\n").rsplit(" ", 1)
+            fields = dict(item.split("\x02", 1) for item in body[3:-1].split("\x01")
+                          if "\x02" in item)
+            if fields.get("page") == page:
+                hits[fields.get("o", "")] += int(count)
+    return hits
+
+
+def read_waivers(path):
+    """waived points with their reasons; a line without a reason is an error"""
+    waivers = {}
+    errors = []
+    with open(path, encoding="utf-8") as handle:
+        for number, raw in enumerate(handle, 1):
+            text = raw.strip()
+            if not text or text.startswith("#"):
+                continue
+            words = text.split(None, 1)
+            if len(words) < 2:
+                errors.append(f"{path}:{number}: needs POINT REASON")
+                continue
+            waivers[words[0]] = words[1]
+    return waivers, errors
+
+
+def cover_table(labels, hits, waivers):
+    """report lines and failures of the cover points"""
+    out = [f"{'Cover point':<32} {'hits':>10}   status", "-" * 60]
+    failures = []
+    for label in labels:
+        name = label[2:]
+        if label not in hits:
+            out.append(f"{name:<32} {'-':>10}   not in the coverage data")
+            failures.append(f"cover point {name} not in the coverage data")
+        elif hits[label]:
+            out.append(f"{name:<32} {hits[label]:>10}   hit")
+        elif name in waivers:
+            out.append(f"{name:<32} {0:>10}   waived: {waivers[name]}")
+        else:
+            out.append(f"{name:<32} {0:>10}   MISSED")
+            failures.append(f"cover point {name} never hit")
+    for name in sorted(set(waivers) - {label[2:] for label in labels}):
+        failures.append(f"waiver names no cover point: {name}")
+    for name in sorted(waivers):
+        if hits.get("c_" + name):
+            out.append(f"waiver unused: {name} was hit")
+    hit = sum(1 for label in labels if hits.get(label))
+    waived = sum(1 for label in labels if not hits.get(label) and label[2:] in waivers)
+    out += ["-" * 60, f"{hit} of {len(labels)} cover points hit, {waived} waived"]
+    return out, failures
+
+
+# ============================================================================
 # Figures
 # ============================================================================
 def tally(points, entries):
@@ -233,6 +303,9 @@ def main():
     parser.add_argument("--build", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--threshold", type=float, default=90.0)
+    parser.add_argument("--cover-source", action="append", required=True)
+    parser.add_argument("--cover-module", action="append", required=True)
+    parser.add_argument("--cover-waivers", required=True)
     parser.add_argument("runs", nargs="+")
     args = parser.parse_args()
 
@@ -285,6 +358,43 @@ def main():
     print(f"coverage: {len(inputs)} of {len(args.runs)} builds merged into {merged}")
     print(f"coverage: annotated sources in {annotated}, missed items in "
           f"{os.path.join(args.build, 'missed.txt')}")
+
+    # Slowest runs, from the times the rules recorded
+    times = []
+    for run in args.runs:
+        path = os.path.join(args.build, run, "time")
+        if os.path.exists(path):
+            with open(path) as handle:
+                text = handle.read().strip().splitlines()
+            match = re.match(r"(\d+) s wall", text[-1]) if text else None
+            if match:
+                times.append((int(match.group(1)), run, text[-1]))
+    if times:
+        print()
+        print("Slowest runs")
+        for _, run, text in sorted(times, reverse=True)[:10]:
+            print(f"  {run:<56} {text}")
+
+    # Cover points over every run
+    labels = []
+    cover_failures = []
+    for source in args.cover_source:
+        found = cover_labels(source)
+        if not found:
+            cover_failures.append(f"no cover statements in {source}")
+        labels += found
+    hits = {}
+    for module in args.cover_module:
+        hits.update(cover_hits(merged, module))
+    waivers, waiver_errors = read_waivers(args.cover_waivers)
+    cover_lines, table_failures = cover_table(labels, hits, waivers)
+    cover_failures += table_failures
+    with open(os.path.join(args.build, "cover.txt"), "w") as handle:
+        handle.write("\n".join(cover_lines) + "\n")
+    print()
+    print("\n".join(cover_lines))
+    errors += waiver_errors
+    failures += cover_failures
 
     # Verdict
     for message in errors + failures:

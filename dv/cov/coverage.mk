@@ -9,8 +9,14 @@ COV_BUILD     := $(COV_ROOT)/build/cov
 COV_RUNNER    := $(COV_DIR)/run-verilator.sh
 COV_REPORT    := $(COV_DIR)/cov_report.py
 COV_EXCLUDE   := $(COV_DIR)/exclusions.txt
+COV_WAIVERS   := $(COV_DIR)/cover_waivers.txt
+COV_COVER_SV  := $(COV_ROOT)/dv/tb/ino_rxd_cover.sv $(COV_ROOT)/dv/tb/ino_factor_cover.sv
 COV_THRESHOLD ?= 90
 COV_UNIT      := $(COV_ROOT)/dv/unit
+
+# The rules time each run with the shell's time keyword
+SHELL := /bin/bash
+export TIMEFORMAT := %0R s wall, %0U s user, %0S s system
 
 # Builds side by side, and compile jobs of one build
 COV_JOBS ?= $(shell nproc)
@@ -22,46 +28,65 @@ export VERILATOR_JOBS ?= 2
 # One entry per build, each a word list of runner options. The entries
 # follow the top-level and unit runners, keeping the small builds.
 
-# Top level (run_top.sh)
-TOP_KNOWN = $(COV_ROOT)/dv/tests/known_issues.txt
-TOP_OPTS  = -t ino_rxd_tb -f $(COV_ROOT)/dv/tb/tb.f -k $(TOP_KNOWN) \
-            -p $(COV_ROOT)/dv/tests:$(COV_ROOT)/dv/model
-top_build = $(TOP_OPTS) -G PIXELS=$(1) -G IN_BANDS=$(2) -G DET_BANDS=$(3) \
-            -G LANES=$(4) -G BLOCK_LINES=$(5) -G WINDOW_BLOCKS=$(6) -G FIFO_WORDS=$(7)
-top_env   = INO_BUILD=$(1),$(2),$(3),$(4),$(5),$(6),$(7)
-
-RUN_top_odd      = $(call top_build,20,13,12,3,3,3,256) -m test_top \
-                   -e 'test_(host_end_to_end|window_statistics|double_bit_transposer|ram_inventory)$$'
-RUN_top_lanes3   = $(call top_build,24,16,8,3,2,2,256) -m test_top \
-                   -e 'test_(host_end_to_end|window_statistics|ram_inventory)$$'
-RUN_top_lanes8   = $(call top_build,32,16,8,8,2,2,256) -m test_top$(comma)test_review \
-                   -e 'test_(host_end_to_end|no_statistics|double_bit_w_bank|ram_inventory|axi_random_backpressure)$$'
-RUN_top_lanes1   = $(call top_build,16,8,8,1,2,2,256) -m test_top \
-                   -e 'test_(host_end_to_end|no_statistics|ram_inventory)$$'
-RUN_top_ring_f16 = $(call top_build,32,8,8,4,2,2,16) -m test_top -e 'test_full_output_ring'
-ENV_top_odd      = $(call top_env,20,13,12,3,3,3,256)
-ENV_top_lanes3   = $(call top_env,24,16,8,3,2,2,256)
-ENV_top_lanes8   = $(call top_env,32,16,8,8,2,2,256)
-ENV_top_lanes1   = $(call top_env,16,8,8,1,2,2,256)
-ENV_top_ring_f16 = $(call top_env,32,8,8,4,2,2,16)
-
-# The small build carries most tests. They run one per process on one
-# shared compile, taken from the test files so that new tests join.
+# Top level (run_top.sh), with the cover points bound into the DUT. Only
+# these runs compile the bind file, so the simulator runs go without it.
+TOP_KNOWN  = $(COV_ROOT)/dv/tests/known_issues.txt
+TOP_FLIST  = $(COV_DIR)/tb_cover.f
+TOP_OPTS   = -t ino_rxd_tb -f $(TOP_FLIST) -k $(TOP_KNOWN) \
+             -p $(COV_ROOT)/dv/tests:$(COV_ROOT)/dv/model
+TOP_PARAMS := PIXELS IN_BANDS DET_BANDS LANES BLOCK_LINES WINDOW_BLOCKS FIFO_WORDS
 comma      := ,
-top_tests   = $(shell sed -nE 's/^async def (test_[a-z0-9_]+).*/\1/p' $(COV_ROOT)/dv/tests/$(1).py)
-SMALL_TOP    := $(filter-out test_full_output_ring,$(call top_tests,test_top))
-SMALL_REVIEW := $(filter-out test_axi_random_backpressure,$(call top_tests,test_review))
-SMALL_RUNS   := $(addprefix top_small.test_top.,$(SMALL_TOP)) \
-                $(addprefix top_small.test_review.,$(SMALL_REVIEW))
-RUN_top_small_compile = $(call top_build,16,12,8,2,2,2,256) -m test_top
-$(foreach r,$(SMALL_RUNS),$(eval RUN_$(r) = $(call top_build,16,12,8,2,2,2,256) \
-  -m $(word 2,$(subst ., ,$(r))) \
-  -e '$(word 2,$(subst ., ,$(r)))\.$(word 3,$(subst ., ,$(r)))$$$$'))
-$(foreach r,$(SMALL_RUNS),$(eval ENV_$(r) = $(call top_env,16,12,8,2,2,2,256) \
-  VERILATOR_OBJ=$(COV_BUILD)/top_small/obj))
-$(foreach r,$(SMALL_RUNS),$(eval $(COV_BUILD)/$(r)/status: $(COV_BUILD)/top_small/compiled))
+space      := $(subst ,, )
+top_build   = $(TOP_OPTS) $(join $(addprefix -G,$(addsuffix =,$(TOP_PARAMS))),$(1))
+top_env     = INO_BUILD=$(subst $(space),$(comma),$(strip $(1)))
 
-COV_TOP_RUNS := $(SMALL_RUNS) top_odd top_lanes3 top_lanes8 top_lanes1 top_ring_f16
+# Builds run whole, PIXELS IN_BANDS DET_BANDS LANES BLOCK_LINES WINDOW_BLOCKS FIFO_WORDS
+BUILD_top_odd      := 20 13 12 3 3 3 256
+BUILD_top_lanes3   := 24 16  8 3 2 2 256
+BUILD_top_lanes8   := 32 16  8 8 2 2 256
+BUILD_top_lanes1   := 16  8  8 1 2 2 256
+BUILD_top_ring_f16 := 32  8  8 4 2 2  16
+RUN_top_odd      = $(call top_build,$(BUILD_top_odd)) -m test_top \
+                   -e 'test_(host_end_to_end|window_statistics|double_bit_transposer|ram_inventory)$$'
+RUN_top_lanes3   = $(call top_build,$(BUILD_top_lanes3)) -m test_top \
+                   -e 'test_(host_end_to_end|window_statistics|ram_inventory)$$'
+RUN_top_lanes8   = $(call top_build,$(BUILD_top_lanes8)) -m test_top$(comma)test_review \
+                   -e 'test_(host_end_to_end|no_statistics|double_bit_w_bank|ram_inventory|axi_random_backpressure)$$'
+RUN_top_lanes1   = $(call top_build,$(BUILD_top_lanes1)) -m test_top \
+                   -e 'test_(host_end_to_end|no_statistics|ram_inventory)$$'
+RUN_top_ring_f16 = $(call top_build,$(BUILD_top_ring_f16)) -m test_top -e 'test_full_output_ring'
+WHOLE_RUNS      := top_odd top_lanes3 top_lanes8 top_lanes1 top_ring_f16
+$(foreach r,$(WHOLE_RUNS),$(eval ENV_$(r) = $(call top_env,$(BUILD_$(r)))))
+
+# Builds whose tests run one per process on one shared compile. A run is
+# named BUILD.MODULE.TEST, and the test lists are read from the test files
+# so that new tests join.
+top_tests = $(shell sed -nE 's/^async def (test_[a-z0-9_]+).*/\1/p' $(COV_ROOT)/dv/tests/$(1).py)
+top_runs  = $(addprefix $(1).$(2).,$(3))
+
+BUILD_top_small  := 16 12  8 2  2 2 256
+BUILD_top_factor := 16 16  8 4  2 2 256
+BUILD_top_bl16   := 24 12  8 5 16 2 256
+SPLIT_RUNS := \
+  $(call top_runs,top_small,test_top,$(filter-out test_full_output_ring,$(call top_tests,test_top))) \
+  $(call top_runs,top_small,test_review,$(filter-out test_axi_random_backpressure,$(call top_tests,test_review))) \
+  $(call top_runs,top_factor,test_factor_top,$(call top_tests,test_factor_top)) \
+  $(call top_runs,top_bl16,test_range,test_window_fill test_window_fill_onboard) \
+  $(call top_runs,top_bl16,test_top,test_single_bit_upsets test_reset_mid_traffic \
+    $(filter test_double_bit_%,$(call top_tests,test_top))) \
+  $(call top_runs,top_bl16,test_review,test_reset_first_cycle test_axi_random_backpressure)
+SPLIT_BUILDS := top_small top_factor top_bl16
+
+run_part = $(word $(2),$(subst ., ,$(1)))
+$(foreach r,$(SPLIT_RUNS),$(eval RUN_$(r) = $(call top_build,$(BUILD_$(call run_part,$(r),1))) \
+  -m $(call run_part,$(r),2) -e '$(call run_part,$(r),2)\.$(call run_part,$(r),3)$$$$'))
+$(foreach r,$(SPLIT_RUNS),$(eval ENV_$(r) = $(call top_env,$(BUILD_$(call run_part,$(r),1))) \
+  VERILATOR_OBJ=$(COV_BUILD)/$(call run_part,$(r),1)/obj))
+$(foreach r,$(SPLIT_RUNS),$(eval $(COV_BUILD)/$(r)/status: \
+  $(COV_BUILD)/$(call run_part,$(r),1)/compiled))
+$(foreach b,$(SPLIT_BUILDS),$(eval RUN_$(b)_compile = $(call top_build,$(BUILD_$(b))) -m test_top))
+
+COV_TOP_RUNS := $(SPLIT_RUNS) $(WHOLE_RUNS)
 
 # Primitives (run_prim.sh)
 PRIM = $(COV_UNIT)/prim
@@ -109,11 +134,13 @@ $(foreach d,8 12 64,$(eval RUN_coef_d$(d) = -t ino_coef_bank \
   -f $(COV_UNIT)/coef/coef.f -m test_coef_bank -p $(COV_UNIT)/coef -G DET_BANDS=$(d)))
 COV_COEF_RUNS := coef_d8 coef_d12 coef_d64
 
-# Factorization engine (run_factor.sh), the two small triangles
-$(foreach d,8 12,$(eval RUN_factor_d$(d) = -t ino_factor_engine \
-  -f $(COV_UNIT)/factor/factor.f -m test_factor_engine \
+# Factorization engine (run_factor.sh), the small triangles and D 36, with
+# the engine's cover points. The default triangle (D 64) runs in
+# coverage-long only, see below.
+$(foreach d,8 12 36 64,$(eval RUN_factor_d$(d) = -t ino_factor_engine \
+  -f $(COV_DIR)/factor.f -m test_factor_engine \
   -p $(COV_UNIT)/factor:$(COV_ROOT)/dv/model -G DET_BANDS=$(d)))
-COV_FACTOR_RUNS := factor_d8 factor_d12
+COV_FACTOR_RUNS := factor_d8 factor_d12 factor_d36
 
 # Ingest (ingest/run.sh), PIXELS_IN_BANDS_DET_BANDS
 INGEST_BUILDS := 16_24_8 20_40_12 36_16_8
@@ -180,15 +207,19 @@ RUN_regs   = -t tb_ino_regs -f $(COV_UNIT)/regs/tb.f -m test_regs -p $(COV_UNIT)
 RUN_writer = -t tb_ino_event_writer -f $(COV_UNIT)/writer/tb.f -m test_event_writer \
              -p $(COV_UNIT)/writer
 
-COV_UNIT_RUNS := $(COV_PRIM_RUNS) $(COV_COEF_RUNS) $(COV_FACTOR_RUNS) $(COV_INGEST_RUNS) \
+# Longest first: make starts the runs in this order
+COV_UNIT_RUNS := $(COV_FACTOR_RUNS) $(COV_PRIM_RUNS) $(COV_COEF_RUNS) $(COV_INGEST_RUNS) \
                  $(COV_RECORD_RUNS) $(COV_SCORE_RUNS) $(COV_SEQ_RUNS) \
                  $(COV_STATS_RUNS) $(COV_TRANSPOSER_RUNS) regs writer
 COV_RUNS      := $(COV_TOP_RUNS) $(COV_UNIT_RUNS)
 
+# Too slow for CI under Verilator, measured by coverage-long
+COV_LONG_RUNS := factor_d64
+
 # ============================================================================
 # Rules
 # ============================================================================
-.PHONY: coverage coverage-runs coverage-report coverage-clean cov-force
+.PHONY: coverage coverage-runs coverage-report coverage-ci coverage-long coverage-clean cov-force
 
 coverage:
 	@$(MAKE) -f $(COV_DIR)/coverage.mk --no-print-directory -j$(COV_JOBS) coverage-runs
@@ -203,24 +234,40 @@ $(COV_BUILD)/%/status: cov-force
 	@mkdir -p $(COV_BUILD)/$*
 	@echo "coverage: $*"
 	@cd $(COV_ROOT) && status=0; \
-	  $(ENV_$*) $(COV_RUNNER) -b $(COV_BUILD)/$* $(RUN_$*) \
-	    > $(COV_BUILD)/$*.log 2>&1 || status=$$?; \
+	  { time $(ENV_$*) $(COV_RUNNER) -b $(COV_BUILD)/$* $(RUN_$*) \
+	    > $(COV_BUILD)/$*.log 2>&1 || status=$$?; } 2> $(COV_BUILD)/$*/time; \
 	  echo $$status > $@; \
 	  grep -E '^run-verilator: ([0-9]+ passed|FAIL|compile|no |simulator)' \
-	    $(COV_BUILD)/$*.log | sed 's/^/  $*: /'
+	    $(COV_BUILD)/$*.log | sed 's/^/  $*: /'; \
+	  echo "  $*: $$(cat $(COV_BUILD)/$*/time)"
 
 # Compile without running, for the runs that share the build
 $(COV_BUILD)/%/compiled: cov-force
 	@mkdir -p $(COV_BUILD)/$*
 	@echo "coverage: compile $*"
-	@cd $(COV_ROOT) && VERILATOR_COMPILE_ONLY=1 VERILATOR_OBJ=$(COV_BUILD)/$*/obj \
+	@cd $(COV_ROOT) && { time VERILATOR_COMPILE_ONLY=1 VERILATOR_OBJ=$(COV_BUILD)/$*/obj \
 	  $(COV_RUNNER) -b $(COV_BUILD)/$* $(RUN_$*_compile) > $(COV_BUILD)/$*.log 2>&1 \
-	  || echo "  $*: compile failed, see $*.log"
+	  || echo "  $*: compile failed, see $*.log"; } 2> $(COV_BUILD)/$*/time; \
+	  echo "  compile $*: $$(cat $(COV_BUILD)/$*/time)"
 	@touch $@
 
+COV_REPORT_OPTS = --root $(COV_ROOT) --build $(COV_BUILD) --exclusions $(COV_EXCLUDE) \
+                  --threshold $(COV_THRESHOLD) $(addprefix --cover-source ,$(COV_COVER_SV)) \
+                  --cover-module ino_rxd_cover --cover-module ino_factor_cover \
+                  --cover-waivers $(COV_WAIVERS)
+
 coverage-report:
-	@python3 $(COV_REPORT) --root $(COV_ROOT) --build $(COV_BUILD) \
-	  --exclusions $(COV_EXCLUDE) --threshold $(COV_THRESHOLD) $(COV_RUNS)
+	@python3 $(COV_REPORT) $(COV_REPORT_OPTS) $(COV_RUNS)
+
+# The runs on the caller's job slots, for CI, then the report
+coverage-ci: coverage-runs
+	@python3 $(COV_REPORT) $(COV_REPORT_OPTS) $(COV_RUNS)
+
+# The CI runs and the long ones, with one report over all of them
+coverage-long:
+	@$(MAKE) -f $(COV_DIR)/coverage.mk --no-print-directory -j$(COV_JOBS) \
+	  $(foreach r,$(COV_LONG_RUNS) $(COV_RUNS),$(COV_BUILD)/$(r)/status)
+	@python3 $(COV_REPORT) $(COV_REPORT_OPTS) $(COV_LONG_RUNS) $(COV_RUNS)
 
 coverage-clean:
 	rm -rf $(COV_BUILD)
