@@ -20,7 +20,7 @@ UNIT_RUN_regs       := INO_ROOT=$(ROOT) $(SIM_COCOTB) -b $(BUILD)/regs/sim \
                        -t tb_ino_regs -f dv/unit/regs/tb.f \
                        -m test_regs -p $(ROOT)/dv/unit/regs
 
-.PHONY: test-units test-top test-top-default test-factor-small $(addprefix test-,$(UNITS))
+.PHONY: test-units test-top test-top-default test-top-long test-factor-small $(addprefix test-,$(UNITS))
 
 # The two small triangles of the engine, for the mutants
 test-factor-small:
@@ -34,12 +34,48 @@ test-units: $(addprefix test-,$(UNITS))
 
 $(addprefix test-,$(UNITS)): test-%:
 	@mkdir -p $(BUILD)/log
-	@cd $(ROOT) && $(UNIT_RUN_$*) > $(BUILD)/log/unit-$*.log 2>&1; \
-	  status=$$?; tail -n 1 $(BUILD)/log/unit-$*.log | sed 's/^/unit $*: /'; \
+	@cd $(ROOT) && status=0; \
+	  { time $(UNIT_RUN_$*) > $(BUILD)/log/unit-$*.log 2>&1 || status=$$?; } \
+	    2> $(BUILD)/log/unit-$*.time; \
+	  tail -n 1 $(BUILD)/log/unit-$*.log | sed 's/^/unit $*: /'; \
+	  echo "unit $*: $$(tail -n 1 $(BUILD)/log/unit-$*.time)"; \
 	  exit $$status
 
-test-top:
-	@cd $(ROOT) && BUILD_DIR=$(BUILD)/top dv/tests/run_top.sh -j 6
+# ============================================================================
+# Top level, one target a job
+# ============================================================================
+# run_top.sh lists the jobs of its builds longest first, each with the
+# compile it needs, and make runs them on its own job slots beside every
+# other target. A job records its status and never stops make, and the
+# summary of run_top.sh passes or fails the suite. Run with -jN.
+TOP_OUT := $(BUILD)/top
+TOP_RUN := cd $(ROOT) && BUILD_DIR=$(TOP_OUT) dv/tests/run_top.sh
 
-test-top-default:
-	@cd $(ROOT) && BUILD_DIR=$(BUILD)/top dv/tests/run_top.sh default
+TOP_LIST         := $(shell $(TOP_RUN) -l)
+TOP_DEFAULT_LIST := $(shell $(TOP_RUN) -l default)
+top_job  = $(firstword $(subst =, ,$(1)))
+top_need = $(word 2,$(subst =, ,$(1)))
+TOP_JOBS         := $(foreach j,$(TOP_LIST),$(call top_job,$(j)))
+TOP_DEFAULT_JOBS := $(foreach j,$(TOP_DEFAULT_LIST),$(call top_job,$(j)))
+$(foreach j,$(TOP_LIST) $(TOP_DEFAULT_LIST),$(if $(call top_need,$(j)),\
+  $(eval top-job-$(call top_job,$(j)): top-job-$(call top_need,$(j)))))
+
+.PHONY: top-jobs top-default-jobs
+
+top-job-%:
+	@$(TOP_RUN) -x $* || true
+
+top-jobs: $(addprefix top-job-,$(TOP_JOBS))
+top-default-jobs: $(addprefix top-job-,$(TOP_DEFAULT_JOBS))
+
+test-top: top-jobs
+	@$(TOP_RUN) -s
+
+test-top-default: top-default-jobs
+	@$(TOP_RUN) -s default
+
+# Long single runs, outside CI, on run_top.sh's own NPROC slots
+test-top-long:
+	@long="$$($(TOP_RUN) -n)"; \
+	  if [ -z "$$long" ]; then echo "test-top-long: the runs list holds no long build"; \
+	  else $(TOP_RUN) -j $(NPROC) $$long; fi

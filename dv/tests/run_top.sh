@@ -2,19 +2,32 @@
 # ============================================================================
 # run_top.sh : top-level cocotb suite over the tested builds
 # ============================================================================
-# run_top.sh [-j JOBS] [BUILD...]   no build names runs every build but default
+# run_top.sh [-j JOBS] [BUILD...]   run the builds, JOBS processes at a time
+# run_top.sh -l [BUILD...]          list the jobs, longest first, as JOB=NEEDS
+# run_top.sh -x JOB                 run one job of the list
+# run_top.sh -s [BUILD...]          results of the builds' last runs
+# run_top.sh -n                     names of the long builds
+# No build names selects every build but default and the long builds, whose
+# names end in _long: single runs too long for CI, run by make test-top-long.
 set -uo pipefail
 
 here="$(cd "$(dirname "$0")" && pwd)"
 root="$(cd "$here/../.." && pwd)"
 out="${BUILD_DIR:-$root/build/dv}"
 flist="${TB_FILELIST:-$root/dv/tb/tb.f}"
+seconds_seed="$here/top_seconds.txt"
 
 jobs=1
-while getopts "j:" opt; do
+mode=run
+job=""
+while getopts "j:lx:sn" opt; do
   case "$opt" in
     j) jobs="$OPTARG" ;;
-    *) echo "usage: run_top.sh [-j JOBS] [BUILD...]" >&2; exit 2 ;;
+    l) mode=list ;;
+    x) mode=one; job="$OPTARG" ;;
+    s) mode=summary ;;
+    n) mode=long ;;
+    *) echo "usage: run_top.sh [-j JOBS | -l | -x JOB | -s | -n] [BUILD...]" >&2; exit 2 ;;
   esac
 done
 shift $((OPTIND - 1))
@@ -47,11 +60,30 @@ runs=(
   "default    test_top_default     1024  256  64  4  8  8  256  test_default_two_lines"
 )
 
+# ============================================================================
+# Job list
+# ============================================================================
+# A build with one test runs whole, as job NAME. A build with several tests
+# is compiled once into the simulator's cache (NAME.compile) and runs each
+# test in a process of its own (NAME.MODULE.TEST), so that its tests spread
+# over the cores. Jobs are ordered by their last measured seconds, from
+# the build folder or else from top_seconds.txt, longest first; a job never
+# measured comes first.
+if [[ "$mode" == one ]]; then
+  wanted=("${job%%.*}")
+fi
+if [[ "$mode" == long ]]; then
+  for entry in "${runs[@]}"; do
+    name="${entry%% *}"
+    [[ "$name" == *_long ]] && echo "$name"
+  done
+  exit 0
+fi
 selected=()
 for entry in "${runs[@]}"; do
   name="${entry%% *}"
   if [[ ${#wanted[@]} -eq 0 ]]; then
-    [[ "$name" != "default" ]] && selected+=("$entry")
+    [[ "$name" != "default" && "$name" != *_long ]] && selected+=("$entry")
   else
     for w in "${wanted[@]}"; do
       [[ "$w" == "$name" ]] && selected+=("$entry")
@@ -60,52 +92,169 @@ for entry in "${runs[@]}"; do
 done
 [[ ${#selected[@]} -gt 0 ]] || { echo "run_top: no build matches ${wanted[*]}" >&2; exit 2; }
 
-run_build() {
-  local name module pixels in_bands det lanes block window fifo filter
-  read -r name module pixels in_bands det lanes block window fifo filter <<<"$1"
-  INO_BUILD="$pixels,$in_bands,$det,$lanes,$block,$window,$fifo" \
-    "$root/tools/run-cocotb.sh" -b "$out/$name" -t ino_rxd_tb -f "$flist" -m "$module" \
-    -p "$here:$root/dv/model" -e "$filter" -k "$here/known_issues.txt" \
-    -G PIXELS="$pixels" -G IN_BANDS="$in_bands" -G DET_BANDS="$det" -G LANES="$lanes" \
-    -G BLOCK_LINES="$block" -G WINDOW_BLOCKS="$window" -G FIFO_WORDS="$fifo" \
-    > "$out/$name.log" 2>&1
+mkdir -p "$out"
+
+# One line per job: JOB NEEDS SECONDS, NEEDS "-" for none
+job_list() {
+  ENTRIES="$(printf '%s\n' "${selected[@]}")" \
+    python3 - "$here" "$out/seconds.txt" "$seconds_seed" <<'PY'
+import os
+import re
+import sys
+
+here, measured, seed = sys.argv[1:4]
+pattern = re.compile(r"@cocotb\.test\b[^\n]*\n(?:@[^\n]*\n)*async def (test_\w+)")
+names = {}
+
+def tests(module):
+    if module not in names:
+        with open(os.path.join(here, module + ".py")) as handle:
+            names[module] = [f"{module}.{t}" for t in pattern.findall(handle.read())]
+    return names[module]
+
+seconds = {}
+for path in (seed, measured):
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                words = line.split()
+                if len(words) == 2 and not words[0].startswith("#"):
+                    seconds[words[0]] = float(words[1])
+
+jobs = []
+for order, entry in enumerate(os.environ["ENTRIES"].splitlines()):
+    words = entry.split()
+    name, modules, flt = words[0], words[1].split(","), words[9]
+    found = [t for m in modules for t in tests(m) if re.search(flt, t)]
+    if not found:
+        print(f"run_top: build {name} selects no test", file=sys.stderr)
+        sys.exit(2)
+    if len(found) == 1:
+        jobs.append((name, "-", seconds.get(name), order))
+        continue
+    compile_job = f"{name}.compile"
+    jobs.append((compile_job, "-", seconds.get(compile_job), order))
+    for test in found:
+        jobs.append((f"{name}.{test}", compile_job, seconds.get(f"{name}.{test}"), order))
+
+# Never measured first, then longest first, then list order
+jobs.sort(key=lambda j: (j[2] is not None, -(j[2] or 0), j[3]))
+for job, needs, secs, _ in jobs:
+    print(job, needs, "-" if secs is None else int(secs))
+PY
+}
+
+entry_of() {
+  local e
+  for e in "${selected[@]}"; do
+    [[ "${e%% *}" == "$1" ]] && { echo "$e"; return 0; }
+  done
+  return 1
 }
 
 # ============================================================================
-# Runs, up to JOBS at a time
+# One job
 # ============================================================================
-mkdir -p "$out"
-for entry in "${selected[@]}"; do
-  while [[ $(jobs -rp | wc -l) -ge $jobs ]]; do
-    wait -n
-  done
-  echo "=== ${entry%% *} started"
-  run_build "$entry" &
-done
-wait
+# A job writes its exit status and wall time beside its log. A test whose
+# compile failed is not started and fails.
+job_body() {
+  local name="${1%%.*}" rest="" entry module pixels in_bands det lanes block window fifo filter
+  local status=0
+  [[ "$1" == *.* ]] && rest="${1#*.}"
+  entry="$(entry_of "$name")" || { echo "run_top: no job $1" > "$out/$1.log"; return 2; }
+  read -r _ module pixels in_bands det lanes block window fifo filter <<<"$entry"
+  local env=(INO_BUILD="$pixels,$in_bands,$det,$lanes,$block,$window,$fifo")
+  local opts=(-t ino_rxd_tb -f "$flist" -p "$here:$root/dv/model" -k "$here/known_issues.txt"
+              -G PIXELS="$pixels" -G IN_BANDS="$in_bands" -G DET_BANDS="$det" -G LANES="$lanes"
+              -G BLOCK_LINES="$block" -G WINDOW_BLOCKS="$window" -G FIFO_WORDS="$fifo")
+
+  if [[ -z "$rest" ]]; then
+    env "${env[@]}" "$root/tools/run-cocotb.sh" -b "$out/$name" -m "$module" -e "$filter" \
+      "${opts[@]}" > "$out/$1.log" 2>&1 || status=$?
+  elif [[ "$rest" == compile ]]; then
+    rm -rf "$out/$name/cache"
+    env "${env[@]}" SIM_CACHE="$out/$name/cache" SIM_COMPILE_ONLY=1 "$root/tools/run-cocotb.sh" \
+      -b "$out/$name" -m "$module" "${opts[@]}" > "$out/$1.log" 2>&1 || status=$?
+  elif [[ "$(cat "$out/$name.compile.status" 2>/dev/null)" != 0 ]]; then
+    echo "run_top: $name.compile failed or did not run" > "$out/$1.log"
+    status=1
+  else
+    mkdir -p "$out/$name/$rest"
+    env "${env[@]}" SIM_CACHE="$out/$name/cache" "$root/tools/run-cocotb.sh" \
+      -b "$out/$name/$rest" -m "${rest%%.*}" -e "^${rest//./\\.}\$" "${opts[@]}" \
+      > "$out/$1.log" 2>&1 || status=$?
+  fi
+  return "$status"
+}
+
+run_job() {
+  local status=0 wall user system TIMEFORMAT="%0R %0U %0S"
+  rm -f "$out/$1.status"
+  { time job_body "$1" || status=$?; } 2> "$out/$1.time"
+  echo "$status" > "$out/$1.status"
+  read -r wall user system < <(tail -n 1 "$out/$1.time")
+  echo "$1 $wall" > "$out/$1.seconds"
+  echo "=== $1: status $status, $wall s wall, $((user + system)) s CPU"
+  return "$status"
+}
 
 # ============================================================================
 # Results
 # ============================================================================
-passed=0
-failed=0
-known=0
-failures=()
-for entry in "${selected[@]}"; do
-  name="${entry%% *}"
-  echo "=== $name"
-  grep -E "\*\* test" "$out/$name.log" || tail -5 "$out/$name.log"
-  if [[ -f "$out/$name/results.xml" ]]; then
-    counts="$(python3 - "$out/$name/results.xml" "$here/known_issues.txt" <<'PY'
+# Every test of a build counts, from its results file, and so does the exit
+# status of its run: a failed concurrent assertion or simulator error fails
+# the build even where the results file shows passes.
+summary() {
+  local list passed=0 failed=0 known=0 failures=() name counts good bad listed
+  list="$(job_list)" || return 2
+  cat "$out"/*.seconds 2>/dev/null | sort -k2 -n -r > "$out/seconds.txt.new" \
+    && mv "$out/seconds.txt.new" "$out/seconds.txt"
+  for entry in "${selected[@]}"; do
+    name="${entry%% *}"
+    echo "=== $name"
+    counts="$(JOBS="$(awk -v b="$name" '$1 == b || index($1, b ".") == 1 { print $1 }' <<<"$list")" \
+      python3 - "$out" "$here/known_issues.txt" <<'PY'
+import os
 import sys
 import xml.etree.ElementTree as ET
-root = ET.parse(sys.argv[1]).getroot()
-with open(sys.argv[2]) as handle:
+
+out, known_file = sys.argv[1:3]
+with open(known_file) as handle:
     known = {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
-cases = list(root.iter("testcase"))
-bad = [c for c in cases if c.find("failure") is not None or c.find("error") is not None]
-listed = [c for c in bad if f"{c.get('classname')}.{c.get('name')}" in known]
-print(len(cases) - len(bad), len(bad) - len(listed), len(listed))
+good = bad = listed = 0
+for job in os.environ["JOBS"].split():
+    build, _, rest = job.partition(".")
+    if rest == "compile":
+        continue
+    status_file = os.path.join(out, job + ".status")
+    status = open(status_file).read().strip() if os.path.exists(status_file) else "missing"
+    results = os.path.join(out, build, rest, "results.xml") if rest else \
+              os.path.join(out, build, "results.xml")
+    try:
+        cases = list(ET.parse(results).getroot().iter("testcase"))
+    except (OSError, ET.ParseError):
+        print(f"  {job}: no results (status {status}), see {job}.log", file=sys.stderr)
+        bad += 1
+        continue
+    fails = [c for c in cases if c.find("failure") is not None or c.find("error") is not None]
+    names = [f"{c.get('classname')}.{c.get('name')}" for c in fails]
+    new = [n for n in names if n not in known]
+    for n in names:
+        print(f"  {job}: {'known issue' if n in known else 'FAIL'} {n}", file=sys.stderr)
+    good += len(cases) - len(fails)
+    listed += len(fails) - len(new)
+    bad += len(new)
+    if not cases:
+        print(f"  {job}: ran no test", file=sys.stderr)
+        bad += 1
+    elif status not in ("0", "missing") and not new:
+        # Known issues end the run with status 0, so this is another failure
+        print(f"  {job}: status {status}, see {job}.log", file=sys.stderr)
+        bad += 1
+    elif status == "missing":
+        print(f"  {job}: no status", file=sys.stderr)
+        bad += 1
+print(good, bad, listed)
 PY
 )"
     read -r good bad listed <<<"$counts"
@@ -114,13 +263,58 @@ PY
     failed=$((failed + bad))
     known=$((known + listed))
     [[ "$bad" != "0" || $((good + listed)) == "0" ]] && failures+=("$name")
-  else
-    echo "$name: no results"
-    failed=$((failed + 1))
-    failures+=("$name")
-  fi
-done
+  done
+  echo "=== slowest jobs (s)"
+  head -n 8 "$out/seconds.txt" | sed 's/^/  /'
+  [[ ${#failures[@]} -gt 0 ]] && echo "failing builds: ${failures[*]}"
+  echo "$passed passed, $failed failed, $known known issues"
+  [[ $failed -eq 0 && ${#failures[@]} -eq 0 ]]
+}
 
-[[ ${#failures[@]} -gt 0 ]] && echo "failing builds: ${failures[*]}"
-echo "$passed passed, $failed failed, $known known issues"
-[[ $failed -eq 0 && ${#failures[@]} -eq 0 ]]
+# ============================================================================
+# Modes
+# ============================================================================
+case "$mode" in
+  list)
+    job_list | awk '{ print $1 "=" ($2 == "-" ? "" : $2) }'
+    exit "${PIPESTATUS[0]}"
+    ;;
+  one)
+    run_job "$job"
+    exit $?
+    ;;
+  summary)
+    summary
+    exit $?
+    ;;
+esac
+
+# Up to JOBS processes at a time, each test after its build's compile
+list="$(job_list)" || exit 2
+rm -f "$out"/*.status
+pending=()
+while read -r name needs _; do
+  pending+=("$name:$needs")
+done <<<"$list"
+declare -A started=()
+while [[ ${#pending[@]} -gt 0 ]]; do
+  next=()
+  for item in "${pending[@]}"; do
+    name="${item%%:*}"
+    needs="${item#*:}"
+    if [[ $(jobs -rp | wc -l) -ge $jobs ]]; then
+      next+=("$item")
+      continue
+    fi
+    if [[ "$needs" != "-" && ! -f "$out/$needs.status" ]]; then
+      next+=("$item")
+      continue
+    fi
+    echo "=== $name started"
+    run_job "$name" &
+  done
+  pending=("${next[@]}")
+  [[ ${#pending[@]} -gt 0 ]] && wait -n
+done
+wait
+summary
