@@ -11,6 +11,10 @@ TOP   := ino_rxd_top
 
 include $(ROOT)/tools/tools.mk
 
+# Recipes time their runs with the shell's time keyword
+SHELL := /bin/bash
+export TIMEFORMAT := %0R s wall, %0U s user, %0S s system
+
 # ============================================================================
 # Builds
 # ============================================================================
@@ -31,17 +35,22 @@ vflags = $(foreach p,$(BUILD_$(1)),-G$(p))
 
 all: ci
 
-# Two phases: the checks and tests side by side, then mutants and coverage
-CI_PHASE1 := lint elab formal test
-CI_PHASE2 := mutants coverage
+# Phase 1 runs every check, test and coverage run on one set of NPROC job
+# slots, longest first: each top-level test and coverage run is a target of
+# its own. Synthesis checks join CI_PHASE1 here. Phase 2 runs the mutants,
+# which take every core themselves.
+CI_PHASE1 := test-top-default coverage-ci test-top test-units test-model formal elab lint
+CI_PHASE2 := mutants
 
 ci:
-	@echo "=== ci: $(CI_PHASE1)"
-	@$(MAKE) --no-print-directory -j$(NPROC) $(CI_PHASE1) || { \
-	  echo "ci: $(CI_PHASE1) failed"; exit 1; }
-	@echo "=== ci: $(CI_PHASE2)"
-	@$(MAKE) --no-print-directory -j2 $(CI_PHASE2) || { \
-	  echo "ci: $(CI_PHASE2) failed"; exit 1; }
+	@start=$$(date +%s); echo "=== ci: $(CI_PHASE1)"; \
+	  $(MAKE) --no-print-directory -k -j$(NPROC) $(CI_PHASE1); status=$$?; \
+	  echo "=== ci: phase 1 took $$(( $$(date +%s) - start )) s"; \
+	  [ $$status -eq 0 ] || { echo "ci: $(CI_PHASE1) failed"; exit 1; }
+	@start=$$(date +%s); echo "=== ci: $(CI_PHASE2)"; \
+	  $(MAKE) --no-print-directory $(CI_PHASE2); status=$$?; \
+	  echo "=== ci: phase 2 took $$(( $$(date +%s) - start )) s"; \
+	  [ $$status -eq 0 ] || { echo "ci: $(CI_PHASE2) failed"; exit 1; }
 	@echo "ci: $(words $(CI_PHASE1) $(CI_PHASE2)) passed, 0 failed"
 
 # ============================================================================
