@@ -37,14 +37,14 @@ all: ci
 
 # Phase 1 runs every check, test and coverage run on one set of NPROC job
 # slots, longest first: each top-level test and coverage run is a target of
-# its own. Synthesis checks join CI_PHASE1 here. Phase 2 runs the mutants,
-# which take every core themselves.
+# its own, and a Verilator compile takes one slot. Synthesis checks join
+# CI_PHASE1 here. Phase 2 runs the mutants, which take every core themselves.
 CI_PHASE1 := test-top-default coverage-ci test-top test-units test-model formal elab lint
 CI_PHASE2 := mutants
 
 ci:
 	@start=$$(date +%s); echo "=== ci: $(CI_PHASE1)"; \
-	  $(MAKE) --no-print-directory -k -j$(NPROC) $(CI_PHASE1); status=$$?; \
+	  $(MAKE) --no-print-directory -k -j$(NPROC) VERILATOR_JOBS=1 $(CI_PHASE1); status=$$?; \
 	  echo "=== ci: phase 1 took $$(( $$(date +%s) - start )) s"; \
 	  [ $$status -eq 0 ] || { echo "ci: $(CI_PHASE1) failed"; exit 1; }
 	@start=$$(date +%s); echo "=== ci: $(CI_PHASE2)"; \

@@ -42,20 +42,20 @@ top_env     = INO_BUILD=$(subst $(space),$(comma),$(strip $(1)))
 
 # Builds run whole, PIXELS IN_BANDS DET_BANDS LANES BLOCK_LINES WINDOW_BLOCKS FIFO_WORDS
 BUILD_top_odd      := 20 13 12 3 3 3 256
-BUILD_top_lanes3   := 24 16  8 3 2 2 256
+BUILD_top_lanes7   := 28 16  8 7 2 2 256
 BUILD_top_lanes8   := 32 16  8 8 2 2 256
 BUILD_top_lanes1   := 16  8  8 1 2 2 256
 BUILD_top_ring_f16 := 32  8  8 4 2 2  16
 RUN_top_odd      = $(call top_build,$(BUILD_top_odd)) -m test_top \
                    -e 'test_(host_end_to_end|window_statistics|double_bit_transposer|ram_inventory)$$'
-RUN_top_lanes3   = $(call top_build,$(BUILD_top_lanes3)) -m test_top \
+RUN_top_lanes7   = $(call top_build,$(BUILD_top_lanes7)) -m test_top \
                    -e 'test_(host_end_to_end|window_statistics|ram_inventory)$$'
 RUN_top_lanes8   = $(call top_build,$(BUILD_top_lanes8)) -m test_top$(comma)test_review \
                    -e 'test_(host_end_to_end|no_statistics|double_bit_w_bank|ram_inventory|axi_random_backpressure)$$'
 RUN_top_lanes1   = $(call top_build,$(BUILD_top_lanes1)) -m test_top \
                    -e 'test_(host_end_to_end|no_statistics|ram_inventory)$$'
 RUN_top_ring_f16 = $(call top_build,$(BUILD_top_ring_f16)) -m test_top -e 'test_full_output_ring'
-WHOLE_RUNS      := top_odd top_lanes3 top_lanes8 top_lanes1 top_ring_f16
+WHOLE_RUNS      := top_odd top_lanes7 top_lanes8 top_lanes1 top_ring_f16
 $(foreach r,$(WHOLE_RUNS),$(eval ENV_$(r) = $(call top_env,$(BUILD_$(r)))))
 
 # Builds whose tests run one per process on one shared compile. A run is
