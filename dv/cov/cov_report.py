@@ -161,7 +161,8 @@ def cover_labels(path):
 
 
 def cover_hits(path, module):
-    """hit count of each cover point of one module, summed over instances"""
+    """hit count of each cover point of one module, summed over instances
+    and parameter sets (a parameterized module's page carries a suffix)"""
     page = f"v_user/{module}"
     hits = defaultdict(int)
     with open(path, encoding="utf-8", errors="replace") as handle:
@@ -171,7 +172,7 @@ def cover_hits(path, module):
             body, count = raw.rstrip("\n").rsplit(" ", 1)
             fields = dict(item.split("\x02", 1) for item in body[3:-1].split("\x01")
                           if "\x02" in item)
-            if fields.get("page") == page:
+            if fields.get("page", "").split("__", 1)[0] == page:
                 hits[fields.get("o", "")] += int(count)
     return hits
 
