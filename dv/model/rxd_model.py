@@ -394,6 +394,11 @@ class Bank:
             self.mu = [0] * self.det_bands
 
 
+# FACT_STATUS outcome codes
+FACT_OUTCOME = {"ok": 1, "low_count": 2, "pivot": 3, "range": 4, "abort": 5,
+                "discarded": 6, "stop": 7, "abandon": 8}
+
+
 # ============================================================================
 # Line outcome
 # ============================================================================
@@ -435,6 +440,7 @@ class FactorRun:
     line: LineResult = None
     ring_errors: list = field(default_factory=list)
     work_error: bool = False
+    stopped: bool = False
     outcome: str = None
     blocks: list = None
     result: object = None
@@ -483,7 +489,10 @@ class RxdModel:
         self.period = 0
         self.counters = {"accepted": 0, "short": 0, "long": 0, "overrun": 0,
                          "table_err": 0, "pivot_fails": 0, "fact_aborts": 0,
-                         "low_counts": 0, "fact_runs": 0}
+                         "low_counts": 0, "fact_runs": 0, "range_fails": 0,
+                         "fact_discards": 0, "fact_stops": 0, "fact_abandons": 0,
+                         "fact_starts": 0}
+        self.fact_status = 0
         self.load_shift = LOAD_SHIFT_RESET
         self.min_count = MIN_COUNT_RESET
         self.stale = False
@@ -507,6 +516,13 @@ class RxdModel:
     def set_ctrl(self, enable, host_mode):
         self.enable = bool(enable)
         self.host_mode = bool(host_mode)
+
+        # Clearing HOST_MODE closes an open upload
+        if not self.host_mode and self.upload_open:
+            bank = self.banks[1 - self.active]
+            bank.valid = False
+            bank.pending = False
+            self.upload_open = False
 
     def set_flag_threshold(self, value):
         self.flag_thr = value & D_MAX
@@ -746,6 +762,7 @@ class RxdModel:
                         self.min_count)
         self.run = run
         self.low_count_status = False
+        self.counters["fact_starts"] += 1
         self.runs.append(run)
         return run
 
@@ -761,6 +778,11 @@ class RxdModel:
             f"block {block} is not live in a running window"
         self.run.ring_errors.append((block, run_pass))
         self.dead_blocks.add(block)
+
+    def stop_run(self):
+        """HOST_MODE or an open upload in a cycle of step 5"""
+        assert self.run is not None, "no run in progress"
+        self.run.stopped = True
 
     def work_ram_error(self):
         """an uncorrectable work RAM word read by the running engine"""
@@ -801,12 +823,15 @@ class RxdModel:
             run.outcome = result.status
             if result.status != "low_count" and run.work_error:
                 run.outcome = "abort"
+            elif result.status == "ok" and run.stopped:
+                run.outcome = "stop"
         run.result = result
         self._run_outcome(run)
         return run
 
     def _run_outcome(self, run):
         inactive = self.banks[1 - self.active]
+        cause = 0
         if run.outcome == "low_count":
             self.restart_request = True
             self.counters["low_counts"] += 1
@@ -818,11 +843,23 @@ class RxdModel:
             else:
                 self.counters["pivot_fails"] += 1
                 self.irq_events.add("pivot")
+            if run.outcome == "range":
+                self.counters["range_fails"] += 1
+            self.stale = True
+            if run.line is not None:
+                run.line.stale_may_rise = not run.line.stale
+        elif run.outcome == "stop":
+            self.counters["fact_stops"] += 1
+            inactive.valid = False
+            inactive.pending = False
             self.stale = True
             if run.line is not None:
                 run.line.stale_may_rise = not run.line.stale
         elif self.host_mode or self.upload_open or inactive.pending:
             run.outcome = "discarded"
+            cause = (self.host_mode << 0 | self.upload_open << 1
+                     | inactive.pending << 2)
+            self.counters["fact_discards"] += 1
         else:
             result = run.result
             inactive.wm = list(result.wm)
@@ -834,6 +871,7 @@ class RxdModel:
             inactive.window = run.mask
             inactive.run = run
             self.counters["fact_runs"] += 1
+        self.fact_status = FACT_OUTCOME[run.outcome] | cause << 4
 
     def window_vectors(self, run):
         """the binned vectors that a run's window holds"""
