@@ -43,6 +43,8 @@ runs=(
   "ring_f16   test_top               32    8   8  4  2  2   16  test_full_output_ring"
   "factor_a   test_factor_top        16   16   8  4  2  2  256  test_(onboard_window_fill|pivot_failure_midstream|uniform_from_start|ring_error_at_swap|ring_error_restart_then_abort|double_bit_work_ram)$"
   "factor_b   test_factor_top        16   16   8  4  2  2  256  test_(bandmap_change_onboard|background_change|host_mode_toggle|pending_bank_not_written|single_bit_work_ram|reset_mid_run|factor_targets)$"
+  "outcomes   test_outcomes          16   16   8  4  2  2  256  test_outcome_\w+$"
+  "once       test_outcomes          16   16   8  4  2  2  256  test_report_once_\w+$"
   "factor_odd test_factor_top        20   13  12  3  3  3  256  test_(onboard_window_fill|ring_error_at_swap|pivot_failure_midstream)$"
   "soak_odd   test_soak              20   13  12  3  3  3  256  test_soak"
   "soak_small test_soak              16   12   8  2  2  2  256  test_soak"
