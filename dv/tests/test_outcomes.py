@@ -409,35 +409,56 @@ async def expect_reports(env, kind, count, addresses, label):
     return entries
 
 
-async def active_mask_copy(env, rams):
-    """the copy that a shadow write leaves unchanged"""
-    top, _ = ram_table(env.dut)
-    paths = rams["mask"]
-    before = [read_word(top, p, 0) & MASK_DATA for p in paths]
-    bits = sum(1 << k for k, v in enumerate(env.model.mask_shadow[:32]) if v)
-    await env.write(env_mod.REG_MASK, bits ^ 1)
-    after = [read_word(top, p, 0) & MASK_DATA for p in paths]
-    await env.write(env_mod.REG_MASK, bits)
+TABLES = {
+    "mask":     (env_mod.REG_MASK, MASK_DATA),
+    "band map": (env_mod.REG_BANDMAP, (1 << 10) - 1),
+}
+
+
+def shadow_word0(model, table):
+    if table == "mask":
+        return sum(1 << k for k, v in enumerate(model.mask_shadow[:32]) if v)
+    first, width = model.bandmap_shadow[0]
+    return first | (width - 1) << 8
+
+
+async def active_copy(env, table):
+    """the copy of a table that a shadow write of word 0 leaves unchanged"""
+    top, rams = ram_table(env.dut)
+    paths = rams[table]
+    addr, data = TABLES[table]
+    before = [read_word(top, p, 0) & data for p in paths]
+    value = shadow_word0(env.model, table)
+    await env.write(addr, value ^ 0x100)
+    after = [read_word(top, p, 0) & data for p in paths]
+    await env.write(addr, value)
     changed = [k for k in range(len(paths)) if after[k] != before[k]]
-    assert len(changed) == 1, f"mask copies {before} became {after} on a shadow write"
+    assert len(changed) == 1, f"{table} copies {before} became {after} on a shadow write"
     return paths[1 - changed[0]]
 
 
-@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
-async def test_report_once_table(dut):
+async def commit_table(env, scene, table):
+    if table == "mask":
+        await env.load_mask([5])
+    else:
+        accepted, _ = await env.load_bandmap(scene.bandmap)
+        assert accepted
+
+
+async def report_once_table(dut, table):
     env, scene, _ = await bring_up(dut, lines=20)
     await env.write(env_mod.REG_IRQ_ENABLE, env_mod.IRQ_TABLE_ERR | env_mod.IRQ_UNCORR)
     model = env.model
     stream = Stream(env, scene)
-    top, rams = ram_table(dut)
+    top, _ = ram_table(dut)
     await stream.line()
     await stream.line()
     drops = 4
 
     # First upset in the active copy: every line dropped, one report
-    path = await active_mask_copy(env, rams)
+    path = await active_copy(env, table)
     assert flip_bits(top, path, 0, [0, 1]) is not None
-    model.table_error("mask")
+    model.table_error(table)
     for _ in range(drops):
         await stream.line()
     await env.drain()
@@ -445,37 +466,45 @@ async def test_report_once_table(dut):
     assert counters["table_err"] == drops, counters
     status = await env.read(env_mod.REG_STATUS)
     assert status & env_mod.ST_TABLE_ERR, f"STATUS 0x{status:x}"
-    first = await expect_reports(env, "mask", 1, {(e, 0) for e in range(16)},
-                                 "first upset")
+    first = await expect_reports(env, table, 1, {(e, 0) for e in range(16)}, "first upset")
+    place = {(first[0]["inst"], 0)}
 
     # Commit, swap and background copy rewrite the word, then swap it back in
-    await env.load_mask([5])
-    await stream.line()
-    await stream.line()
-    await env.load_mask([5])
-    await stream.line()
-    await stream.line()
-    assert await active_mask_copy(env, rams) == path, "the commits did not swap the copies back"
-    await expect_reports(env, "mask", 1, {(first[0]["inst"], 0)}, "after the rewrite")
+    for _ in range(2):
+        await commit_table(env, scene, table)
+        await stream.line()
+        await stream.line()
+    assert await active_copy(env, table) == path, "two commits did not swap the copies back"
+    await expect_reports(env, table, 1, place, "after the rewrite")
     status = await env.read(env_mod.REG_STATUS)
     assert not status & env_mod.ST_TABLE_ERR, f"STATUS 0x{status:x}"
 
     # Second upset in the same word: reported once more
     assert flip_bits(top, path, 0, [2, 3]) is not None
-    model.table_error("mask")
+    model.table_error(table)
     for _ in range(drops):
         await stream.line()
     await env.drain()
     counters = await env.check_counters()
     assert counters["table_err"] == 2 * drops, counters
-    await expect_reports(env, "mask", 2, {(first[0]["inst"], 0)}, "second upset")
+    await expect_reports(env, table, 2, place, "second upset")
 
     # Repair and clean lines
-    await env.load_mask([5])
+    await commit_table(env, scene, table)
     await stream.line()
     await stream.line()
     await finish(env)
-    await expect_reports(env, "mask", 2, {(first[0]["inst"], 0)}, "end")
+    await expect_reports(env, table, 2, place, "end")
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_report_once_mask(dut):
+    await report_once_table(dut, "mask")
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_report_once_bandmap(dut):
+    await report_once_table(dut, "band map")
 
 
 async def diag_read(env, entry, word, limit=400):
