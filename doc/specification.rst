@@ -743,9 +743,13 @@ window), because the window sums would then no longer agree with n. A pass
 always runs to its end, however many ring errors it sees, and the low-count
 check of a pass that has seen a ring error is left to the repeated pass.
 
-A stopped or aborted run leaves the inactive bank invalid, so the active bank
-stays in force, and the active bank is marked stale. A bank written by a run
-or an upload is not stale. Records scored with a stale bank carry the stale
+A run that ends in a pivot failure, a range failure or an abort leaves the
+inactive bank invalid, so the active bank stays in force. When HOST_MODE is
+clear in its last cycle, such a run also marks the active bank stale,
+whether that bank came from a run or from the host. While HOST_MODE is set
+the host owns the banks, so neither a failed run nor a run discarded or
+ended in step 5 changes a stale flag. A bank written by a run or an upload
+is not stale. Records scored with a stale bank carry the stale
 bit, so the bit stays until the next swap, which installs the result of the
 next good run. A
 window whose every pixel is equal gives A = 0, a zero pivot in column 0 and a

@@ -845,16 +845,15 @@ class RxdModel:
                 self.irq_events.add("pivot")
             if run.outcome == "range":
                 self.counters["range_fails"] += 1
-            self.stale = True
-            if run.line is not None:
-                run.line.stale_may_rise = not run.line.stale
+            # the host owns the banks while HOST_MODE is set
+            if not self.host_mode:
+                self.stale = True
+                if run.line is not None:
+                    run.line.stale_may_rise = not run.line.stale
         elif run.outcome == "stop":
             self.counters["fact_stops"] += 1
             inactive.valid = False
             inactive.pending = False
-            self.stale = True
-            if run.line is not None:
-                run.line.stale_may_rise = not run.line.stale
         elif self.host_mode or self.upload_open or inactive.pending:
             run.outcome = "discarded"
             cause = (self.host_mode << 0 | self.upload_open << 1

@@ -255,14 +255,13 @@ async def test_outcome_sequence(dut):
                   accepted[0], step5, end)
     assert run.outcome == "stop"
 
-    # A stopped run marks the active bank stale. A miss is recorded, and the
-    # model follows the design so that the later outcomes are still checked.
+    # A run ended in step 5 by HOST_MODE leaves every stale flag as it was
     status = await env.read(env_mod.REG_STATUS)
     assert not status & env_mod.ST_PENDING, f"STATUS 0x{status:x} after a stop"
-    if not status & env_mod.ST_STALE:
-        deviations.append(f"stop in step 5: STATUS 0x{status:x}, STALE expected")
+    if status & env_mod.ST_STALE:
+        deviations.append(f"stop in step 5: STATUS 0x{status:x}, STALE not expected")
         dut._log.error(deviations[-1])
-        model.stale = False
+        model.stale = True
     await check_outcome(env, STOP, "stop in step 5")
     await env.set_ctrl(True, False)
 
