@@ -43,3 +43,16 @@ test-top:
 
 test-top-default:
 	@cd $(ROOT) && BUILD_DIR=$(BUILD)/top dv/tests/run_top.sh default
+
+# ============================================================================
+# Long runs outside the regression
+# ============================================================================
+.PHONY: test-long test-default-window
+
+# Default datapath at BLOCK_LINES 2 and WINDOW_BLOCKS 2, on-board statistics
+test-long:
+	@cd $(ROOT) && BUILD_DIR=$(BUILD)/top dv/tests/run_top.sh defwin
+
+# Default build through its first window fill and swap
+test-default-window:
+	@cd $(ROOT) && BUILD_DIR=$(BUILD)/top dv/tests/run_top.sh default_win

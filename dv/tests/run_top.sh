@@ -2,7 +2,7 @@
 # ============================================================================
 # run_top.sh : top-level cocotb suite over the tested builds
 # ============================================================================
-# run_top.sh [-j JOBS] [BUILD...]   no build names runs every build but default
+# run_top.sh [-j JOBS] [BUILD...]   no build names runs every build but the named-only ones
 set -uo pipefail
 
 here="$(cd "$(dirname "$0")" && pwd)"
@@ -44,14 +44,19 @@ runs=(
   "factor_a   test_factor_top        16   16   8  4  2  2  256  test_(onboard_window_fill|pivot_failure_midstream|uniform_from_start|ring_error_at_swap|ring_error_restart_then_abort|double_bit_work_ram)$"
   "factor_b   test_factor_top        16   16   8  4  2  2  256  test_(bandmap_change_onboard|background_change|host_mode_toggle|pending_bank_not_written|single_bit_work_ram|reset_mid_run|factor_targets)$"
   "factor_odd test_factor_top        20   13  12  3  3  3  256  test_(onboard_window_fill|ring_error_at_swap|pivot_failure_midstream)$"
-  "default    test_top_default     1024  256  64  4  8  8  256  test_default_two_lines"
+  "defwin     test_top_default     1024  256  64  4  2  2  256  test_default_window_fill$"
+  "default    test_top_default     1024  256  64  4  8  8  256  test_default_two_lines$"
+  "default_win test_top_default    1024  256  64  4  8  8  256  test_default_first_window$"
 )
+
+# Run only when named
+named_only=" default defwin default_win "
 
 selected=()
 for entry in "${runs[@]}"; do
   name="${entry%% *}"
   if [[ ${#wanted[@]} -eq 0 ]]; then
-    [[ "$name" != "default" ]] && selected+=("$entry")
+    [[ "$named_only" != *" $name "* ]] && selected+=("$entry")
   else
     for w in "${wanted[@]}"; do
       [[ "$w" == "$name" ]] && selected+=("$entry")
