@@ -746,62 +746,126 @@ async def test_reset_mid_run(dut):
 # ============================================================================
 # Targets against float64
 # ============================================================================
-@cocotb.test(timeout_time=2 * TIMEOUT_MS, timeout_unit="ms")
-async def test_factor_targets(dut):
-    probe = env_mod.build_from_env(dut)
-    bl, wb = probe.block_lines, probe.window_blocks
-    phases = [(1e2, 8), (1e4, 12), (1e5, 17), (1e6, 17)]
-    per_phase = bl * (wb + 3)
-    env, _ = await onboard_up(dut, 2, flag=0)
+COND_LIMIT = 1e5
+
+# Bounds on the loaded condition number, one run each
+IN_RANGE_BOUNDS = (1e2, 1e4, COND_LIMIT, COND_LIMIT)
+
+
+def target_scene(build, runs, cond, seed):
+    """the window fill and one block for each run's result"""
+    lines = build.block_lines * (build.window_blocks + runs + 1)
+    return Scene(build.pixels, build.in_bands, small_bandmap(build), lines, cond=cond,
+                 sigma_max=150.0, level=2000, seed=seed)
+
+
+def target_load_shift(build, scene, run, bound, mask=(5,)):
+    """largest load shift that holds the window of a run at or below bound
+
+    Nothing is excluded for its score, so the window of the run at block
+    WINDOW_BLOCKS + run holds every pixel of its blocks but the masked ones.
+    """
+    bl, wb = build.block_lines, build.window_blocks
+    kept = np.ones(build.pixels, dtype=bool)
+    kept[list(mask)] = False
+    window = scene.x[run * bl:(run + wb) * bl, kept].reshape(-1, build.det_bands)
+    shifts = [shift for shift in range(48)
+              if rx_float.condition_number(
+                  rx_float.mean_covariance(window, load_shift=shift)[1]) <= bound]
+    assert shifts, f"no load shift holds the loaded condition number under {bound:g}"
+    return max(shifts)
+
+
+async def target_runs(dut, scene, shifts):
+    """runs at blocks WINDOW_BLOCKS onwards, each at its own load shift
+
+    The load shift is sampled at the start of a run, so each is written
+    before the first line of its block. Every pixel is flagged, so every
+    score leaves as a record and is checked bit-exact.
+    """
+    env, _ = await onboard_up(dut, 2, flag=0, excl=THR_NEVER)
+    b = env.build
+    bl, wb = b.block_lines, b.window_blocks
+    for line in range(scene.lines):
+        block, offset = divmod(line, bl)
+        if offset == 0 and wb <= block < wb + len(shifts):
+            await env.set_engine(load_shift=shifts[block - wb])
+        await env.send_line(scene.beats(line))
+    await finish_all(env)
+    runs = [(r.block, r.outcome, r.load_shift) for r in env.model.runs]
+    assert runs[:len(shifts)] == [(wb + k, "ok", shift) for k, shift in enumerate(shifts)], \
+        runs
+    return env
+
+
+def target_figures(env, bounds):
+    """worst relative score error per run against float64, and flag disagreements
+
+    Flags are compared at a threshold of 2 D, as every pixel is flagged.
+    """
     b = env.build
     model = env.model
-    bandmap = small_bandmap(b)
-    for number, (cond, load_shift) in enumerate(phases):
-        if number:
-            await after_run(env)
-            await env.write(env_mod.REG_CMD, env_mod.CMD_STATS_RESTART)
-            model.stats_restart()
-        await env.set_engine(load_shift=load_shift)
-        scene = Scene(b.pixels, b.in_bands, bandmap, per_phase, cond=cond,
-                      sigma_max=150.0, level=2000, seed=31 + number)
-        await send_lines(env, [scene.beats(k) for k in range(per_phase)])
-    await finish_all(env)
-
-    # Scores and flags of every pixel scored with on-board W
-    worst, worst_cond, compared, flags, disagree = 0.0, 0.0, 0, 0, []
-    worst_in_target = 0.0
+    log = env.dut._log
+    threshold = 2.0 * b.det_bands
+    rows = {}
+    flags, disagree = 0, []
     for res in model.lines:
         run = res.bank_run
         if run is None:
             continue
         mean, cov = rx_float.mean_covariance(model.window_vectors(run),
                                              load_shift=run.load_shift)
-        worst_cond = max(worst_cond, rx_float.condition_number(cov))
         exact = rx_float.rx_scores(res.x, mean, cov)
         fixed = np.array(res.scores, dtype=np.float64) / 65536.0
         seen = ~res.masked
-        rel = np.abs(fixed[seen] - exact[seen]) / exact[seen]
-        worst = max(worst, float(rel.max()))
-        if rx_float.condition_number(cov) <= 1e5:
-            worst_in_target = max(worst_in_target, float(rel.max()))
-        compared += int(seen.sum())
-        threshold = FLAG_D / 65536.0
-        for p in range(b.pixels):
-            if res.masked[p] or abs(exact[p] - threshold) <= FLAG_MARGIN * threshold:
+        rel = float((np.abs(fixed[seen] - exact[seen]) / exact[seen]).max())
+        if run.block not in rows:
+            rows[run.block] = [bounds[run.block - b.window_blocks], run.load_shift,
+                               rx_float.condition_number(cov), 0.0, 0]
+        row = rows[run.block]
+        row[3] = max(row[3], rel)
+        row[4] += int(seen.sum())
+        for p in np.flatnonzero(seen):
+            if abs(exact[p] - threshold) <= FLAG_MARGIN * threshold:
                 continue
             flags += 1
-            if (res.scores[p] >= FLAG_D) != (exact[p] >= threshold):
-                disagree.append((res.line, p, fixed[p], float(exact[p])))
-    records = len(env.seen)
-    dut._log.info("target: worst score relative error %.3g (2^%.2f) over %d scores, "
-                  "loaded condition up to %.3g", worst, np.log2(worst) if worst else -99,
-                  compared, worst_cond)
-    dut._log.info("target: worst score relative error %.3g (2^%.2f) at loaded condition "
-                  "numbers up to 1e5", worst_in_target,
-                  np.log2(worst_in_target) if worst_in_target else -99)
-    dut._log.info("target: %d flags compared against float64 at d >= %g, %d disagree %s",
-                  flags, FLAG_D / 65536.0, len(disagree), disagree[:8])
-    dut._log.info("target: %d records at their scheduled cycles", records)
-    assert compared and worst_cond > 1e4
+            if (fixed[p] >= threshold) != (exact[p] >= threshold):
+                disagree.append((res.line, int(p), float(fixed[p]), float(exact[p])))
+    for block, (bound, shift, cond, worst, count) in sorted(rows.items()):
+        log.info("target: D %d, run of block %d, load shift %d, loaded condition %.3g "
+                 "(bound %.3g): worst relative error %.3g (2^%.2f) over %d scores",
+                 b.det_bands, block, shift, cond, bound, worst, np.log2(worst), count)
+    log.info("target: %d flags compared against float64 at d >= %g, %d disagree %s",
+             flags, threshold, len(disagree), disagree[:8])
+    return list(rows.values()), flags, disagree
+
+
+@cocotb.test(timeout_time=2 * TIMEOUT_MS, timeout_unit="ms")
+async def test_factor_targets(dut):
+    b = env_mod.build_from_env(dut)
+    scene = target_scene(b, len(IN_RANGE_BOUNDS), 1e6, seed=41)
+    shifts = [target_load_shift(b, scene, run, bound)
+              for run, bound in enumerate(IN_RANGE_BOUNDS)]
+    env = await target_runs(dut, scene, shifts)
+    rows, flags, disagree = target_figures(env, IN_RANGE_BOUNDS)
+    assert len(rows) == len(IN_RANGE_BOUNDS), f"{len(rows)} scored runs"
+    assert all(cond <= COND_LIMIT for _, _, cond, _, _ in rows)
+    assert max(cond for _, _, cond, _, _ in rows) >= COND_LIMIT / 2
+    worst = max(row[3] for row in rows)
+    dut._log.info("target: D %d, worst relative error %.3g (2^%.2f) at loaded condition "
+                  "numbers up to 1e5", b.det_bands, worst, np.log2(worst))
     assert worst <= SCORE_TARGET, f"score error {worst:.3g} above 2^-10"
-    assert not disagree, f"{len(disagree)} flags differ from float64"
+    assert flags and not disagree, f"{len(disagree)} of {flags} flags differ from float64"
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_factor_target_beyond_range(dut):
+    """a scene of condition number 1e6 at load shift 17, loaded condition near 1.5e5"""
+    b = env_mod.build_from_env(dut)
+    scene = target_scene(b, 2, 1e6, seed=34)
+    env = await target_runs(dut, scene, [17, 17])
+    rows, flags, disagree = target_figures(env, [1.5e5, 1.5e5])
+    worst = max(row[3] for row in rows)
+    assert max(cond for _, _, cond, _, _ in rows) > COND_LIMIT
+    assert worst <= SCORE_TARGET, f"score error {worst:.3g} above 2^-10"
+    assert not disagree, f"{len(disagree)} of {flags} flags differ from float64"
