@@ -79,3 +79,17 @@ test-top-long:
 	@long="$$($(TOP_RUN) -n)"; \
 	  if [ -z "$$long" ]; then echo "test-top-long: the runs list holds no long build"; \
 	  else $(TOP_RUN) -j $(NPROC) $$long; fi
+
+# ============================================================================
+# Long runs outside the regression
+# ============================================================================
+.PHONY: test-long test-default-window
+
+# Default datapath at BLOCK_LINES 2 and WINDOW_BLOCKS 2, on-board statistics
+test-long:
+	@$(TOP_RUN) defwin_long
+
+# Default build through its first window fill and swap
+test-default-window:
+	@$(TOP_RUN) fullwin_long
+
