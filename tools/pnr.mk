@@ -24,7 +24,7 @@ PNR_SYNTH   = gatesyn $(ROOT)/tools/synth.tcl top=$(PNR_TOP_$(1)) files=$(RTL_F)
               'lefs=$(SYN_LEFS)' 'dont_use=$(SYN_DONT_USE)' \
               'tie_high=$(SYN_TIE_HIGH)' 'tie_low=$(SYN_TIE_LOW)' \
               port_buffer=$(SYN_PORT_BUFFER) reset=$(SYN_RESET) \
-              'units=$(PNR_UNITS_$(1))'
+              'units=$(PNR_UNITS_$(1))' stages=$(PNR_BUILD)/synth/$(1)/stages
 
 # The stock flow with laypnr, from the synthesized netlist. The -o options
 # keep make from redoing synthesis over the copied netlist and SDC.

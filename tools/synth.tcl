@@ -16,6 +16,7 @@ array set opt {
   port_buffer {}
   reset       {}
   units       {}
+  stages      {}
 }
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> name value]} {
@@ -96,7 +97,12 @@ read_sdc $opt(sdc)
 # ============================================================================
 # Synthesis
 # ============================================================================
-synthesize
+# Inner stages guide the equivalence check and leave the netlist as it is
+if {$opt(stages) ne ""} {
+  synthesize -stages [file normalize $opt(stages)]
+} else {
+  synthesize
+}
 
 # ============================================================================
 # Results
