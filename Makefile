@@ -22,6 +22,7 @@ BUILD_max     := PIXELS=2048 IN_BANDS=256 DET_BANDS=64 LANES=8 BLOCK_LINES=16 WI
 BUILDS        := default small odd min max
 
 include $(ROOT)/syn/synth.mk
+include $(ROOT)/syn/eq.mk
 
 # ============================================================================
 # Layout
@@ -37,6 +38,10 @@ PNR_PARAMS_factor := DET_BANDS=64 WINDOW_BLOCKS=8
 PNR_UNITS_factor  :=
 
 include $(ROOT)/tools/pnr.mk
+
+# Equivalence and gate-level runs, settings in syn/eq.mk
+include $(ROOT)/tools/eq.mk
+include $(ROOT)/tools/gl.mk
 
 gflags = $(foreach p,$(BUILD_$(1)),-G $(p))
 vflags = $(foreach p,$(BUILD_$(1)),-G$(p))

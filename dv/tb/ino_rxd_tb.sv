@@ -73,6 +73,10 @@ module ino_rxd_tb
     output logic             irq
 );
 
+  // The synthesized netlist has its build fixed and takes no parameters
+`ifdef INO_GATE_LEVEL
+  ino_rxd_top u_dut (
+`else
   ino_rxd_top #(
       .PIXELS       (PIXELS),
       .IN_BANDS     (IN_BANDS),
@@ -82,6 +86,7 @@ module ino_rxd_tb
       .WINDOW_BLOCKS(WINDOW_BLOCKS),
       .FIFO_WORDS   (FIFO_WORDS)
   ) u_dut (
+`endif
       .i_clk           (clk),
       .i_rst_n         (rst_n),
       .i_s_axis_tdata  (s_axis_tdata),
