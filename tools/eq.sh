@@ -3,7 +3,8 @@
 # eq.sh : eqcheck of one netlist against the RTL
 # ============================================================================
 # Usage: eq.sh -w WORK -t TOP -f FILELIST -n NETLIST [-s STAGES] [-G NAME=VALUE]...
-#              [-l LIBERTY]... [-c CLOCK]... [-x free|dont_care] [-b WALL_S] [-j THREADS]
+#              [-l LIBERTY]... [-c CLOCK]... [-x free|dont_care] [-r INPUT=LEVEL]
+#              [-R RESET_CYCLES] [-b WALL_S] [-j THREADS]
 # Writes the reference of TOP at the given parameters, a job file from
 # eq_job.yaml, and runs eqcheck on them. Only exit 0 of eqcheck passes;
 # a missing netlist, stages folder or library fails before the run.
@@ -11,9 +12,9 @@ set -uo pipefail
 
 here="$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)"
 work=""; top=""; flist=""; netlist=""; stages=""; golden_x="free"
-wall=3600; threads=3
+wall=3600; threads=3; reset=""; reset_cycles=1
 params=(); libs=(); clocks=()
-while getopts "w:t:f:n:s:G:l:c:x:b:j:" opt; do
+while getopts "w:t:f:n:s:G:l:c:x:r:R:b:j:" opt; do
   case "$opt" in
     w) work="$OPTARG" ;;
     t) top="$OPTARG" ;;
@@ -24,6 +25,8 @@ while getopts "w:t:f:n:s:G:l:c:x:b:j:" opt; do
     l) libs+=("$OPTARG") ;;
     c) clocks+=("$OPTARG") ;;
     x) golden_x="$OPTARG" ;;
+    r) reset="$OPTARG" ;;
+    R) reset_cycles="$OPTARG" ;;
     b) wall="$OPTARG" ;;
     j) threads="$OPTARG" ;;
     *) echo "eq: bad option" >&2; exit 2 ;;
@@ -100,6 +103,12 @@ quote_list() {
   echo "[$out]"
 }
 
+# Without a reset the check starts from any power-up of the netlist
+reset_lines=""
+if [[ -n "$reset" ]]; then
+  reset_lines="reset: {${reset%%=*}: ${reset#*=}}\nreset_cycles: $reset_cycles"
+fi
+
 boxes=""
 [[ -s in/ref.v.boxes ]] && boxes=", 'in/ref.v.boxes'"
 sed -e "s|@REF@|'in/ref.v'$boxes|" \
@@ -111,6 +120,7 @@ sed -e "s|@REF@|'in/ref.v'$boxes|" \
     -e "s|@HINTS@|[$hints]|" \
     -e "s|@WALL@|$wall|" \
     -e "s|@THREADS@|$threads|" \
+    -e "s|@RESET@|$reset_lines|" \
     "$here/eq_job.yaml" > job.yaml
 
 # ============================================================================
@@ -120,7 +130,7 @@ sed -e "s|@REF@|'in/ref.v'$boxes|" \
 cells=$(grep -c -E '^\s*([A-Za-z0-9_]+_ASAP7_75t_R|fakeram7_[0-9x]+)\s' in/net.v || true)
 settings="${params[*]:-}"
 settings="${settings//-G /}"
-echo "eq: $top ${settings:-(no parameters)}, $cells cells, golden_x $golden_x, wall budget $wall s"
+echo "eq: $top ${settings:-(no parameters)}, $cells cells, golden_x $golden_x, reset ${reset:-none}, wall budget $wall s"
 eqcheck --config job.yaml > eq.log 2>&1
 status=$?
 end=$(date +%s)
@@ -132,6 +142,7 @@ echo "eq: $top: eqcheck exit $status after $((end - start)) s"
   printf '%-12s %s\n' parameters "${settings:-none}"
   printf '%-12s %s\n' cells "$cells"
   printf '%-12s %s\n' golden_x "$golden_x"
+  printf '%-12s %s\n' reset "${reset:-none}"
   printf '%-12s %s\n' seconds "$((end - start))"
   printf '%-12s %s\n' exit "$status"
 } > summary.txt
