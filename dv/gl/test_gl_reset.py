@@ -3,7 +3,7 @@
 # ============================================================================
 
 import cocotb
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, Timer
 
 import rxd_env as env_mod
 from rxd_env import RxdEnv
@@ -54,6 +54,13 @@ class KnownMonitor:
 
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def test_reset_from_unknown(dut):
+    # Unknown outputs before the first edge show that the run starts from X
+    await Timer(1, "ps")
+    at_start = [name for name in CONTROL_OUTPUTS
+                if not getattr(dut, name).value.is_resolvable]
+    dut._log.info("unknown before the first edge: %s", " ".join(at_start) or "none")
+    assert at_start, "every control output is known before the first edge"
+
     env = RxdEnv(dut)
     monitor = KnownMonitor(dut)
     cocotb.start_soon(monitor.run())
