@@ -1,0 +1,41 @@
+# ============================================================================
+# eq.mk : equivalence check and gate-level run settings
+# ============================================================================
+
+# ============================================================================
+# Equivalence
+# ============================================================================
+EQ_BUILD   := $(BUILD)/eq
+EQ_CLOCKS  := i_clk
+EQ_THREADS ?= 3
+EQ_WALL_S  ?= 2400
+
+# Open bits of the RTL and the reset of each check. The full-size
+# reference holds x where a read can pass the end of an array (the
+# statistics ring's diagnostic and error selects) and where a RAM built
+# without write-back leaves its holding registers undriven, so an x there
+# may take any value. Without the reset no pairing of registers was found
+# in the full-size check, so it starts after i_rst_n low. The engine alone
+# passes without either.
+EQ_RESET_CYCLES     := 2
+EQ_GOLDEN_X_default := dont_care
+EQ_RESET_default    := i_rst_n=0
+EQ_GOLDEN_X_pnr_top := dont_care
+EQ_RESET_pnr_top    := i_rst_n=0
+EQ_GOLDEN_X_pnr_factor := free
+EQ_RESET_pnr_factor    :=
+
+# ============================================================================
+# Gate-level run
+# ============================================================================
+# Small build as in the top-level suite, synthesized at the slow corner
+GL_BUILD      := $(BUILD)/gl
+GL_PARAMS     := PIXELS=16 IN_BANDS=12 DET_BANDS=8 LANES=2 BLOCK_LINES=2 WINDOW_BLOCKS=2
+GL_FIFO_WORDS := 256
+GL_LIST       := $(ROOT)/dv/gl/gl.f
+GL_CELLS      := $(ASAP7_DIR)/verilog/stdcell
+
+# Runs as NAME:MODULE:FILTER. The end-to-end test checks records and
+# summaries against the model, the reset test starts from unknown state.
+GL_RUNS := end_to_end:test_top:test_host_end_to_end$$ \
+           reset_x:test_gl_reset:test_reset_from_unknown$$
