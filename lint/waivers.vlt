@@ -36,3 +36,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/ino_rxd_top.sv" -match "*'win_block
 // Read through the package import in ino_ram_sp, which Verilator does not
 // count as a use of the package parameter
 lint_off -rule UNUSEDPARAM -file "*/rtl/prim/ino_ram_pkg.sv" -match "*'RAM_FLOP_MAX_BITS'*"
+
+// Check bits of a read are kept only for the write-back, which RAMs built
+// without it leave out
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/prim/ino_edac_ram.sv" -match "*'read_check'*"

@@ -10,13 +10,14 @@ EQ_CLOCKS  := i_clk
 EQ_THREADS ?= 3
 EQ_WALL_S  ?= 2400
 
-# Open bits of the RTL and the reset of each check. The full-size
-# reference holds x where a read can pass the end of an array (the
-# statistics ring's diagnostic and error selects) and where a RAM built
-# without write-back leaves its holding registers undriven, so an x there
-# may take any value. Without the reset no pairing of registers was found
-# in the full-size check, so it starts after i_rst_n low. The engine alone
-# passes without either.
+# Open bits of the RTL and the reset of each check. These settings were
+# chosen when the full-size reference still held x where a read could pass
+# the end of an array (the statistics ring's diagnostic and error selects)
+# and where a RAM built without write-back left its holding registers
+# undriven, so an x there may take any value. Both are mended in the RTL,
+# but the strict form has not been run again since. Without the reset no
+# pairing of registers was found in the full-size check, so it starts after
+# i_rst_n low. The engine alone passes without either.
 EQ_RESET_CYCLES     := 2
 EQ_GOLDEN_X_default := dont_care
 EQ_RESET_default    := i_rst_n=0

@@ -208,11 +208,18 @@ module ino_edac_ram
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (capture) begin
-      hold_addr_r <= read_addr_r;
-      hold_code_r <= {read_check, read_data};
+  // Without write-back nothing is captured, so the holding word is tied off
+  // rather than left as flops that nothing loads
+  if (WRITE_BACK != 0) begin : g_hold
+    always_ff @(posedge i_clk) begin
+      if (capture) begin
+        hold_addr_r <= read_addr_r;
+        hold_code_r <= {read_check, read_data};
+      end
     end
+  end else begin : g_hold_tie
+    assign hold_addr_r = '0;
+    assign hold_code_r = '0;
   end
 
   // ==========================================================================
