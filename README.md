@@ -184,7 +184,7 @@ which reach every end of the parameter ranges with on-board statistics.
 | Equivalence, synthesized default build (486,622 cells, 118 macros) | proved from reset, with x in the RTL taken as don't-care | exit 0 | `make eq` |
 | Equivalence, routed netlists | engine proved in the strict form, top level from reset with x as don't-care | exit 0 | `make eq-pnr` |
 | Gate level, synthesized small build (243,735 cells) | test_host_end_to_end passes with every record at its cycle; from unknown state every control output is known from the second reset cycle on | pass | `make gl` |
-| CI time, clean clone, empty HOME, 8 cores | checks, tests and coverage 62 min with other work on the machine; mutants after them not timed in that run (30 min alone on three jobs) | near 30 min | `.ci/run` |
+| CI time, clean clone, empty HOME, 8 cores | checks, tests and coverage 62 min with other work on the machine, then the mutants, 11 min on eight jobs in a clean clone | near 30 min | `.ci/run` |
 
 The worst setup slack, cells and area of each unit from the same synthesis
 run are listed below (static timing of the synthesized netlist, data pins
@@ -264,9 +264,9 @@ Each item is a missing feature, a missed target or a known weakness.
     Only the engine's own testbench exercises it.
 12. The line summary carries only the low 7 bits of the line number, because
     the counts, the window mask and the time tag fill the other bits.
-13. CI takes about an hour and a half, not half an hour: checks, tests and
-    coverage took 62 minutes in a clean clone while other work shared the
-    machine, and the mutants follow them, with eqy proofs of up to 17
+13. CI takes over an hour, not half an hour: checks, tests and coverage
+    took 62 minutes in a clean clone while other work shared the machine,
+    and the mutants follow them in 11 minutes, with eqy proofs of up to 10
     minutes each.
 14. The equivalence checks of the full-size build and of the routed top
     level start from reset and take x in the RTL as don't-care. They were set
