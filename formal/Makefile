@@ -18,25 +18,22 @@ PARTS      := seq tmr edac fifo writer secded
 
 tasks_of = $(shell sed -n '/^\[tasks\]/,/^$$/p' $(FORM)/$(SBY_$(1)) | sed '1d;/^$$/d')
 
-# Free-data double flips at 96, 128 and 192 bits take far longer than the rest
-LONG   := $(addprefix secded/,$(filter-out %_zero,$(filter w96_double_% w128_double_% \
-            w192_double_%,$(call tasks_of,secded))))
-PROOFS := $(filter-out $(LONG),$(foreach part,$(PARTS),$(addprefix $(part)/,$(call tasks_of,$(part)))))
+# SECDED flips at every data width of the default build, by BDDs
+SECDED_WIDTHS := 10 32 69 76 96 128 192
+BDD    := $(foreach width,$(SECDED_WIDTHS),secded/w$(width)_single_bdd secded/w$(width)_double_bdd)
+PROOFS := $(foreach part,$(PARTS),$(addprefix $(part)/,$(call tasks_of,$(part))))
 
-.PHONY: all secded-long list $(PROOFS) $(LONG)
+.PHONY: all list $(PROOFS) $(BDD) secded/planted
 
 # A failed or undecided task makes sby exit non-zero, and so the target.
 # ABC hangs under a long TMPDIR, so the runs use /tmp.
 all:
-	@$(MAKE) -s -j$(NPROC) -f $(FORM)/Makefile $(PROOFS)
-
-secded-long:
-	@$(MAKE) -s -j$(NPROC) -f $(FORM)/Makefile $(LONG)
+	@$(MAKE) -s -j$(NPROC) -f $(FORM)/Makefile $(PROOFS) $(BDD) secded/planted
 
 list:
-	@printf '%s\n' $(PROOFS)
+	@printf '%s\n' $(PROOFS) $(BDD) secded/planted
 
-$(PROOFS) $(LONG):
+$(PROOFS):
 	@mkdir -p $(BUILD)
 	@part=$(word 1,$(subst /, ,$@)); task=$(word 2,$(subst /, ,$@)); \
 	  start=$$(date +%s); \
@@ -46,4 +43,26 @@ $(PROOFS) $(LONG):
 	  status=$$?; \
 	  printf '%-28s %5ss  %s\n' $@ $$(( $$(date +%s) - start )) \
 	    "$$(tail -n 1 $(BUILD)/$${part}_$$task.log | sed 's/^SBY [0-9:]* //')"; \
+	  exit $$status
+
+# Width and flip count come from the target name
+$(BDD):
+	@mkdir -p $(BUILD)
+	@name=$(notdir $@); width=$$(echo $$name | sed 's/^w\([0-9]*\)_.*/\1/'); \
+	  case $$name in *_single_bdd) flips=1 ;; *) flips=2 ;; esac; \
+	  start=$$(date +%s); \
+	  TMPDIR=/tmp $(FORM)/secded/bdd_proof.sh $$width $$flips $(BUILD)/secded_$$name \
+	    > $(BUILD)/secded_$$name.log 2>&1; \
+	  status=$$?; \
+	  printf '%-28s %5ss  %s\n' $@ $$(( $$(date +%s) - start )) "$$(tail -n 1 $(BUILD)/secded_$$name.log)"; \
+	  exit $$status
+
+# The planted faults must each give a counterexample
+secded/planted:
+	@mkdir -p $(BUILD)
+	@start=$$(date +%s); \
+	  TMPDIR=/tmp $(FORM)/secded/planted.sh $(BUILD)/secded_planted > $(BUILD)/secded_planted.log 2>&1; \
+	  status=$$?; \
+	  printf '%-28s %5ss  %s\n' $@ $$(( $$(date +%s) - start )) \
+	    "$$(grep -c ': rejected$$' $(BUILD)/secded_planted.log) of 5 faults rejected"; \
 	  exit $$status

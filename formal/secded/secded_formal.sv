@@ -9,7 +9,6 @@ module secded_formal
     parameter  int FLIPS  = 1,
     parameter  int CHUNK  = 32,
     parameter  int FIRST  = -1,
-    parameter  int FREE   = 1,
     localparam int CODE_W = DATA_W + secded_check_w(DATA_W),
     localparam int CHUNKS = (CODE_W + CHUNK - 1) / CHUNK,
     localparam int IDX_W  = $clog2(CHUNK)
@@ -31,10 +30,7 @@ module secded_formal
   // ==========================================================================
   // Encoder and clean decode
   // ==========================================================================
-  // With FREE = 0 the data word is zero. The script then checks that
-  // the encoder is a pure XOR network, so it is linear and the syndrome of a
-  // flipped word does not depend on the data.
-  assign data_in = (FREE != 0) ? i_data : '0;
+  assign data_in = i_data;
 
   ino_secded_enc #(
       .DATA_W(DATA_W)
@@ -57,9 +53,6 @@ module secded_formal
 
   always_comb begin
     assert (clean_data == data_in && !clean_single && !clean_double);
-    if (FREE == 0) begin
-      assert (check == '0);
-    end
   end
 
   // ==========================================================================
