@@ -85,12 +85,16 @@ module sequencer_formal
   logic [START_LAT-1:0] acc_hist_r = '0;
   logic                 ref_run_r = 1'b0;
   logic [  COUNT_W-1:0] ref_count_r = '0;
+  logic                 ref_done_r = 1'b0;
   logic                 ref_start;
+  logic                 in_flight;
 
   assign ref_start = acc_hist_r[START_LAT-1];
+  assign in_flight = (acc_hist_r[START_LAT-2:0] != '0);
 
   always_ff @(posedge i_clk) begin
     acc_hist_r <= {acc_hist_r[START_LAT-2:0], i_rst_n && i_line_acc};
+    ref_done_r <= ref_run_r && (ref_count_r == COUNT_W'(SCHED_CYCLES - 1));
     if (acc_hist_r[START_LAT-2]) begin
       ref_run_r   <= 1'b1;
       ref_count_r <= '0;
@@ -107,12 +111,11 @@ module sequencer_formal
     if (!first_r) begin
       assert (sched.line_start == ref_start);
       assert (sched.run == ref_run_r);
-      assert (!sched.run || (COUNT_W'(sched.slot) * COUNT_W'(SC)
-                             + COUNT_W'(sched.cyc) == ref_count_r));
+      assert (!sched.run || (32'(sched.slot) * 32'(SC) + 32'(sched.cyc) == 32'(ref_count_r)));
       assert (!sched.run || (sched.cyc < CYC_W'(SC)));
       assert (sched.slot_start == (sched.run && (sched.cyc == '0)));
       assert (sched.run || ((sched.slot == '0) && (sched.cyc == '0)));
-      assert (line_done == (!ref_run_r && (ref_count_r == COUNT_W'(SCHED_CYCLES))));
+      assert (line_done == ref_done_r);
     end
   end
 
@@ -120,7 +123,10 @@ module sequencer_formal
   // Strengthening for induction
   // ==========================================================================
   // The cycles since the last accepted line tie the pending start, the
-  // reference schedule and the gap check together.
+  // reference schedule and the gap check together. A line can be accepted
+  // while the previous schedule still runs when LINE_MIN is SCHED_CYCLES (the
+  // default build), so the previous count is bounded by the gap it had when
+  // the line came.
   logic [31:0] since;
   logic        have_line;
 
@@ -142,8 +148,7 @@ module sequencer_formal
         if (acc_hist_r[m]) begin
           assert (have_line && since == 32'(m + 1));
           if (m < START_LAT - 1) begin
-            assert (!ref_run_r);
-            assert (ref_count_r == '0 || ref_count_r == COUNT_W'(SCHED_CYCLES));
+            assert (!ref_run_r || 32'(ref_count_r) >= 32'(LINE_MIN - START_LAT + m + 1));
           end else begin
             assert (ref_run_r && ref_count_r == '0);
           end
@@ -155,11 +160,13 @@ module sequencer_formal
           assert (u_sequencer.start_r.wait_count == 3'(START_WAIT - m));
         end
       end
-      assert (!ref_run_r || since == 32'(ref_count_r) + 32'(START_LAT));
+      assert (!ref_run_r || in_flight || since == 32'(ref_count_r) + 32'(START_LAT));
       assert (!ref_run_r || ref_count_r < COUNT_W'(SCHED_CYCLES));
       assert (ref_run_r || ref_count_r == '0 || ref_count_r == COUNT_W'(SCHED_CYCLES));
-      assert (ref_run_r || ref_count_r != COUNT_W'(SCHED_CYCLES)
+      assert (ref_run_r || ref_count_r != COUNT_W'(SCHED_CYCLES) || in_flight
               || since == 32'(SCHED_CYCLES + START_LAT));
+      assert (ref_run_r || ref_done_r == (ref_count_r == COUNT_W'(SCHED_CYCLES)));
+      assert (!ref_run_r || !ref_done_r || (ref_start && ref_count_r == '0));
     end
   end
 
