@@ -23,12 +23,19 @@ SECDED_WIDTHS := 10 32 69 76 96 128 192
 BDD    := $(foreach width,$(SECDED_WIDTHS),secded/w$(width)_single_bdd secded/w$(width)_double_bdd)
 PROOFS := $(foreach part,$(PARTS),$(addprefix $(part)/,$(call tasks_of,$(part))))
 
-.PHONY: all list $(PROOFS) $(BDD) secded/planted
+# Every width the codec takes, outside CI
+EVERY_WIDTH := $(filter-out $(BDD),$(foreach width,$(shell seq 4 256), \
+                 secded/w$(width)_single_bdd secded/w$(width)_double_bdd))
 
-# A failed or undecided task makes sby exit non-zero, and so the target.
+.PHONY: all list secded-every-width $(PROOFS) $(BDD) $(EVERY_WIDTH) secded/planted
+
+# A failed or undecided task exits non-zero, and so fails the target.
 # ABC hangs under a long TMPDIR, so the runs use /tmp.
 all:
 	@$(MAKE) -s -j$(NPROC) -f $(FORM)/Makefile $(PROOFS) $(BDD) secded/planted
+
+secded-every-width:
+	@$(MAKE) -s -j$(NPROC) -f $(FORM)/Makefile $(BDD) $(EVERY_WIDTH)
 
 list:
 	@printf '%s\n' $(PROOFS) $(BDD) secded/planted
@@ -46,7 +53,7 @@ $(PROOFS):
 	  exit $$status
 
 # Width and flip count come from the target name
-$(BDD):
+$(BDD) $(EVERY_WIDTH):
 	@mkdir -p $(BUILD)
 	@name=$(notdir $@); width=$$(echo $$name | sed 's/^w\([0-9]*\)_.*/\1/'); \
 	  case $$name in *_single_bdd) flips=1 ;; *) flips=2 ;; esac; \

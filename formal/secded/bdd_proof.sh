@@ -21,7 +21,7 @@ time_limit=${TIME_LIMIT:-600}
 
 mkdir -p "$work"
 cd "$work" || exit 2
-rm -f miter.aig yosys.log abc.log
+rm -f miter.aig miter.map cex.txt yosys.log abc.log
 
 # ---------------------------------------------------------------------------
 # Miter to AIG
@@ -33,7 +33,7 @@ if ! yosys -q -l yosys.log -p "
     prep -flatten -top secded_miter
     aigmap
     opt_clean -purge
-    write_aiger miter.aig" > /dev/null 2>&1; then
+    write_aiger -map miter.map miter.aig" > /dev/null 2>&1; then
   echo "FAIL: miter not built (see yosys.log)"
   exit 1
 fi
@@ -56,7 +56,7 @@ fi
 # ---------------------------------------------------------------------------
 timeout "$time_limit" yosys-abc -c "read_aiger miter.aig; strash; print_stats;
     collapse -B $bdd_limit; print_stats; strash; print_stats;
-    sat -C 100000" > abc.log 2>&1
+    sat -C 100000; write_cex cex.txt" > abc.log 2>&1
 status=$?
 if [ $status -eq 124 ]; then
   echo "FAIL: no answer in $time_limit s"
@@ -73,8 +73,20 @@ if grep -q '^UNSATISFIABLE' abc.log && [ "$collapsed" -ge 1 ] && [ "$empty" -ge 
   echo "PASS: $data_w data bits, $code_w code bits, $flips flip(s), output constant 0"
   exit 0
 fi
+# Counterexample as port values, from the input map of the AIG
 if grep -q '^SATISFIABLE' abc.log; then
-  echo "FAIL: counterexample ($(grep -m 1 '^SATISFIABLE' abc.log))"
+  stimulus=$(python3 - miter.map cex.txt << 'PYTHON'
+import sys
+values = open(sys.argv[2]).read().split()[-1]
+ports = {}
+for line in open(sys.argv[1]):
+    kind, index, bit, name = line.split()
+    if kind == "input":
+        ports[name] = ports.get(name, 0) | (int(values[int(index)]) << int(bit))
+print(", ".join(f"{name} {value:#x}" for name, value in sorted(ports.items())))
+PYTHON
+)
+  echo "FAIL: counterexample, $stimulus"
   exit 1
 fi
 echo "FAIL: undecided (see abc.log)"
