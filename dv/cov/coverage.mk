@@ -67,6 +67,7 @@ top_runs  = $(addprefix $(1).$(2).,$(3))
 BUILD_top_small  := 16 12  8 2  2 2 256
 BUILD_top_factor := 16 16  8 4  2 2 256
 BUILD_top_bl16   := 24 12  8 5 16 2 256
+BUILD_top_corners := 64 16 8 4 2 2  16
 SPLIT_RUNS := \
   $(call top_runs,top_small,test_top,$(filter-out test_full_output_ring,$(call top_tests,test_top))) \
   $(call top_runs,top_small,test_review,$(filter-out test_axi_random_backpressure,$(call top_tests,test_review))) \
@@ -74,8 +75,9 @@ SPLIT_RUNS := \
   $(call top_runs,top_bl16,test_range,test_window_fill test_window_fill_onboard) \
   $(call top_runs,top_bl16,test_top,test_single_bit_upsets test_reset_mid_traffic \
     $(filter test_double_bit_%,$(call top_tests,test_top))) \
-  $(call top_runs,top_bl16,test_review,test_reset_first_cycle test_axi_random_backpressure)
-SPLIT_BUILDS := top_small top_factor top_bl16
+  $(call top_runs,top_bl16,test_review,test_reset_first_cycle test_axi_random_backpressure) \
+  $(call top_runs,top_corners,test_corners,$(call top_tests,test_corners))
+SPLIT_BUILDS := top_small top_factor top_bl16 top_corners
 
 run_part = $(word $(2),$(subst ., ,$(1)))
 $(foreach r,$(SPLIT_RUNS),$(eval RUN_$(r) = $(call top_build,$(BUILD_$(call run_part,$(r),1))) \

@@ -64,6 +64,7 @@ runs=(
   "soak_odd   test_soak              20   13  12  3  3  3  256  test_soak"
   "soak_small test_soak              16   12   8  2  2  2  256  test_soak"
   "soak_bl4   test_soak              32   16   8  4  4  2  256  test_soak"
+  "corners    test_corners           64   16   8  4  2  2   16  test_corners\.test_\w+$"
   "default    test_top_default     1024  256  64  4  8  8  256  test_default_two_lines$"
   "defwin_long  test_top_default     1024  256  64  4  2  2  256  test_default_window_fill$"
   "fullwin_long test_top_default     1024  256  64  4  8  8  256  test_default_first_window$"

@@ -1,0 +1,497 @@
+# ============================================================================
+# test_corners.py : memory upsets, FIFO stalls, uploads and wide bins
+# ============================================================================
+
+import random
+
+import cocotb
+from cocotb.triggers import FallingEdge
+
+import rxd_env as env_mod
+import rxd_model as rm
+from ram_paths import MEM_ID, flip_bits, ram_table, ram_words, read_word, storage
+from rxd_env import bring_up, finish, fit_host_coefficients, send_scene
+
+TIMEOUT_MS = 40
+
+SCORE_FIELD = 0xFFFFFFFF << 64
+RECORD_MASK = (1 << 128) - 1
+FIFO_OFFSETS = (0, 9, 128, 137, 146)
+
+# Memories whose owner reads words in consecutive cycles
+BACK_TO_BACK = ("transposer", "ring", "W bank", "mu bank")
+TABLES = ("band map", "mask")
+
+
+# ============================================================================
+# Helpers
+# ============================================================================
+def wide_bandmap(build):
+    """bins of three and four input bands with a gap, then single bands"""
+    bandmap = [(0, 3), (4, 4)]
+    pos = 8
+    for _ in range(build.det_bands - 2):
+        bandmap.append((pos, 1))
+        pos += 1
+    assert pos <= build.in_bands, f"{build.in_bands} input bands hold no bins of 3 and 4"
+    return bandmap
+
+
+def sums_layout(value, samples):
+    """(stride, offset) of four partial sums in a row accumulator word, or None"""
+    if value is None:
+        return None
+    for stride, offset in ((16, 0), (17, 0), (17, 1)):
+        if all((value >> (stride * n + offset)) & 0xFFFF == samples[n] for n in range(4)):
+            return stride, offset
+    return None
+
+
+def upset_every_word(top, paths, rng):
+    """one flipped bit in every readable word of the given RAMs"""
+    count = 0
+    for path in paths:
+        width = len(storage(top, path)[0])
+        for addr in range(ram_words(top, path)):
+            if flip_bits(top, path, addr, [rng.randrange(width)]) is not None:
+                count += 1
+    return count
+
+
+async def check_uncorrectable(env, kind):
+    counts = await env.error_counts(MEM_ID[kind])
+    assert counts["uncorrectable"] >= 1, f"{kind}: {counts}"
+    irq = await env.read(env_mod.REG_IRQ_STATUS)
+    assert irq & env_mod.IRQ_UNCORR, f"IRQ_STATUS 0x{irq:x}"
+    status, log = await env.error_log()
+    assert any(e["dbl"] and e["mem"] == MEM_ID[kind] for e in log), \
+        f"no uncorrectable {kind} entry in the log (LOG_STATUS 0x{status:x}, {log})"
+    return counts
+
+
+async def catch_partial_sum(env, beats, band, word, flip):
+    """send a line and call flip(path, addr, layout) once the row accumulator
+    holds the partial sums of the given band and word, before the next band
+    reads them; returns whether the word was seen"""
+    dut, b = env.dut, env.build
+    raw = rm.beats_to_raw(beats, b)
+    samples = [int(raw[band, 4 * word + n]) & 0xFFFF for n in range(4)]
+    top, rams = ram_table(dut)
+    places = [(p, a) for p in rams["row accumulator"] for a in range(ram_words(top, p))]
+    before = {place: read_word(top, *place) for place in places}
+    await env.space_for(len(beats))
+    lines = len(env.model.lines)
+    task = cocotb.start_soon(env.send_line(beats, spacing=False))
+    found = None
+    while found is None and not task.done() and len(env.model.lines) == lines:
+        await FallingEdge(dut.clk)
+        for place in places:
+            value = read_word(top, *place)
+            if (sums_layout(value, samples) is not None
+                    and sums_layout(before[place], samples) is None):
+                found = place
+                break
+            before[place] = value
+    if found is not None and len(env.model.lines) == lines:
+        flip(found[0], found[1], sums_layout(read_word(top, *found), samples))
+    else:
+        found = None
+    await task
+    return found is not None
+
+
+def unique_word(beats, build, band):
+    """a word of the band whose four samples no other word repeats"""
+    raw = rm.beats_to_raw(beats, build)
+    words = [tuple(int(raw[band, 4 * w + n]) for n in range(4))
+             for w in range(build.pixels // 4)]
+    unique = [w for w in range(len(words)) if words.count(words[w]) == 1]
+    assert unique, f"every word of band {band} repeats"
+    return unique[len(unique) // 2]
+
+
+# ============================================================================
+# Bins of three and four input bands
+# ============================================================================
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_bins_of_three_and_four(dut):
+    probe = env_mod.build_from_env(dut)
+    bandmap = wide_bandmap(probe)
+    env, scene, _ = await bring_up(dut, lines=3, flag=0, bandmap=bandmap)
+    await send_scene(env, scene, 2, 3)
+    await finish(env)
+    assert env.model.bandmap_active[:2] == [(0, 3), (4, 4)]
+    await env.check_window()
+
+
+# ============================================================================
+# Row accumulator upsets between two bands of a bin
+# ============================================================================
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_row_accumulator_upsets(dut):
+    probe = env_mod.build_from_env(dut)
+    bandmap = wide_bandmap(probe)
+    env, scene, _ = await bring_up(dut, lines=4, flag=0, bandmap=bandmap)
+    b = env.build
+    await env.write(env_mod.REG_IRQ_ENABLE, env_mod.IRQ_UNCORR)
+    top, _ = ram_table(dut)
+    band = bandmap[1][0]
+
+    # A single-bit upset is corrected and changes nothing
+    beats = scene.beats(2)
+    word = unique_word(beats, b, band)
+    hits = []
+
+    def single(path, addr, layout):
+        flip_bits(top, path, addr, [layout[1] + 3])
+        hits.append((path, addr, env.cycle))
+
+    assert await catch_partial_sum(env, beats, band, word, single), \
+        f"partial sums of band {band} word {word} never seen"
+    await env.drain()
+    counts = await env.error_counts(MEM_ID["row accumulator"])
+    dut._log.info("single-bit upset %s, counts %s", hits, counts)
+    assert counts["corrected"] >= 1 and counts["uncorrectable"] == 0, counts
+
+    # A double-bit upset marks the word's pixels, whose scores are left open
+    beats = scene.beats(3)
+    word = unique_word(beats, b, band)
+    pixels = set(range(4 * word, 4 * word + 4))
+    env.model.mark_uncorrectable(pixels)
+
+    def double(path, addr, layout):
+        flip_bits(top, path, addr, [layout[1] + 2, layout[1] + 9])
+        hits.append((path, addr, env.cycle))
+
+    assert await catch_partial_sum(env, beats, band, word, double), \
+        f"partial sums of band {band} word {word} never seen"
+    line = env.model.lines[-1].line
+    await send_scene(env, scene, 4, 1)
+    await env.drain()
+
+    def score_of_hit(record):
+        fields = rm.decode_record(record)
+        if fields["type"] == "pixel" and fields["line_low"] == line and fields["pixel"] in pixels:
+            return SCORE_FIELD
+        return 0
+
+    env.check_tap(mask_for=score_of_hit)
+    await env.check_memory(mask_for=score_of_hit)
+    await env.check_counters()
+    await check_uncorrectable(env, "row accumulator")
+    await env.check_window()
+
+
+# ============================================================================
+# Double-bit upset in a mu bank word
+# ============================================================================
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_double_bit_mu_bank(dut):
+    probe = env_mod.build_from_env(dut)
+    env, scene, _ = await bring_up(dut, lines=probe.block_lines + 4, flag=0)
+    b = env.build
+    await env.write(env_mod.REG_IRQ_ENABLE, env_mod.IRQ_UNCORR)
+    await env.send_line(scene.beats(2))
+    await env.drain()
+
+    # The word of the active bank's mu that no other bank holds
+    bank = env.model.banks[env.model.active]
+    top, rams = ram_table(dut)
+    victim = None
+    for band in range(b.det_bands):
+        owners = [p for p in rams["mu bank"]
+                  if (read_word(top, p, band) or 0) & 0xFFFFFFFF == bank.mu[band] & 0xFFFFFFFF]
+        if len(owners) == 1:
+            victim = (owners[0], band)
+            break
+    assert victim, "no mu word of the active bank is held by one RAM alone"
+    flip_bits(top, victim[0], victim[1], [4, 17])
+    dut._log.info("double-bit upset in mu word %d of %s at cycle %d", victim[1], victim[0],
+                  env.cycle)
+    env.model.invalidate_active_bank()
+
+    # Rest of block 0 without statistics, then a new upload from block 1
+    await send_scene(env, scene, 3, b.block_lines - 1)
+    wm, ew, mu, _, _ = fit_host_coefficients(scene.x[2:4].reshape(-1, b.det_bands),
+                                             load_shift=8)
+    await env.upload(wm, ew, mu)
+    await send_scene(env, scene, 2 + b.block_lines, 2)
+    await finish(env)
+    await check_uncorrectable(env, "mu bank")
+    no_stats = [res.no_stats for res in env.model.lines]
+    assert no_stats == [False] + [True] * (b.block_lines - 1) + [False, False], no_stats
+    status = await env.read(env_mod.REG_STATUS)
+    assert status & env_mod.ST_ACTIVE_VALID and status & env_mod.ST_ACTIVE_HOST, \
+        f"STATUS 0x{status:x}"
+
+
+# ============================================================================
+# Single-bit upset in a queued FIFO word
+# ============================================================================
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_single_bit_fifo(dut):
+    probe = env_mod.build_from_env(dut)
+    masked = range(8, probe.pixels)
+    env, scene, _ = await bring_up(dut, lines=2, flag=0, mask=masked)
+
+    # Hold the memory port so the line's records wait in the FIFO
+    env.ram.aw_channel.pause = True
+    await send_scene(env, scene, 2, 1)
+    await env.drain()
+    records = [r for _, r in sorted(env.model.tap)]
+    top, rams = ram_table(dut)
+    path = rams["event FIFO"][0]
+    victim = None
+    for addr in range(ram_words(top, path)):
+        stored = read_word(top, path, addr)
+        if stored is None:
+            continue
+        for offset in FIFO_OFFSETS:
+            value = (stored >> offset) & RECORD_MASK
+            if value in records[:-2] and (victim is None
+                                          or records.index(value) > records.index(victim[2])):
+                victim = (addr, offset, value)
+    assert victim, "no queued record found in the FIFO storage"
+    flip_bits(top, path, victim[0], [victim[1] + 5])
+    dut._log.info("single-bit upset in FIFO word %d, bit %d", victim[0], victim[1] + 5)
+    env.ram.aw_channel.pause = False
+
+    await send_scene(env, scene, 3, 1)
+    await finish(env)
+    counters = await env.counters()
+    assert counters["drop_uncorr"] == 0 and counters["drop_full"] == 0, counters
+    counts = await env.error_counts(MEM_ID["event FIFO"])
+    assert counts["corrected"] >= 1 and counts["uncorrectable"] == 0, counts
+
+
+# ============================================================================
+# FIFO through half and full while the memory port stalls
+# ============================================================================
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_fifo_fill_under_stall(dut):
+    probe = env_mod.build_from_env(dut)
+    per_line = probe.pixels
+    lines = (2 * probe.fifo_words + 4) // per_line + 2
+    env, scene, _ = await bring_up(dut, host=True, lines=lines + 1, flag=0)
+    await env.write(env_mod.REG_IRQ_ENABLE, env_mod.IRQ_REC_DROP)
+
+    # Address and data channels held low through the lines
+    env.ram.aw_channel.pause = True
+    env.ram.w_channel.pause = True
+    await send_scene(env, scene, 2, lines)
+    await env.drain()
+    assert env.ram.write_log == [], "records written while the memory port was held"
+    counters = await env.counters()
+    dropped = counters["drop_full"]
+    formed = len(env.model.tap)
+    assert dropped > 0, f"no record dropped, {formed} formed into {probe.fifo_words} words"
+    assert await env.read(env_mod.REG_IRQ_STATUS) & env_mod.IRQ_REC_DROP
+    dut._log.info("%d records formed while stalled, %d dropped", formed, dropped)
+
+    # Released: the kept records arrive in order, then the next line's
+    env.ram.aw_channel.pause = False
+    env.ram.w_channel.pause = False
+    await send_scene(env, scene, 2 + lines, 1)
+    await env.drain()
+    env.check_tap(mask=rm.SUMMARY_DROPPED_MASK)
+    tap = [r for _, r in sorted(env.seen)]
+    kept = formed - dropped
+    count = kept + len(env.model.lines[-1].records)
+    start = env.cycle
+    while await env.read(env_mod.REG_RING_HEAD) != count:
+        assert env.cycle - start < 50_000, "ring head never reached the kept records"
+        await env.cycles(64)
+    written = [env.ram.record(k) for k in range(count)]
+    expected = tap[:kept] + tap[formed:]
+    bad = [k for k in range(count) if written[k] != expected[k]]
+    assert not bad, (f"ring records {bad[:4]} differ: first "
+                     f"{rm.decode_record(written[bad[0]])}, expected "
+                     f"{rm.decode_record(expected[bad[0]])}")
+
+    # The next summary counts the drops from the previous summary on,
+    # that summary's own drop included
+    summaries = [k for k in range(formed) if rm.record_type(tap[k]) == rm.REC_SUMMARY]
+    previous = summaries[-1]
+    lost = sum(1 for k in range(previous, formed) if k >= kept)
+    summary = rm.decode_record(tap[-1])
+    dut._log.info("summary after the stall reports %d dropped, %d dropped from the "
+                  "previous summary on", summary["dropped"], lost)
+    assert summary["type"] == "summary" and summary["dropped"] == min(lost, 255), summary
+    assert not env.ram.faults, env.ram.faults[:4]
+    counters = await env.check_counters()
+    assert counters["drop_full"] == dropped, counters
+
+
+# ============================================================================
+# HOST_MODE cleared while an upload is open
+# ============================================================================
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_host_mode_clear_during_upload(dut):
+    probe = env_mod.build_from_env(dut)
+    bl = probe.block_lines
+    env, scene, _ = await bring_up(dut, lines=bl + 3, flag=0)
+    b = env.build
+    await env.send_line(scene.beats(2))
+    await env.cycles(rm.INGEST_LAT + 4)
+    status = await env.read(env_mod.REG_STATUS)
+    assert status & env_mod.ST_ACTIVE_HOST and not status & env_mod.ST_PENDING, \
+        f"STATUS 0x{status:x}"
+
+    # An upload opens, then HOST_MODE falls
+    fit = fit_host_coefficients(scene.x[2:4].reshape(-1, b.det_bands), load_shift=6)
+    await env.upload_begin(*fit[:3])
+    status = await env.read(env_mod.REG_STATUS)
+    assert status & env_mod.ST_UPLOAD_OPEN, f"STATUS 0x{status:x}"
+    await env.set_ctrl(True, False)
+    status = await env.read(env_mod.REG_STATUS)
+    assert not status & (env_mod.ST_UPLOAD_OPEN | env_mod.ST_PENDING), f"STATUS 0x{status:x}"
+
+    # UPLOAD_DONE and bank writes are refused or ignored without HOST_MODE
+    await env.write(env_mod.REG_MU, 0x10000, expect=env_mod.RESP_SLVERR)
+    await env.write(env_mod.REG_CMD, env_mod.CMD_UPLOAD_DONE)
+    status = await env.read(env_mod.REG_STATUS)
+    assert not status & (env_mod.ST_UPLOAD_OPEN | env_mod.ST_PENDING), f"STATUS 0x{status:x}"
+
+    # The next block start swaps nothing in, and the host bank stays
+    await send_scene(env, scene, 3, bl + 1)
+    await finish(env)
+    status = await env.read(env_mod.REG_STATUS)
+    assert status & env_mod.ST_ACTIVE_HOST and not status & env_mod.ST_PENDING, \
+        f"STATUS 0x{status:x}"
+    assert all(res.host for res in env.model.lines), [res.host for res in env.model.lines]
+    assert env.model.lines[-1].block == 1
+
+
+# ============================================================================
+# Second correction while the first waits for its write-back
+# ============================================================================
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_second_correction_lost(dut):
+    probe = env_mod.build_from_env(dut)
+    bl, wb = probe.block_lines, probe.window_blocks
+    run_line = 2 + bl * wb
+    env, scene, _ = await bring_up(dut, lines=bl * wb + 3, flag=0)
+    b = env.build
+    await env.write(env_mod.REG_IRQ_ENABLE, env_mod.IRQ_UNCORR)
+    rng = random.Random(17)
+    top, rams = ram_table(dut)
+    flipped = {}
+    await env.send_line(scene.beats(2))
+
+    async def upset_before_schedule(line, kinds):
+        """every word of the kinds two cycles ahead of the line's schedule,
+        so that the walkers cannot mend them first"""
+        task = await env.line_in_background(scene.beats(line))
+        await env.wait_cycle(env.model.prev_last + rm.INGEST_LAT - 2)
+        await FallingEdge(dut.clk)
+        for kind in kinds:
+            flipped[kind] = upset_every_word(top, rams[kind], rng)
+        await task
+
+    # Banks and transposer, read back to back by the feed and the lanes
+    await upset_before_schedule(3, ("transposer", "W bank", "mu bank"))
+    await send_scene(env, scene, 4, run_line - 4)
+
+    # Complete ring entries, read back to back by the run of the next block
+    assert env.model.block_line % bl == 0
+    await upset_before_schedule(run_line, ("ring",))
+    assert env.model.runs and env.model.runs[-1].line is env.model.lines[-1], \
+        "no run started at the block start"
+
+    # Every table word at the first beat that swaps in committed copies
+    for band, (first, width) in enumerate(env.model.bandmap_active):
+        await env.write(env_mod.REG_BANDMAP + 4 * band, first | ((width - 1) << 8))
+        env.model.write_bandmap(band, first, width)
+    for w in range((b.pixels + 31) // 32):
+        bits = sum(1 << k for k in range(32)
+                   if 32 * w + k < b.pixels and env.model.mask_active[32 * w + k])
+        await env.write(env_mod.REG_MASK + 4 * w, bits)
+        env.model.write_mask_word(w, bits)
+    await env.write(env_mod.REG_CMD, env_mod.CMD_BANDMAP_COMMIT | env_mod.CMD_MASK_COMMIT)
+    assert env.model.commit_bandmap()
+    env.model.commit_mask()
+    await env.space_for(b.beats_per_line)
+    beats_before = len(env.beats)
+    task = cocotb.start_soon(env.send_line(scene.beats(run_line + 1), spacing=False))
+    while len(env.beats) == beats_before:
+        await FallingEdge(dut.clk)
+    for kind in TABLES:
+        flipped[kind] = upset_every_word(top, rams[kind], rng)
+    await task
+    await send_scene(env, scene, run_line + 2, 1)
+    await finish(env)
+    await env.check_window()
+
+    counts = {kind: await env.error_counts(MEM_ID[kind]) for kind in BACK_TO_BACK + TABLES}
+    dut._log.info("words upset %s", flipped)
+    for kind, count in counts.items():
+        dut._log.info("%-10s %s", kind, count)
+    assert not any(c["uncorrectable"] for c in counts.values()), counts
+    assert all(c["corrected"] for c in counts.values()), counts
+    lost = [kind for kind in BACK_TO_BACK + TABLES if not counts[kind]["not_written"]]
+    assert not lost, f"no correction left unwritten in {lost}: {counts}"
+
+
+# ============================================================================
+# Mask commit accepted a few cycles ahead of a first beat
+# ============================================================================
+def masked_on_tap(env, line):
+    """pixels without a record on the tap in a line with a zero flag threshold"""
+    flagged = set()
+    for _, record in env.seen:
+        fields = rm.decode_record(record)
+        if fields["type"] == "pixel" and fields["line_low"] == line & 0x3FFF:
+            flagged.add(fields["pixel"])
+    return set(range(env.build.pixels)) - flagged
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_commit_just_before_first_beat(dut):
+    offsets = (1, 2, 3, 4)
+    env, scene, _ = await bring_up(dut, lines=2 * len(offsets) + 1, flag=0)
+    b = env.build
+    await env.send_line(scene.beats(2))
+
+    # Cycles from presenting a write to its acceptance
+    start = env.cycle
+    accepted, resp = await env.raw_write(env_mod.REG_IRQ_ENABLE, 0)
+    lead = accepted - start - 1
+    assert resp == env_mod.RESP_OKAY and 0 <= lead < 8, (accepted, start, resp)
+
+    # Each commit is accepted before a first beat, so it takes effect there.
+    # A second line lets a late commit land before the next one.
+    applied = {}
+    for k, offset in enumerate(offsets):
+        mask = {(3 * k + 1) % b.pixels, (7 * k + 2) % b.pixels}
+        words = [0] * ((b.pixels + 31) // 32)
+        for p in mask:
+            words[p // 32] |= 1 << (p % 32)
+        for w, bits in enumerate(words):
+            await env.write(env_mod.REG_MASK + 4 * w, bits)
+            env.model.write_mask_word(w, bits)
+        await env.space_for(b.beats_per_line)
+        first, (accepted, resp) = await env.drive_line(
+            scene.beats(3 + 2 * k), lead + offset,
+            (env_mod.REG_CMD, env_mod.CMD_MASK_COMMIT, env.model.commit_mask))
+        assert resp == env_mod.RESP_OKAY
+        assert accepted == first - offset, \
+            f"commit accepted at cycle {accepted}, first beat at {first}, wanted {offset} ahead"
+        line = env.model.lines[-1].line
+        await env.send_line(scene.beats(4 + 2 * k))
+        await env.drain()
+        if masked_on_tap(env, line) == mask:
+            applied[offset] = "at that first beat"
+        elif masked_on_tap(env, line + 1) == mask:
+            applied[offset] = "one line late"
+        else:
+            applied[offset] = "never"
+        dut._log.info("mask commit accepted %d cycles ahead of the first beat at cycle %d: "
+                      "applied %s", offset, first, applied[offset])
+        for _ in range(100):
+            if not await env.read(env_mod.REG_STATUS) & env_mod.ST_MASK_BUSY:
+                break
+        else:
+            raise AssertionError(f"MASK_BUSY still set after offset {offset}")
+    late = {k: v for k, v in applied.items() if v != "at that first beat"}
+    assert not late, f"mask commits accepted ahead of a first beat but not applied there: {late}"
+    await finish(env)
