@@ -43,6 +43,8 @@ module ino_rxd_cover
     input logic                  i_drop_long,
     input logic                  i_drop_overrun,
     input logic                  i_first_beat,
+    input logic                  i_cmd_write,
+    input logic [31:0]           i_cmd_data,
     input logic                  i_bandmap_commit,
     input logic                  i_mask_commit,
     input logic                  i_bandmap_refused,
@@ -67,6 +69,10 @@ module ino_rxd_cover
   localparam int ERR_LOST  = 2;
 
   localparam bit PIXELS_ODD = ((PIXELS / 4) & (PIXELS / 4 - 1)) != 0;
+
+  // CMD commit bits of the interface's register map
+  localparam int CMD_BANDMAP_COMMIT = 1;
+  localparam int CMD_MASK_COMMIT    = 2;
 
   // ==========================================================================
   // Error kinds per memory kind
@@ -93,18 +99,21 @@ module ino_rxd_cover
   // ==========================================================================
   logic host_mode_r;
   logic upload_open_r;
+  logic bank_pending_r;
   logic short_seen_r;
   logic line_seen_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      host_mode_r   <= 1'b0;
-      upload_open_r <= 1'b0;
-      short_seen_r  <= 1'b0;
-      line_seen_r   <= 1'b0;
+      host_mode_r    <= 1'b0;
+      upload_open_r  <= 1'b0;
+      bank_pending_r <= 1'b0;
+      short_seen_r   <= 1'b0;
+      line_seen_r    <= 1'b0;
     end else begin
-      host_mode_r   <= i_host_mode;
-      upload_open_r <= i_upload_open;
+      host_mode_r    <= i_host_mode;
+      upload_open_r  <= i_upload_open;
+      bank_pending_r <= i_bank_pending;
       if (i_drop_short) begin
         short_seen_r <= 1'b1;
       end else if (i_line_acc || i_drop_long || i_drop_overrun) begin
@@ -207,13 +216,19 @@ module ino_rxd_cover
   c_plan_short_then_good      : cover property (i_line_acc && short_seen_r);
   c_plan_ring_and_fifo_full   : cover property (i_ring_wait && i_fifo_full);
   c_plan_bandmap_midstream    : cover property (i_bandmap_commit && line_seen_r);
-  c_plan_upload_while_pending : cover property (i_upload_open && !upload_open_r && i_bank_pending);
+  // The upload's first write clears the pending flag in the cycle the
+  // upload opens, so the flag is taken from the cycle before.
+  c_plan_upload_while_pending : cover property (
+      i_upload_open && !upload_open_r && bank_pending_r);
   c_plan_write_refused_busy   : cover property (
       (i_bandmap_rsp.ack && i_bandmap_rsp.err && i_bandmap_busy)
       || (i_mask_rsp.ack && i_mask_rsp.err && i_mask_busy));
   c_plan_commit_refused       : cover property (i_bandmap_refused || i_mask_refused);
+  // The commit is the host's CMD write, accepted in the first beat's
+  // cycle. The command reaches the tables a few cycles after the write.
   c_plan_commit_at_first_beat : cover property (
-      (i_bandmap_commit || i_mask_commit) && i_first_beat);
+      i_cmd_write && (i_cmd_data[CMD_BANDMAP_COMMIT] || i_cmd_data[CMD_MASK_COMMIT])
+      && i_first_beat);
   c_plan_pixels_odd           : cover property (PIXELS_ODD && i_line_acc);
   c_plan_lanes7               : cover property ((LANES == 7) && i_line_acc);
   c_plan_axi_error            : cover property (i_bvalid && i_bready && (i_bresp != 2'b00));
@@ -251,6 +266,9 @@ bind ino_rxd_top ino_rxd_cover #(
     .i_drop_long      (drop_long),
     .i_drop_overrun   (drop_overrun),
     .i_first_beat     (i_s_axis_tvalid && o_s_axis_tready && i_s_axis_tuser[0]),
+    .i_cmd_write      (i_s_axil_awvalid && o_s_axil_awready && i_s_axil_wvalid
+                       && o_s_axil_wready && (i_s_axil_awaddr == 16'h0024)),
+    .i_cmd_data       (i_s_axil_wdata),
     .i_bandmap_commit (cmd_bandmap_commit),
     .i_mask_commit    (cmd_mask_commit),
     .i_bandmap_refused(bandmap_refused),
