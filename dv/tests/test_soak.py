@@ -160,7 +160,11 @@ class Soak:
         self.upsets = collections.Counter()
         self.double_totals = collections.Counter()
         self.upset_skips = 0
-        self.stale_unchecked = 0
+        self.stale_open = 0
+        self.stale_compared = 0
+        self.stale_compared_set = 0
+        self.stale_faults = []
+        self.stale_open_seen = collections.Counter()
         self.failures = []
         self.hit = {}
         self.upsets_on = False
@@ -483,8 +487,12 @@ class Soak:
         self.log("double-bit upsets per kind %s", dict(self.double_totals))
         self.log("single-bit upsets per kind %s, %d draws skipped", dict(self.upsets),
                  self.upset_skips)
-        self.log("%d stale bits of host or unscored lines left unchecked",
-                 self.stale_unchecked)
+        self.log("stale bit compared on %d records of host or unscored lines (%d of them "
+                 "expected set), %d left open (unscored, after a failed run or a restart), "
+                 "%d stale faults", self.stale_compared, self.stale_compared_set,
+                 self.stale_open, len(self.stale_faults))
+        self.log("open stale bits on the tap: design sets %d, clears %d",
+                 self.stale_open_seen["set"], self.stale_open_seen["clear"])
         self.log("%d accepted lines in %d segments, %d cycles", self.accepted, self.segments,
                  self.env.cycle)
         return missed
@@ -1055,30 +1063,61 @@ class Soak:
     def mask_for(self, record):
         """fields the specification leaves open for this record
 
-        The stale bit is compared only where an on-board bank scored the
-        line. Elsewhere the design and the record definition of the
-        Inowroclaw-RXD Interface Specification disagree (a host bank or an invalid bank
-        that was active at a failed run, and a restart that invalidates a
-        stale bank), and the case is open.
+        The stale bit follows the specification, section 10.9: a failed run
+        with HOST_MODE clear marks the active bank stale, host-loaded or
+        not, and the next swap clears the mark. The bit of a line scored
+        without valid coefficients is open where the model sets it (a
+        failed run while the active bank is invalid, or a stale bank
+        invalidated by a restart or an uncorrectable word), because the
+        specification does not say whether an invalid bank carries the mark.
         """
         fields = rm.decode_record(record)
         ignore = 0
-        if fields.get("no_stats") or fields.get("host"):
+        if fields.get("no_stats") and fields.get("stale"):
             ignore |= stale_bit(record)
         if (fields["type"] == "pixel"
                 and fields["pixel"] in self.score_unknown.get(fields["line_low"], ())):
             ignore |= SCORE_FIELD
         return ignore
 
+    def mask_without_stale(self, record):
+        """mask_for, with the stale bit of every host or unscored record left out"""
+        fields = rm.decode_record(record)
+        ignore = self.mask_for(record)
+        if fields.get("no_stats") or fields.get("host"):
+            ignore |= stale_bit(record)
+        return ignore
+
+    def stale_fault(self, where, texts):
+        """stale bits of host or unscored records that differ from section 10.9
+
+        They are gathered and fail the test at its end, after every other
+        check of the soak has run.
+        """
+        for text in texts:
+            self.stale_faults.append(f"segment {self.segments} {where}: {text}")
+        for text in texts[:4]:
+            self.dut._log.error("soak %d stale bit on the %s: %s", self.seed, where, text)
+
     def check_tap(self):
         env = self.env
         expected = sorted(self.model.tap)
         seen = sorted(env.seen)
-        problems = compare_records(expected, seen, self.model, mask_for=self.mask_for)
+        problems = compare_records(expected, seen, self.model,
+                                   mask_for=self.mask_without_stale)
         problems += stale_rise_problems(seen, self.model)
         for text in problems[:12]:
             self.dut._log.error("soak %d tap: %s", self.seed, text)
         assert not problems, f"seed {self.seed}: {len(problems)} record mismatches on the tap"
+        self.stale_fault("tap", compare_records(expected, seen, self.model,
+                                                mask_for=self.mask_for))
+
+        # What the design shows where the bit is open
+        at = dict(seen)
+        for cycle, record in expected:
+            if self.mask_for(record) & stale_bit(record) and cycle in at:
+                shown = bool(at[cycle] & stale_bit(at[cycle]))
+                self.stale_open_seen["set" if shown else "clear"] += 1
 
     def expected_memory(self):
         rising = {record for res in self.model.lines if res.stale_may_rise
@@ -1086,21 +1125,27 @@ class Soak:
         records = []
         for _, record in sorted(self.model.tap):
             ignore = self.mask_for(record)
+            base = self.mask_without_stale(record)
             if record in rising:
                 ignore |= stale_bit(record)
-            records.append((0 if record in self.lost else record, ignore))
+                base |= stale_bit(record)
+            records.append((0 if record in self.lost else record, ignore, base))
         return records
 
     def compare_memory(self, collected, expected):
-        bad = []
-        for k, (got, (want, ignore)) in enumerate(zip(collected, expected)):
-            if (got & ~ignore) != (want & ~ignore):
-                bad.append(f"ring record {k}: expected {rm.decode_record(want)}, "
-                           f"seen {rm.decode_record(got)}")
+        bad, stale = [], []
+        for k, (got, (want, ignore, base)) in enumerate(zip(collected, expected)):
+            text = (f"ring record {k}: expected {rm.decode_record(want)}, "
+                    f"seen {rm.decode_record(got)}")
+            if (got & ~base) != (want & ~base):
+                bad.append(text)
+            elif (got & ~ignore) != (want & ~ignore):
+                stale.append(text)
         for text in bad[:8]:
             self.dut._log.error("soak %d: %s", self.seed, text)
         assert not bad, f"seed {self.seed}: {len(bad)} ring records differ"
         assert not self.env.ram.faults, self.env.ram.faults[:4]
+        self.stale_fault("memory", stale)
 
     async def check_memory(self):
         env = self.env
@@ -1158,6 +1203,10 @@ class Soak:
         if active.valid and not active.host:
             assert bool(status & env_mod.ST_STALE) == model.stale, \
                 f"STATUS 0x{status:x}, model stale {model.stale}"
+        elif (active.valid or not model.stale) and bool(status & env_mod.ST_STALE) != model.stale:
+            kind = "host" if active.valid else "invalid"
+            self.stale_fault("status", [f"STATUS 0x{status:x} with a {kind} active bank, "
+                                        f"model stale {model.stale}"])
         assert bool(status & env_mod.ST_LOW_COUNT) == model.low_count_status, \
             f"STATUS 0x{status:x}, model low count {model.low_count_status}"
         assert bool(status & env_mod.ST_ACTIVE_VALID) == model.banks[model.active].valid, \
@@ -1167,11 +1216,17 @@ class Soak:
         for bit, event in ((env_mod.IRQ_PIVOT, "pivot"), (env_mod.IRQ_LOW_COUNT, "low_count")):
             assert bool(irq & bit) == (event in model.irq_events), \
                 f"IRQ_STATUS 0x{irq:x}, model events {model.irq_events}"
-        open_stale = sum(1 for res in model.lines for _, record in res.records
-                         if (res.no_stats or res.host) and record & stale_bit(record))
-        self.stale_unchecked += open_stale
-        self.log("engine counters %s, %d stale bits of host or unscored lines left open",
-                 {name: values[name] for name in env_mod.FACTOR_COUNTERS}, open_stale)
+        other = [record for res in model.lines for _, record in res.records
+                 if res.no_stats or res.host]
+        open_stale = sum(1 for record in other if self.mask_for(record) & stale_bit(record))
+        self.stale_open += open_stale
+        self.stale_compared += len(other) - open_stale
+        self.stale_compared_set += sum(1 for record in other
+                                       if record & stale_bit(record)
+                                       and not self.mask_for(record) & stale_bit(record))
+        self.log("engine counters %s, stale bit compared on %d records of host or unscored "
+                 "lines, %d left open", {name: values[name] for name in env_mod.FACTOR_COUNTERS},
+                 len(other) - open_stale, open_stale)
 
     async def check_errors(self):
         env = self.env
@@ -1199,6 +1254,9 @@ async def soak(dut, seed):
     runner = Soak(dut, seed, lines)
     await runner.run()
     assert not runner.failures, f"seed {seed}: {runner.failures}"
+    assert not runner.stale_faults, \
+        (f"seed {seed}: {len(runner.stale_faults)} stale bits of host or unscored lines "
+         f"differ from the specification, section 10.9, first {runner.stale_faults[:3]}")
 
 
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
