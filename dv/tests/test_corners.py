@@ -495,3 +495,29 @@ async def test_commit_just_before_first_beat(dut):
     late = {k: v for k, v in applied.items() if v != "at that first beat"}
     assert not late, f"mask commits accepted ahead of a first beat but not applied there: {late}"
     await finish(env)
+
+
+# ============================================================================
+# Failed run while a host bank is active and HOST_MODE is clear
+# ============================================================================
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_stale_host_bank(dut):
+    probe = env_mod.build_from_env(dut)
+    bl, wb = probe.block_lines, probe.window_blocks
+    lines = bl * (wb + 2)
+    env, scene, _ = await bring_up(dut, lines=lines, flag=0)
+    await env.set_engine(min_count=0)
+    await env.set_ctrl(True, False)
+
+    # Every pixel the same, so every run fails on a zero pivot
+    scene.x[2:] = scene.x[2, 0]
+    scene.overrides = []
+    await send_scene(env, scene, 2, lines)
+    await finish(env)
+    outcomes = [run.outcome for run in env.model.runs]
+    assert outcomes and all(o == "pivot" for o in outcomes), outcomes
+    stale = [(res.host, res.stale) for res in env.model.lines]
+    assert all(host for host, _ in stale) and stale[-1][1], stale
+    status = await env.read(env_mod.REG_STATUS)
+    assert status & env_mod.ST_ACTIVE_HOST and status & env_mod.ST_STALE, \
+        f"STATUS 0x{status:x}"
