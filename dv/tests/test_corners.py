@@ -2,6 +2,7 @@
 # test_corners.py : memory upsets, FIFO stalls, uploads and wide bins
 # ============================================================================
 
+import copy
 import random
 
 import cocotb
@@ -10,7 +11,7 @@ from cocotb.triggers import FallingEdge
 import rxd_env as env_mod
 import rxd_model as rm
 from ram_paths import MEM_ID, flip_bits, ram_table, ram_words, read_word, storage
-from rxd_env import bring_up, finish, fit_host_coefficients, send_scene
+from rxd_env import bring_up, finish, fit_host_coefficients, send_scene, small_bandmap
 
 TIMEOUT_MS = 40
 
@@ -447,7 +448,7 @@ def masked_on_tap(env, line):
 
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def test_commit_just_before_first_beat(dut):
-    offsets = (1, 2, 3, 4)
+    offsets = (1, 2, 3, 4, 32)
     env, scene, _ = await bring_up(dut, lines=2 * len(offsets) + 1, flag=0)
     b = env.build
     await env.send_line(scene.beats(2))
@@ -521,3 +522,72 @@ async def test_stale_host_bank(dut):
     status = await env.read(env_mod.REG_STATUS)
     assert status & env_mod.ST_ACTIVE_HOST and status & env_mod.ST_STALE, \
         f"STATUS 0x{status:x}"
+
+
+# ============================================================================
+# Band-map commit accepted a few cycles ahead of a first beat
+# ============================================================================
+def rendered(scene, bandmap, line):
+    """beats of a scene line laid out by another band map"""
+    other = copy.copy(scene)
+    other.bandmap = bandmap
+    return other.beats(line)
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_bandmap_commit_just_before_first_beat(dut):
+    offsets = (1, 2, 3, 4, 8, 16, 32)
+    env, scene, _ = await bring_up(dut, lines=2 * len(offsets) + 1, flag=0)
+    b = env.build
+    maps = [small_bandmap(b, widths=(2, 1)), small_bandmap(b)]
+    await env.send_line(scene.beats(2))
+
+    start = env.cycle
+    accepted, resp = await env.raw_write(env_mod.REG_IRQ_ENABLE, 0)
+    lead = accepted - start - 1
+    assert resp == env_mod.RESP_OKAY and 0 <= lead < 8, (accepted, start, resp)
+
+    # A line scored with the new map matches the model only when the
+    # commit took effect at its first beat
+    applied = {}
+    for k, offset in enumerate(offsets):
+        bandmap = maps[k % 2]
+        for band, (first, width) in enumerate(bandmap):
+            await env.write(env_mod.REG_BANDMAP + 4 * band, first | ((width - 1) << 8))
+            env.model.write_bandmap(band, first, width)
+        await env.space_for(b.beats_per_line)
+        commits = []
+        first, (accepted, resp) = await env.drive_line(
+            rendered(scene, bandmap, 3 + 2 * k), lead + offset,
+            (env_mod.REG_CMD, env_mod.CMD_BANDMAP_COMMIT,
+             lambda: commits.append(env.model.commit_bandmap())))
+        assert resp == env_mod.RESP_OKAY and commits == [True]
+        assert accepted == first - offset, \
+            f"commit accepted at cycle {accepted}, first beat at {first}, wanted {offset} ahead"
+        result = env.model.lines[-1]
+        await env.send_line(rendered(scene, bandmap, 4 + 2 * k))
+        await env.drain()
+        seen = dict(env.seen)
+        differ = [(cycle, record) for cycle, record in result.records
+                  if seen.get(cycle) != record]
+        following = all(seen.get(cycle) == record
+                        for cycle, record in env.model.lines[-1].records)
+        if not differ:
+            applied[offset] = "at that first beat"
+        else:
+            applied[offset] = "one line late" if following else "never"
+            cycle, record = differ[0]
+            got = seen.get(cycle)
+            dut._log.info("line %d: %d of %d records differ, first expected %s, seen %s",
+                          result.line, len(differ), len(result.records),
+                          rm.decode_record(record), got and rm.decode_record(got))
+        dut._log.info("band-map commit accepted %d cycles ahead of the first beat at cycle "
+                      "%d: applied %s", offset, first, applied[offset])
+        for _ in range(100):
+            if not await env.read(env_mod.REG_STATUS) & env_mod.ST_BANDMAP_BUSY:
+                break
+        else:
+            raise AssertionError(f"BANDMAP_BUSY still set after offset {offset}")
+    late = {k: v for k, v in applied.items() if v != "at that first beat"}
+    assert not late, f"band-map commits accepted ahead of a first beat: {late}"
+    await finish(env)
