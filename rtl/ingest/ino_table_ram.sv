@@ -440,22 +440,24 @@ module ino_table_ram
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      chk_addr_r     <= '0;
-      chk_issued_r   <= 1'b0;
+      chk_addr_r   <= '0;
+      chk_issued_r <= 1'b0;
+    end else begin
+      chk_addr_r   <= chk_addr_nxt;
+      chk_issued_r <= chk_issued_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       chk_count_r    <= '0;
       chk_prev_end_r <= '0;
       chk_fail_r     <= 1'b0;
     end else if (state_r != ST_CHECK) begin
-      chk_addr_r     <= '0;
-      chk_issued_r   <= 1'b0;
       chk_count_r    <= '0;
       chk_prev_end_r <= '0;
       chk_fail_r     <= 1'b0;
     end else begin
-      if (chk_go) begin
-        chk_addr_r   <= chk_addr_r + AW'(1);
-        chk_issued_r <= (chk_addr_r == AW'(ENTRIES - 1));
-      end
       if (chk_v_r[1]) begin
         chk_count_r    <= chk_count_r + CNT_W'(1);
         chk_prev_end_r <= chk_end;
@@ -476,16 +478,12 @@ module ino_table_ram
       cp_wr_v_r     <= 1'b0;
       cp_wr_count_r <= '0;
     end else begin
-      cp_wr_v_r <= cp_v_r[1];
+      cp_wr_v_r   <= cp_v_r[1];
+      cp_addr_r   <= cp_addr_nxt;
+      cp_issued_r <= cp_issued_nxt;
       if (state_r != ST_COPY) begin
-        cp_addr_r     <= '0;
-        cp_issued_r   <= 1'b0;
         cp_wr_count_r <= '0;
       end else begin
-        if (cp_go) begin
-          cp_addr_r   <= cp_addr_r + AW'(1);
-          cp_issued_r <= (cp_addr_r == AW'(ENTRIES - 1));
-        end
         if (cp_wr_v_r) begin
           cp_wr_count_r <= cp_wr_count_r + CNT_W'(1);
         end

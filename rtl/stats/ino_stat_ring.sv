@@ -345,18 +345,15 @@ module ino_stat_ring
   logic [BLOCK_W-1:0] snap_block_r;
   logic [ENTRIES-1:0] snap_nxt;
   logic [ENTRIES-1:0] live;
-  logic [BLOCK_W-1:0] snap_age;
 
   // Taken from the registered table to keep the block-start logic off this
   // path. A run starts only at a block start without a restart, where the
   // table's next state differs only in entries that the age test or the
-  // live test leaves out anyway.
+  // live test leaves out anyway. The age test is the early window test's.
   always_comb begin
-    snap_age = '0;
     for (int e = 0; e < ENTRIES; e++) begin
-      snap_age = i_ctx.block_num - entry_r[e].block;
       snap_nxt[e] = entry_r[e].state == ENTRY_COMPLETE && entry_r[e].epoch == epoch_r
-                    && snap_age != '0 && int'(snap_age) <= WINDOW_BLOCKS;
+                    && same_window_nxt[e];
     end
   end
 
