@@ -60,24 +60,81 @@ module ino_table_ram
     ST_COPY    = 3'd4
   } state_e;
 
+  // Triplicated control, one register per group
+  typedef struct packed {
+    state_e        state;
+    logic [AW-1:0] sweep_addr;
+  } ctl_t;
+
+  typedef struct packed {
+    logic [1:0]         act_sel;
+    logic [1:0]         wr;
+    logic               wr_sweep;
+    logic               wr_copy;
+    logic [AW-1:0]      wr_addr;
+    logic [1:0]         req;
+    logic [1:0][AW-1:0] addr;
+  } port_t;
+
+  typedef struct packed {
+    logic              pre;
+    logic              issued;
+    logic [AW-1:0]     addr;
+    logic [1:0]        v;
+    logic [AW-1:0]     addr_p1;
+    logic [AW-1:0]     addr_p2;
+    logic              wr_v;
+    logic [CNT_W-1:0]  wr_count;
+    logic [DATA_W-1:0] wr_data;
+  } copy_t;
+
+  typedef struct packed {
+    logic              pend;
+    logic              go;
+    logic              we;
+    logic [AW-1:0]     addr;
+    logic [DATA_W-1:0] wdata;
+  } host_t;
+
+  typedef struct packed {
+    logic [1:0] v;
+    logic [1:0] ram;
+  } own_tag_t;
+
+  localparam ctl_t CTL_RESET = '{state: ST_SWEEP, sweep_addr: '0};
+  localparam port_t PORT_RESET = '{
+      act_sel: 2'b01,
+      wr: 2'b11,
+      wr_sweep: 1'b1,
+      wr_copy: 1'b0,
+      wr_addr: '0,
+      req: 2'b11,
+      addr: '0
+  };
+
   // ==========================================================================
   // Declarations
   // ==========================================================================
-  state_e                      state_r;
   state_e                      state_nxt;
+  ctl_t                        ctl_nxt;
+  ctl_t                        ctl_r;
+  port_t                       port_nxt;
+  port_t                       port_r;
+  copy_t                       cp_nxt;
+  copy_t                       cp_r;
+  host_t                       hst_nxt;
+  host_t                       hst_r;
+  own_tag_t                    own_tag_nxt;
+  own_tag_t                    own_tag_r;
 
   logic                        active_q;
   logic                        active_now;
   logic                        swap_now;
   logic                        swap_nxt;
-  logic      [            1:0] act_sel_r;
 
-  logic      [         AW-1:0] sweep_addr_r;
   logic                        sweep_last;
 
   logic                        own_go;
-  logic      [            1:0] own_v_r;
-  logic      [            1:0] own_ram_r;
 
   logic                        chk_go;
   logic      [         AW-1:0] chk_addr_r;
@@ -95,23 +152,11 @@ module ino_table_ram
   logic      [      END_W-1:0] chk_end;
 
   logic                        cp_go;
-  logic      [         AW-1:0] cp_addr_r;
-  logic                        cp_issued_r;
-  logic      [            1:0] cp_v_r;
-  logic      [         AW-1:0] cp_addr_p1_r;
-  logic      [         AW-1:0] cp_addr_p2_r;
-  logic                        cp_wr_v_r;
-  logic      [     DATA_W-1:0] cp_wr_data_r;
-  logic      [      CNT_W-1:0] cp_wr_count_r;
   logic                        cp_done;
 
   logic      [AXIL_ADDR_W-3:0] host_word;
   logic                        host_in_range;
   logic                        host_refuse;
-  logic                        hst_pend_r;
-  logic                        hst_we_r;
-  logic      [         AW-1:0] hst_addr_r;
-  logic      [     DATA_W-1:0] hst_wdata_r;
   logic                        hst_go;
   logic      [            1:0] hst_v_r;
   logic      [            1:0] hst_we_p_r;
@@ -138,7 +183,7 @@ module ino_table_ram
   // Active copy select
   // ==========================================================================
   // Kept triplicated, so an upset never swaps the tables.
-  assign swap_now   = (state_r == ST_PENDING) && i_line_start;
+  assign swap_now   = (ctl_r.state == ST_PENDING) && i_line_start;
   assign active_now = active_q ^ swap_now;
 
   ino_tmr_reg #(
@@ -153,109 +198,73 @@ module ino_table_ram
   );
 
   // Per-copy selects
-  // Plain flops loaded with the active copy of the next cycle, from the vote
-  // and the swap that the next state and line start will make. They keep the
-  // vote and the swap off the RAM request and address paths. An upset in one
-  // lasts a single cycle, as in the registered write enables.
-  assign swap_nxt = (state_nxt == ST_PENDING) && i_line_start_nxt;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      act_sel_r <= 2'b01;
-    end else begin
-      act_sel_r[0] <= !(active_now ^ swap_nxt);
-      act_sel_r[1] <= active_now ^ swap_nxt;
-    end
-  end
+  // Loaded into the port register with the active copy of the next cycle,
+  // from the vote and the swap that the next state and line start will make.
+  // This keeps the swap off the RAM request and address paths.
+  assign swap_nxt   = (state_nxt == ST_PENDING) && i_line_start_nxt;
 
   // ==========================================================================
   // Reset sweep
   // ==========================================================================
-  assign sweep_last = (sweep_addr_r == AW'(RAM_WORDS - 1));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sweep_addr_r <= '0;
-    end else if (state_r == ST_SWEEP) begin
-      sweep_addr_r <= sweep_addr_r + AW'(1);
-    end
-  end
+  assign sweep_last = (ctl_r.sweep_addr == AW'(RAM_WORDS - 1));
 
   // ==========================================================================
   // Access selection
   // ==========================================================================
   // Host, check and copy reads are decided a cycle ahead, from next state.
   // Only the owner read is taken as it comes, and a copy read yields to it.
-  logic hst_go_r;
   logic chk_go_r;
-  logic cp_pre_r;
 
-  assign own_go = i_rd && (state_r != ST_SWEEP);
-  assign hst_go = hst_go_r;
+  assign own_go = i_rd && (ctl_r.state != ST_SWEEP);
+  assign hst_go = hst_r.go;
   assign chk_go = chk_go_r;
-  assign cp_go  = cp_pre_r && !i_rd;
+  assign cp_go  = cp_r.pre && !i_rd;
 
   // ==========================================================================
   // Registered writes
   // ==========================================================================
   // Write enables and addresses are decoded from the next state. Writes never
   // meet a swap, because the table leaves IDLE before it can be PENDING.
-  logic               sweep_nxt;
-  logic [AW-1:0]      sweep_addr_nxt;
-  logic               hst_pend_nxt;
-  logic               hst_we_nxt;
-  logic [AW-1:0]      hst_addr_nxt;
-  logic               hst_wr_nxt;
-  logic               shadow_nxt;
-  logic [1:0]         wr_nxt;
-  logic [1:0]         wr_r;
-  logic               wr_sweep_r;
-  logic               wr_copy_r;
-  logic [AW-1:0]      wr_addr_r;
-  logic [AW-1:0]      wr_addr_nxt;
-  logic [DATA_W-1:0]  wr_data;
+  logic              sweep_nxt;
+  logic [    AW-1:0] sweep_addr_nxt;
+  logic              hst_pend_nxt;
+  logic              hst_we_nxt;
+  logic [    AW-1:0] hst_addr_nxt;
+  logic [DATA_W-1:0] hst_wdata_nxt;
+  logic              hst_wr_nxt;
+  logic              shadow_nxt;
+  logic [       1:0] wr_nxt;
+  logic [    AW-1:0] wr_addr_nxt;
+  logic [DATA_W-1:0] wr_data;
 
   always_comb begin
     sweep_nxt      = (state_nxt == ST_SWEEP);
-    sweep_addr_nxt = (state_r == ST_SWEEP) ? sweep_addr_r + AW'(1) : sweep_addr_r;
-    hst_pend_nxt   = (i_host.req && !host_refuse) || (hst_pend_r && !hst_go);
-    hst_we_nxt     = i_host.req ? i_host.we : hst_we_r;
-    hst_addr_nxt   = i_host.req ? AW'(host_word) : hst_addr_r;
-    hst_wr_nxt     = hst_pend_nxt && !cp_v_r[1] && hst_we_nxt;
+    sweep_addr_nxt = (ctl_r.state == ST_SWEEP) ? ctl_r.sweep_addr + AW'(1) : ctl_r.sweep_addr;
+    hst_pend_nxt   = (i_host.req && !host_refuse) || (hst_r.pend && !hst_go);
+    hst_we_nxt     = i_host.req ? i_host.we : hst_r.we;
+    hst_addr_nxt   = i_host.req ? AW'(host_word) : hst_r.addr;
+    hst_wdata_nxt  = i_host.req ? i_host.wdata[DATA_W-1:0] : hst_r.wdata;
+    hst_wr_nxt     = hst_pend_nxt && !cp_r.v[1] && hst_we_nxt;
     shadow_nxt     = ~(active_q ^ swap_now);
     for (int j = 0; j < 2; j++) begin
-      wr_nxt[j] = sweep_nxt || ((1'(j) == shadow_nxt) && (cp_v_r[1] || hst_wr_nxt));
+      wr_nxt[j] = sweep_nxt || ((1'(j) == shadow_nxt) && (cp_r.v[1] || hst_wr_nxt));
     end
     if (sweep_nxt) begin
       wr_addr_nxt = sweep_addr_nxt;
-    end else if (cp_v_r[1]) begin
-      wr_addr_nxt = cp_addr_p2_r;
+    end else if (cp_r.v[1]) begin
+      wr_addr_nxt = cp_r.addr_p2;
     end else begin
       wr_addr_nxt = hst_addr_nxt;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wr_r       <= '1;
-      wr_sweep_r <= 1'b1;
-      wr_copy_r  <= 1'b0;
-      wr_addr_r  <= '0;
-    end else begin
-      wr_r       <= wr_nxt;
-      wr_sweep_r <= sweep_nxt;
-      wr_copy_r  <= cp_v_r[1];
-      wr_addr_r  <= wr_addr_nxt;
-    end
-  end
-
   always_comb begin
-    if (wr_sweep_r) begin
-      wr_data = IDENTITY ? DATA_W'(wr_addr_r) : '0;
-    end else if (wr_copy_r) begin
-      wr_data = cp_wr_data_r;
+    if (port_r.wr_sweep) begin
+      wr_data = IDENTITY ? DATA_W'(port_r.wr_addr) : '0;
+    end else if (port_r.wr_copy) begin
+      wr_data = cp_r.wr_data;
     end else begin
-      wr_data = hst_wdata_r;
+      wr_data = hst_r.wdata;
     end
   end
 
@@ -264,30 +273,31 @@ module ino_table_ram
   // ==========================================================================
   // Request and address of each copy for every access but the owner read,
   // from next state. The owner read takes the port of the active copy, so
-  // the RAM request and address come from flops and one gate. With EARLY_RD
-  // the owner gives its read a cycle ahead too, and the port registers hold
-  // it as well.
-  logic          chk_issued_nxt;
-  logic [AW-1:0] chk_addr_nxt;
-  logic          cp_issued_nxt;
-  logic [AW-1:0] cp_addr_nxt;
-  logic          hst_go_nxt;
-  logic          chk_go_nxt;
-  logic          cp_pre_nxt;
-  logic          active_nxt;
-  logic          own_nxt;
-  logic          shd_read_nxt;
-  logic [AW-1:0] shd_addr_nxt;
-  logic [   1:0] port_req_nxt;
-  logic [AW-1:0] port_addr_nxt  [2];
-  logic [   1:0] port_req_r;
-  logic [AW-1:0] port_addr_r    [2];
-  logic [   1:0] own_hit;
+  // the RAM request and address come from the vote and one gate. With
+  // EARLY_RD the owner gives its read a cycle ahead too, and the port
+  // registers hold it as well.
+  // The selects, write enables, write data selects and port registers are
+  // triplicated, so that an upset never directs a write to the active copy or
+  // to a wrong word, where SECDED could not see it.
+  logic                  chk_issued_nxt;
+  logic [AW-1:0]         chk_addr_nxt;
+  logic                  cp_issued_nxt;
+  logic [AW-1:0]         cp_addr_nxt;
+  logic                  hst_go_nxt;
+  logic                  chk_go_nxt;
+  logic                  cp_pre_nxt;
+  logic                  active_nxt;
+  logic                  own_nxt;
+  logic                  shd_read_nxt;
+  logic [AW-1:0]         shd_addr_nxt;
+  logic [   1:0]         port_req_nxt;
+  logic [   1:0][AW-1:0] port_addr_nxt;
+  logic [   1:0]         own_hit;
 
   always_comb begin
     chk_issued_nxt = chk_issued_r;
     chk_addr_nxt   = chk_addr_r;
-    if (state_r != ST_CHECK) begin
+    if (ctl_r.state != ST_CHECK) begin
       chk_issued_nxt = 1'b0;
       chk_addr_nxt   = '0;
     end else if (chk_go) begin
@@ -295,17 +305,17 @@ module ino_table_ram
       chk_addr_nxt   = chk_addr_r + AW'(1);
     end
 
-    cp_issued_nxt = cp_issued_r;
-    cp_addr_nxt   = cp_addr_r;
-    if (state_r != ST_COPY) begin
+    cp_issued_nxt = cp_r.issued;
+    cp_addr_nxt   = cp_r.addr;
+    if (ctl_r.state != ST_COPY) begin
       cp_issued_nxt = 1'b0;
       cp_addr_nxt   = '0;
     end else if (cp_go) begin
-      cp_issued_nxt = (cp_addr_r == AW'(ENTRIES - 1));
-      cp_addr_nxt   = cp_addr_r + AW'(1);
+      cp_issued_nxt = (cp_r.addr == AW'(ENTRIES - 1));
+      cp_addr_nxt   = cp_r.addr + AW'(1);
     end
 
-    hst_go_nxt   = hst_pend_nxt && !cp_v_r[1];
+    hst_go_nxt   = hst_pend_nxt && !cp_r.v[1];
     chk_go_nxt   = (state_nxt == ST_CHECK) && !chk_issued_nxt && !hst_pend_nxt;
     cp_pre_nxt   = (state_nxt == ST_COPY) && !cp_issued_nxt && !hst_pend_nxt;
     active_nxt   = active_now ^ swap_nxt;
@@ -324,19 +334,32 @@ module ino_table_ram
     end
   end
 
+  always_comb begin
+    port_nxt.act_sel  = {active_nxt, !active_nxt};
+    port_nxt.wr       = wr_nxt;
+    port_nxt.wr_sweep = sweep_nxt;
+    port_nxt.wr_copy  = cp_r.v[1];
+    port_nxt.wr_addr  = wr_addr_nxt;
+    port_nxt.req      = port_req_nxt;
+    port_nxt.addr     = port_addr_nxt;
+  end
+
+  ino_tmr_reg #(
+      .WIDTH      ($bits(port_t)),
+      .RESET_VALUE(PORT_RESET)
+  ) u_port_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (port_nxt),
+      .o_q    (port_r)
+  );
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      hst_go_r    <= 1'b0;
-      chk_go_r    <= 1'b0;
-      cp_pre_r    <= 1'b0;
-      port_req_r  <= '1;
-      port_addr_r <= '{default: '0};
+      chk_go_r <= 1'b0;
     end else begin
-      hst_go_r    <= hst_go_nxt;
-      chk_go_r    <= chk_go_nxt;
-      cp_pre_r    <= cp_pre_nxt;
-      port_req_r  <= port_req_nxt;
-      port_addr_r <= port_addr_nxt;
+      chk_go_r <= chk_go_nxt;
     end
   end
 
@@ -345,15 +368,15 @@ module ino_table_ram
   // ==========================================================================
   always_comb begin
     for (int j = 0; j < 2; j++) begin
-      own_hit[j]   = !EARLY_RD && own_go && act_sel_r[j];
-      ram_req[j]   = port_req_r[j] || own_hit[j];
-      ram_addr[j]  = own_hit[j] ? i_rd_addr : port_addr_r[j];
-      ram_we[j]    = wr_r[j];
+      own_hit[j]   = !EARLY_RD && own_go && port_r.act_sel[j];
+      ram_req[j]   = port_r.req[j] || own_hit[j];
+      ram_addr[j]  = own_hit[j] ? i_rd_addr : port_r.addr[j];
+      ram_we[j]    = port_r.wr[j];
       ram_wdata[j] = wr_data;
-      if (act_sel_r[j]) begin
-        ram_users[j] = 3'(wr_r[j]) + 3'(own_go) + 3'(cp_go);
+      if (port_r.act_sel[j]) begin
+        ram_users[j] = 3'(port_r.wr[j]) + 3'(own_go) + 3'(cp_go);
       end else begin
-        ram_users[j] = 3'(wr_r[j]) + 3'(hst_go && !hst_we_r) + 3'(chk_go);
+        ram_users[j] = 3'(port_r.wr[j]) + 3'(hst_go && !hst_r.we) + 3'(chk_go);
       end
     end
   end
@@ -380,7 +403,7 @@ module ino_table_ram
         .i_addr     (ram_addr[j]),
         .i_wdata    (ram_wdata[j]),
         .i_free     (!ram_req[j]),
-        .i_sweep_en (state_r != ST_SWEEP),
+        .i_sweep_en (ctl_r.state != ST_SWEEP),
         .o_rvalid   (ram_rvalid[j]),
         .o_rdata    (ram_rdata[j]),
         .o_rerr     (ram_rerr[j]),
@@ -394,35 +417,44 @@ module ino_table_ram
   // ==========================================================================
   // Read tags
   // ==========================================================================
+  // Owner reads are triplicated, and check and host reads are not. A wrong
+  // check read can only refuse a valid map, which the host sees, and a wrong
+  // host read only changes its response.
+  assign own_tag_nxt = '{v: {own_tag_r.v[0], own_go}, ram: {own_tag_r.ram[0], active_now}};
+
+  ino_tmr_reg #(
+      .WIDTH      ($bits(own_tag_t)),
+      .RESET_VALUE('0)
+  ) u_own_tag_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (own_tag_nxt),
+      .o_q    (own_tag_r)
+  );
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      own_v_r <= '0;
       chk_v_r <= '0;
-      cp_v_r  <= '0;
       hst_v_r <= '0;
     end else begin
-      own_v_r <= {own_v_r[0], own_go};
       chk_v_r <= {chk_v_r[0], chk_go};
-      cp_v_r  <= {cp_v_r[0], cp_go};
       hst_v_r <= {hst_v_r[0], hst_go};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    own_ram_r    <= {own_ram_r[0], active_now};
-    chk_ram_r    <= {chk_ram_r[0], ~active_now};
-    hst_ram_r    <= {hst_ram_r[0], ~active_now};
-    hst_we_p_r   <= {hst_we_p_r[0], hst_we_r};
-    cp_addr_p1_r <= cp_addr_r;
-    cp_addr_p2_r <= cp_addr_p1_r;
+    chk_ram_r  <= {chk_ram_r[0], ~active_now};
+    hst_ram_r  <= {hst_ram_r[0], ~active_now};
+    hst_we_p_r <= {hst_we_p_r[0], hst_r.we};
   end
 
   // ==========================================================================
   // Owner read data
   // ==========================================================================
-  assign o_rd_valid = own_v_r[1];
-  assign o_rd_data = ram_rdata[own_ram_r[1]];
-  assign o_rd_err = own_v_r[1] && ram_rerr[own_ram_r[1]];
+  assign o_rd_valid = own_tag_r.v[1];
+  assign o_rd_data = ram_rdata[own_tag_r.ram[1]];
+  assign o_rd_err = own_tag_r.v[1] && ram_rerr[own_tag_r.ram[1]];
 
   // ==========================================================================
   // Commit check
@@ -453,7 +485,7 @@ module ino_table_ram
       chk_count_r    <= '0;
       chk_prev_end_r <= '0;
       chk_fail_r     <= 1'b0;
-    end else if (state_r != ST_CHECK) begin
+    end else if (ctl_r.state != ST_CHECK) begin
       chk_count_r    <= '0;
       chk_prev_end_r <= '0;
       chk_fail_r     <= 1'b0;
@@ -469,31 +501,38 @@ module ino_table_ram
   // ==========================================================================
   // Background copy
   // ==========================================================================
-  assign cp_done = cp_wr_v_r && (cp_wr_count_r == CNT_W'(ENTRIES - 1));
+  assign cp_done = cp_r.wr_v && (cp_r.wr_count == CNT_W'(ENTRIES - 1));
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cp_addr_r     <= '0;
-      cp_issued_r   <= 1'b0;
-      cp_wr_v_r     <= 1'b0;
-      cp_wr_count_r <= '0;
+  // The copy's addresses, read tags and data are triplicated, because an
+  // upset in one would write a wrong word into the shadow copy.
+  always_comb begin
+    cp_nxt.pre     = cp_pre_nxt;
+    cp_nxt.issued  = cp_issued_nxt;
+    cp_nxt.addr    = cp_addr_nxt;
+    cp_nxt.v       = {cp_r.v[0], cp_go};
+    cp_nxt.addr_p1 = cp_r.addr;
+    cp_nxt.addr_p2 = cp_r.addr_p1;
+    cp_nxt.wr_v    = cp_r.v[1];
+    cp_nxt.wr_data = cp_r.v[1] ? ram_rdata[active_q] : cp_r.wr_data;
+    if (ctl_r.state != ST_COPY) begin
+      cp_nxt.wr_count = '0;
+    end else if (cp_r.wr_v) begin
+      cp_nxt.wr_count = cp_r.wr_count + CNT_W'(1);
     end else begin
-      cp_wr_v_r   <= cp_v_r[1];
-      cp_addr_r   <= cp_addr_nxt;
-      cp_issued_r <= cp_issued_nxt;
-      if (state_r != ST_COPY) begin
-        cp_wr_count_r <= '0;
-      end else begin
-        if (cp_wr_v_r) begin
-          cp_wr_count_r <= cp_wr_count_r + CNT_W'(1);
-        end
-      end
+      cp_nxt.wr_count = cp_r.wr_count;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    cp_wr_data_r <= ram_rdata[active_q];
-  end
+  ino_tmr_reg #(
+      .WIDTH      ($bits(copy_t)),
+      .RESET_VALUE('0)
+  ) u_copy_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (cp_nxt),
+      .o_q    (cp_r)
+  );
 
   // ==========================================================================
   // Host window
@@ -501,29 +540,35 @@ module ino_table_ram
   assign host_word = i_host.addr[AXIL_ADDR_W-1:2];
   assign host_in_range = (host_word < (AXIL_ADDR_W - 2)'(ENTRIES)) && (i_host.addr[1:0] == 2'b00);
   assign host_refuse   = !host_in_range
-                      || (state_r == ST_SWEEP)
-                      || (i_host.we && (state_r != ST_IDLE))
+                      || (ctl_r.state == ST_SWEEP)
+                      || (i_host.we && (ctl_r.state != ST_IDLE))
                       || (i_host.we && i_commit);
+
+  // Triplicated, because the host access is held until it goes
+  always_comb begin
+    hst_nxt.pend  = hst_pend_nxt;
+    hst_nxt.go    = hst_go_nxt;
+    hst_nxt.we    = hst_we_nxt;
+    hst_nxt.addr  = hst_addr_nxt;
+    hst_nxt.wdata = hst_wdata_nxt;
+  end
+
+  ino_tmr_reg #(
+      .WIDTH      ($bits(host_t)),
+      .RESET_VALUE('0)
+  ) u_host_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (hst_nxt),
+      .o_q    (hst_r)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      hst_pend_r <= 1'b0;
-      rej_r      <= 1'b0;
+      rej_r <= 1'b0;
     end else begin
       rej_r <= i_host.req && host_refuse;
-      if (i_host.req && !host_refuse) begin
-        hst_pend_r <= 1'b1;
-      end else if (hst_go) begin
-        hst_pend_r <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_host.req) begin
-      hst_we_r    <= i_host.we;
-      hst_addr_r  <= AW'(host_word);
-      hst_wdata_r <= i_host.wdata[DATA_W-1:0];
     end
   end
 
@@ -551,8 +596,8 @@ module ino_table_ram
   // State
   // ==========================================================================
   always_comb begin
-    state_nxt = state_r;
-    unique case (state_r)
+    state_nxt = ctl_r.state;
+    unique case (ctl_r.state)
       ST_SWEEP: begin
         if (sweep_last) state_nxt = ST_IDLE;
       end
@@ -572,19 +617,25 @@ module ino_table_ram
     endcase
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      state_r <= ST_SWEEP;
-    end else begin
-      state_r <= state_nxt;
-    end
-  end
+  // State and sweep address, triplicated
+  assign ctl_nxt = '{state: state_nxt, sweep_addr: sweep_addr_nxt};
+
+  ino_tmr_reg #(
+      .WIDTH      ($bits(ctl_t)),
+      .RESET_VALUE(CTL_RESET)
+  ) u_ctl_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (ctl_nxt),
+      .o_q    (ctl_r)
+  );
 
   // ==========================================================================
   // Status
   // ==========================================================================
   assign err_set = o_rd_err
-                || (cp_v_r[1] && ram_rerr[active_q])
+                || (cp_r.v[1] && ram_rerr[active_q])
                 || (chk_v_r[1] && chk_entry_err)
                 || (hst_v_r[1] && !hst_we_p_r[1] && ram_rerr[hst_ram_r[1]])
                 || (|ram_sweep_dbl);
@@ -597,23 +648,23 @@ module ino_table_ram
     end else begin
       if (err_set) begin
         err_r <= 1'b1;
-      end else if (i_commit && (state_r == ST_IDLE)) begin
+      end else if (i_commit && (ctl_r.state == ST_IDLE)) begin
         err_r <= 1'b0;
       end
 
       if (CHECK) begin
-        if (i_commit && (state_r != ST_IDLE)) begin
+        if (i_commit && (ctl_r.state != ST_IDLE)) begin
           refused_r <= 1'b1;
         end else if (chk_done) begin
           refused_r <= chk_fail_final;
         end
-        refuse_r <= (i_commit && (state_r != ST_IDLE)) || (chk_done && chk_fail_final);
+        refuse_r <= (i_commit && (ctl_r.state != ST_IDLE)) || (chk_done && chk_fail_final);
       end
     end
   end
 
-  assign o_ready   = (state_r != ST_SWEEP);
-  assign o_busy    = (state_r != ST_IDLE);
+  assign o_ready   = (ctl_r.state != ST_SWEEP);
+  assign o_busy    = (ctl_r.state != ST_IDLE);
   assign o_refused = refused_r;
   assign o_refuse  = refuse_r;
   assign o_err     = err_r;
@@ -632,8 +683,8 @@ module ino_table_ram
   for (genvar j = 0; j < 2; j++) begin : g_check_write
     a_write_decode :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wr_r[j] == ((state_r == ST_SWEEP)
-                  || ((j != int'(active_now)) && (cp_wr_v_r || (hst_go && hst_we_r)))));
+      port_r.wr[j] == ((ctl_r.state == ST_SWEEP)
+                  || ((j != int'(active_now)) && (cp_r.wr_v || (hst_go && hst_r.we)))));
   end
 
   // Port registers against the requests decoded in the cycle itself
@@ -642,21 +693,21 @@ module ino_table_ram
 
   always_comb begin
     for (int j = 0; j < 2; j++) begin
-      if (act_sel_r[j]) begin
-        ref_req[j]  = wr_r[j] || own_go || cp_go;
-        ref_addr[j] = own_go ? i_rd_addr : (cp_go ? cp_addr_r : wr_addr_r);
+      if (port_r.act_sel[j]) begin
+        ref_req[j]  = port_r.wr[j] || own_go || cp_go;
+        ref_addr[j] = own_go ? i_rd_addr : (cp_go ? cp_r.addr : port_r.wr_addr);
       end else begin
-        ref_req[j]  = wr_r[j] || (hst_go && !hst_we_r) || chk_go;
-        ref_addr[j] = chk_go ? chk_addr_r : ((hst_go && !hst_we_r) ? hst_addr_r : wr_addr_r);
+        ref_req[j]  = port_r.wr[j] || (hst_go && !hst_r.we) || chk_go;
+        ref_addr[j] = chk_go ? chk_addr_r : ((hst_go && !hst_r.we) ? hst_r.addr : port_r.wr_addr);
       end
     end
   end
 
   a_go_early :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    hst_go_r == (hst_pend_r && !cp_wr_v_r)
-    && chk_go_r == ((state_r == ST_CHECK) && !chk_issued_r && !hst_pend_r)
-    && cp_pre_r == ((state_r == ST_COPY) && !cp_issued_r && !hst_pend_r))
+    hst_r.go == (hst_r.pend && !cp_r.wr_v)
+    && chk_go_r == ((ctl_r.state == ST_CHECK) && !chk_issued_r && !hst_r.pend)
+    && cp_r.pre == ((ctl_r.state == ST_COPY) && !cp_r.issued && !hst_r.pend))
   else $error("early access decision differs from the state");
 
   for (genvar j = 0; j < 2; j++) begin : g_check_port
@@ -672,8 +723,16 @@ module ino_table_ram
     else $error("early owner read given to a table that takes it late");
   end
 
+  // Outside the reset sweep only the shadow copy is written
+  for (genvar j = 0; j < 2; j++) begin : g_check_shadow
+    a_write_shadow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ram_we[j] && ctl_r.state != ST_SWEEP |-> !port_r.act_sel[j] && j != int'(active_now))
+    else $error("table copy %0d: write to the active copy", j);
+  end
+
   a_select :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) act_sel_r == {active_now, !active_now})
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) port_r.act_sel == {active_now, !active_now})
   else $error("copy select differs from the active copy");
 
   a_rd_ready :
@@ -681,12 +740,12 @@ module ino_table_ram
   else $error("owner read before the reset sweep ended");
 
   a_rd_data :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_valid |-> ram_rvalid[own_ram_r[1]])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_valid |-> ram_rvalid[own_tag_r.ram[1]])
   else $error("owner read data missing");
 
   a_host_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_host.req |-> !hst_pend_r && !hst_v_r[0] && !hst_v_r[1])
+    i_host.req |-> !hst_r.pend && !hst_v_r[0] && !hst_v_r[1])
   else $error("host request while one is in flight");
 
   a_rd_range :

@@ -534,3 +534,79 @@ async def test_table_word_counted_once(dut):
     await env.idle(sweeps)
     assert reports.count == 2, f"{reports.count - 1} reports after the rewrite"
     await env.finish()
+
+
+# ============================================================================
+# Upsets in the tables' triplicated registers
+# ============================================================================
+TABLES = ("u_bandmap", "u_mask")
+TABLE_TMR = ("u_active", "u_ctl_reg", "u_port_reg", "u_own_tag_reg", "u_copy_reg", "u_host_reg")
+
+
+class CopyUpsets:
+    """Flips one bit of one copy every second cycle, every bit of every copy in turn.
+
+    A copy is refreshed one cycle after its upset, and the TMR register's own
+    assertions check that, so no register is hit in two cycles in a row.
+    """
+
+    def __init__(self, dut, rng):
+        self.dut = dut
+        self.targets = []
+        for table in TABLES:
+            for name in TABLE_TMR:
+                tmr = getattr(getattr(dut, table), name)
+                width = len(tmr.o_q)
+                for copy in range(3):
+                    storage = getattr(tmr, f"u_copy_{copy}").q_r
+                    for bit in range(width):
+                        self.targets.append((storage, bit))
+        rng.shuffle(self.targets)
+        self.flips = 0
+        self.running = True
+
+    async def run(self):
+        while self.running:
+            await FallingEdge(self.dut.i_clk)
+            await FallingEdge(self.dut.i_clk)
+            storage, bit = self.targets[self.flips % len(self.targets)]
+            storage.value = int(storage.value) ^ (1 << bit)
+            self.flips += 1
+
+
+@cocotb.test()
+async def test_table_copy_upsets(dut):
+    """One flipped copy of a table register each cycle misdirects no access."""
+    env = Env(dut, seed=19)
+    await env.start()
+    upsets = CopyUpsets(dut, env.rng)
+    cocotb.start_soon(upsets.run())
+    await env.wait_ready()
+    d = env.det_bands
+    rounds = 0
+    while rounds < 2 or upsets.flips < 2 * len(upsets.targets):
+        env.runs = ref.random_map(env.rng, d, env.in_bands)
+        env.mask_bits = ref.random_mask(env.rng, env.pixels)
+        await env.load_bandmap(env.runs)
+        await env.load_mask(env.mask_bits)
+        await env.idle(d + 8)
+        await env.good_line(f"u{rounds}a", restart=1, gap=0.1)
+        await env.good_line(f"u{rounds}b", restart=0)
+        await env.wait_not_busy("bandmap")
+        await env.wait_not_busy("mask")
+
+        # The background copy leaves the shadow copies equal to the active ones
+        for b, (first, width) in enumerate(env.runs):
+            err, got = await env.host("bandmap", 4 * b)
+            assert not err and got == ref.encode_entry(first, width), f"band map word {b}"
+        for w, value in enumerate(ref.mask_table(env.mask_bits)):
+            err, got = await env.host("mask", 4 * w)
+            assert not err and got == value, f"mask word {w}"
+        rounds += 1
+    upsets.running = False
+    await env.finish()
+    assert env.drops == {"short": 0, "long": 0, "overrun": 0, "table": 0}, env.drops
+    assert not int(dut.o_table_err.value), "table error raised"
+    assert not int(dut.o_bandmap_refused.value), "valid band map refused"
+    dut._log.info("%d flips over %d bits of the copies in %d rounds",
+                  upsets.flips, len(upsets.targets), rounds)
