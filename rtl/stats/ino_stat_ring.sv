@@ -84,6 +84,17 @@ module ino_stat_ring
     logic [ENTRY_W-1:0] second;
   } pair_t;
 
+  typedef struct packed {
+    logic [BLOCK_W-1:0] block_prev;
+    logic [ENTRIES-1:0] same_window;
+    logic [ENTRIES-1:0] next_window;
+  } window_t;
+
+  typedef struct packed {
+    logic [ENTRIES-1:0] live;
+    logic [BLOCK_W-1:0] block;
+  } snap_t;
+
   // ==========================================================================
   // Entry table, pair and epoch (TMR)
   // ==========================================================================
@@ -132,41 +143,41 @@ module ino_stat_ring
   // ==========================================================================
   // RAM side signals
   // ==========================================================================
-  logic [ENTRIES-1:0]                  ram_req;
-  logic [ENTRIES-1:0]                  ram_we;
-  logic [ENTRIES-1:0][    RING_AW-1:0] ram_addr;
-  logic [ENTRIES-1:0]                  ram_rvalid;
-  logic [ENTRIES-1:0][RING_WORD_W-1:0] ram_rdata;
-  logic [ENTRIES-1:0]                  ram_rerr;
-  logic [ENTRIES-1:0]                  ram_sweep_dbl;
-  logic [ENTRIES-1:0]                  sweep_en;
+  logic    [ENTRIES-1:0]                  ram_req;
+  logic    [ENTRIES-1:0]                  ram_we;
+  logic    [ENTRIES-1:0][    RING_AW-1:0] ram_addr;
+  logic    [ENTRIES-1:0]                  ram_rvalid;
+  logic    [ENTRIES-1:0][RING_WORD_W-1:0] ram_rdata;
+  logic    [ENTRIES-1:0]                  ram_rerr;
+  logic    [ENTRIES-1:0]                  ram_sweep_dbl;
+  logic    [ENTRIES-1:0]                  sweep_en;
 
-  logic [ENTRIES-1:0]                  scat_rd_hit;
-  logic [ENTRIES-1:0]                  scat_wr_hit;
-  logic [ENTRIES-1:0]                  win_hit;
-  logic [ENTRIES-1:0]                  diag_hit;
-  logic [ENTRIES-1:0]                  owner_busy;
+  logic    [ENTRIES-1:0]                  scat_rd_hit;
+  logic    [ENTRIES-1:0]                  scat_wr_hit;
+  logic    [ENTRIES-1:0]                  win_hit;
+  logic    [ENTRIES-1:0]                  diag_hit;
+  logic    [ENTRIES-1:0]                  owner_busy;
 
   // ==========================================================================
   // Entry roles
   // ==========================================================================
-  logic [ENTRIES-1:0]                  uncorr;
-  logic [ENTRIES-1:0]                  retained;
-  logic [ENTRIES-1:0]                  free_mask;
-  logic [ENTRIES-1:0]                  free_rest;
-  logic [ENTRY_W-1:0]                  pick_first;
-  logic [ENTRY_W-1:0]                  pick_second;
-  logic                                pick_first_ok;
-  logic                                pick_second_ok;
-  logic [ENTRY_W-1:0]                  done_entry;
-  logic [ENTRY_W-1:0]                  drop_entry;
-  logic [BLOCK_W-1:0]                  block_age;
-  logic [BLOCK_W-1:0]                  block_prev_r;
-  logic [ENTRIES-1:0]                  same_window_nxt;
-  logic [ENTRIES-1:0]                  next_window_nxt;
-  logic [ENTRIES-1:0]                  same_window_r;
-  logic [ENTRIES-1:0]                  next_window_r;
-  logic [ENTRIES-1:0]                  in_window;
+  logic    [ENTRIES-1:0]                  uncorr;
+  logic    [ENTRIES-1:0]                  retained;
+  logic    [ENTRIES-1:0]                  free_mask;
+  logic    [ENTRIES-1:0]                  free_rest;
+  logic    [ENTRY_W-1:0]                  pick_first;
+  logic    [ENTRY_W-1:0]                  pick_second;
+  logic                                   pick_first_ok;
+  logic                                   pick_second_ok;
+  logic    [ENTRY_W-1:0]                  done_entry;
+  logic    [ENTRY_W-1:0]                  drop_entry;
+  logic    [BLOCK_W-1:0]                  block_age;
+  logic    [ENTRIES-1:0]                  same_window_nxt;
+  logic    [ENTRIES-1:0]                  next_window_nxt;
+  logic    [ENTRIES-1:0]                  in_window;
+
+  window_t                                window_nxt;
+  window_t                                window_r;
 
   // Window test of the block start
   // Taken a cycle early from the registered block numbers, for the block
@@ -174,6 +185,8 @@ module ino_stat_ring
   // off the block-start path. A block start then takes the first if its
   // block number has not changed and the second if it has. An entry's block
   // changes only at a block start, and a restart frees every entry anyway.
+  // The test is triplicated, because an upset would free a block of the
+  // window or keep an old one.
   always_comb begin
     block_age = '0;
     for (int e = 0; e < ENTRIES; e++) begin
@@ -183,13 +196,25 @@ module ino_stat_ring
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    block_prev_r  <= i_ctx.block_num;
-    same_window_r <= same_window_nxt;
-    next_window_r <= next_window_nxt;
-  end
+  assign window_nxt = '{
+          block_prev: i_ctx.block_num,
+          same_window: same_window_nxt,
+          next_window: next_window_nxt
+      };
 
-  assign in_window = (i_ctx.block_num == block_prev_r) ? same_window_r : next_window_r;
+  ino_tmr_reg #(
+      .WIDTH      ($bits(window_t)),
+      .RESET_VALUE('0)
+  ) u_window_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (window_nxt),
+      .o_q    (window_r)
+  );
+
+  assign in_window = (i_ctx.block_num == window_r.block_prev) ? window_r.same_window
+                                                              : window_r.next_window;
 
   always_comb begin
     entry_nxt      = entry_r;
@@ -300,10 +325,10 @@ module ino_stat_ring
   logic [    ENTRY_W-1:0]              scat_rd_entry;
   logic [EDAC_RD_LAT-1:0][ENTRY_W-1:0] scat_rd_entry_d;
 
-  logic [ENTRIES-1:0] first_hot_nxt;
-  logic [ENTRIES-1:0] second_hot_nxt;
-  logic [ENTRIES-1:0] first_hot_r;
-  logic [ENTRIES-1:0] second_hot_r;
+  logic [    ENTRIES-1:0]              first_hot_nxt;
+  logic [    ENTRIES-1:0]              second_hot_nxt;
+  logic [    ENTRIES-1:0]              first_hot_r;
+  logic [    ENTRIES-1:0]              second_hot_r;
 
   // Pair decoded from its next state, so the RAM requests leave flops
   always_comb begin
@@ -332,24 +357,34 @@ module ino_stat_ring
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    scat_rd_entry_d <= {scat_rd_entry_d[EDAC_RD_LAT-2:0], scat_rd_entry};
-  end
+  // The read entry is triplicated, because the scatter writes its sum of the
+  // word read back into the partner entry.
+  ino_tmr_reg #(
+      .WIDTH      (EDAC_RD_LAT * ENTRY_W),
+      .RESET_VALUE('0)
+  ) u_scat_rd_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    ({scat_rd_entry_d[EDAC_RD_LAT-2:0], scat_rd_entry}),
+      .o_q    (scat_rd_entry_d)
+  );
 
   assign o_scat_rdata = rdata_view[scat_rd_entry_d[EDAC_RD_LAT-1]];
 
   // ==========================================================================
   // Window snapshot
   // ==========================================================================
-  logic [ENTRIES-1:0] snap_r;
-  logic [BLOCK_W-1:0] snap_block_r;
-  logic [ENTRIES-1:0] snap_nxt;
-  logic [ENTRIES-1:0] live;
+  snap_t               snap_load;
+  snap_t               snap_r;
+  logic  [ENTRIES-1:0] snap_nxt;
+  logic  [ENTRIES-1:0] live;
 
   // Taken from the registered table to keep the block-start logic off this
   // path. A run starts only at a block start without a restart, where the
   // table's next state differs only in entries that the age test or the
   // live test leaves out anyway. The age test is the early window test's.
+  // The live set is held through a run and triplicated.
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
       snap_nxt[e] = entry_r[e].state == ENTRY_COMPLETE && entry_r[e].epoch == epoch_r
@@ -357,19 +392,22 @@ module ino_stat_ring
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      snap_r       <= '0;
-      snap_block_r <= '0;
-    end else if (i_win_start) begin
-      snap_r       <= snap_nxt;
-      snap_block_r <= i_ctx.block_num;
-    end
-  end
+  assign snap_load = '{live: snap_nxt, block: i_ctx.block_num};
+
+  ino_tmr_reg #(
+      .WIDTH      ($bits(snap_t)),
+      .RESET_VALUE('0)
+  ) u_snap_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (i_win_start),
+      .i_d    (snap_load),
+      .o_q    (snap_r)
+  );
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
-      live[e]    = snap_r[e] && entry_r[e].state == ENTRY_COMPLETE;
+      live[e]    = snap_r.live[e] && entry_r[e].state == ENTRY_COMPLETE;
       win_hit[e] = i_win_rd && live[e];
     end
   end
@@ -403,7 +441,7 @@ module ino_stat_ring
     live_age   = '0;
     for (int e = 0; e < ENTRIES; e++) begin
       live_count[e] = live[e] ? entry_r[e].count : '0;
-      live_age = snap_block_r - entry_r[e].block;
+      live_age = snap_r.block - entry_r[e].block;
       if (live[e]) begin
         blocks_sum = blocks_sum + 1'b1;
         mask_sum[WINDOW_BLOCKS-int'(live_age)] = 1'b1;
@@ -788,6 +826,12 @@ module ino_stat_ring
       first_hot_r[e] == (pair_r.valid && pair_r.first == ENTRY_W'(e))
       && second_hot_r[e] == (pair_r.valid && pair_r.second == ENTRY_W'(e)));
   end
+
+  a_scatter_read_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) scat_rd_entry_d[EDAC_RD_LAT-1] == $past(
+      scat_rd_entry, EDAC_RD_LAT
+  ))
+  else $error("scatter read data taken from another entry");
 
   a_pair_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -6,7 +6,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 from stats_model import (LANE_BASE, EXCL_LAT, STAT_W, WIN_W, BlockStats, Build,
                          pack_word, unpack_word)
@@ -483,3 +483,66 @@ async def test_bad_word_counted_once(dut):
     rows = await bench.table()
     assert rows[victim]["state"] == STATE_DEAD
     assert bench.evt_dbl[victim] == 2, f"{bench.evt_dbl[victim] - 1} reports after reuse"
+
+
+# ----------------------------------------------------------------------------
+# Upsets in the ring's triplicated registers
+# ----------------------------------------------------------------------------
+RING_TMR = ("u_window_reg", "u_scat_rd_reg", "u_snap_reg", "u_pair_reg", "u_pair_hot_reg",
+            "u_epoch_reg")
+
+
+class CopyUpsets:
+    """Flips one bit of one copy every second cycle, every bit of every copy in turn.
+
+    A copy is refreshed one cycle after its upset, and the TMR register's own
+    assertions check that, so no register is hit in two cycles in a row.
+    """
+
+    def __init__(self, dut, rng, entries):
+        self.dut = dut
+        ring = dut.u_ring
+        registers = [getattr(ring, name) for name in RING_TMR]
+        registers += [ring.g_table[e].u_entry_reg for e in range(entries)]
+        self.targets = []
+        for tmr in registers:
+            width = len(tmr.o_q)
+            for copy in range(3):
+                storage = getattr(tmr, f"u_copy_{copy}").q_r
+                for bit in range(width):
+                    self.targets.append((storage, bit))
+        rng.shuffle(self.targets)
+        self.flips = 0
+        self.running = True
+
+    async def run(self):
+        while self.running:
+            await FallingEdge(self.dut.i_clk)
+            await FallingEdge(self.dut.i_clk)
+            storage, bit = self.targets[self.flips % len(self.targets)]
+            storage.value = int(storage.value) ^ (1 << bit)
+            self.flips += 1
+
+
+@cocotb.test()
+async def test_ring_copy_upsets(dut):
+    """One flipped copy of a ring register every second cycle changes no entry or window."""
+    bench = Bench(dut)
+    await bench.start()
+    b = bench.build
+    upsets = CopyUpsets(dut, bench.rng, b.entries)
+    cocotb.start_soon(upsets.run())
+    for blk in range(b.window + 2):
+        window = []
+        ctx = await bench.run_block(window=window)
+        assert ctx["block"] == blk
+        bench.check_window(window[0], blk)
+        rows, complete = await bench.check_table()
+        assert blk in complete, f"block {blk} not complete"
+        await bench.check_entry(complete[blk], blk, bench.sample_words())
+        held = sorted(complete)
+        assert held == list(range(max(0, blk - b.window), blk + 1)), held
+    upsets.running = False
+    assert bench.evt_dbl == [0] * b.entries, bench.evt_dbl
+    dut._log.info("%d flips over %d bits of the copies", upsets.flips, len(upsets.targets))
+    assert upsets.flips >= len(upsets.targets), "some register bits never flipped"
