@@ -491,6 +491,20 @@ the memory holds A is reported only by a read issued after A is rewritten.
 Single-bit corrections are always reported, and the other memories report
 every uncorrectable read.
 
+A flop upset is invisible to SECDED. In the ingest tables and the
+statistics ring, the control registers whose upset could change a stored
+word are triplicated and voted where they are used. In each table these are the state, the reset sweep address, the copy selects,
+the write enables and write data selects, the port registers, and the
+registers of the background copy, the host access and the owner read. In
+the statistics ring they are the entry table, the accumulating pair, the
+epoch, the early window test, the scatter read entry and the live set of a
+run. The commit check, the host read tags and the status flags of a table
+and the ring's diagnostic window stay plain. An upset there can refuse a
+valid band map, which the host sees in BANDMAP_REFUSED, pass an invalid map
+that the host wrote, or change one host response. The window sums of the
+ring and their read enables stay plain like the rest of the datapath, so an
+upset there changes the result of one run.
+
 8 Host-Loaded Mode
 ==================
 
