@@ -2,7 +2,11 @@
 # tests.mk : unit and top-level regressions
 # ============================================================================
 
-UNITS := prim ingest transposer seq score coef record stats writer regs factor
+# JOB=NEEDS lists of the split suites
+top_job  = $(firstword $(subst =, ,$(1)))
+top_need = $(word 2,$(subst =, ,$(1)))
+
+UNITS := prim ingest transposer seq score coef record stats writer regs
 
 UNIT_RUN_prim       := dv/unit/prim/run_prim.sh $(BUILD)/prim
 UNIT_RUN_ingest     := dv/unit/ingest/run.sh $(BUILD)/ingest
@@ -11,7 +15,6 @@ UNIT_RUN_seq        := dv/unit/seq/run.sh
 UNIT_RUN_score      := dv/unit/score/run.sh
 UNIT_RUN_coef       := dv/unit/coef/run_coef.sh $(BUILD)/coef
 UNIT_RUN_record     := dv/unit/record/run_record.sh $(BUILD)/record
-UNIT_RUN_factor     := dv/unit/factor/run_factor.sh $(BUILD)/factor
 UNIT_RUN_stats      := dv/unit/stats/run.sh
 UNIT_RUN_writer     := INO_ROOT=$(ROOT) $(SIM_COCOTB) -b $(BUILD)/writer/sim \
                        -t tb_ino_event_writer -f dv/unit/writer/tb.f \
@@ -20,7 +23,8 @@ UNIT_RUN_regs       := INO_ROOT=$(ROOT) $(SIM_COCOTB) -b $(BUILD)/regs/sim \
                        -t tb_ino_regs -f dv/unit/regs/tb.f \
                        -m test_regs -p $(ROOT)/dv/unit/regs
 
-.PHONY: test-units test-top test-top-default test-top-long test-factor-small $(addprefix test-,$(UNITS))
+.PHONY: test-units test-top test-top-default test-top-long test-factor test-factor-small \
+        $(addprefix test-,$(UNITS))
 
 # The two small triangles of the engine, for the mutants
 test-factor-small:
@@ -30,7 +34,7 @@ test-factor-small:
 	  status=$$?; tail -n 1 $(BUILD)/log/unit-factor-small.log | sed 's/^/unit factor-small: /'; \
 	  exit $$status
 
-test-units: $(addprefix test-,$(UNITS))
+test-units: $(addprefix test-,$(UNITS)) test-factor
 
 $(addprefix test-,$(UNITS)): test-%:
 	@mkdir -p $(BUILD)/log
@@ -39,6 +43,32 @@ $(addprefix test-,$(UNITS)): test-%:
 	    2> $(BUILD)/log/unit-$*.time; \
 	  tail -n 1 $(BUILD)/log/unit-$*.log | sed 's/^/unit $*: /'; \
 	  echo "unit $*: $$(tail -n 1 $(BUILD)/log/unit-$*.time)"; \
+	  exit $$status
+
+# ============================================================================
+# Factorization engine, one target a job
+# ============================================================================
+# Each triangle is compiled once and each of its tests is a job of its own,
+# so that the default triangle spreads over the job slots. The summary
+# passes or fails the suite.
+FACTOR_OUT  := $(BUILD)/factor
+FACTOR_RUN  := cd $(ROOT) && dv/unit/factor/run_factor.sh
+FACTOR_LIST := $(shell $(FACTOR_RUN) -l)
+FACTOR_JOBS := $(foreach j,$(FACTOR_LIST),$(call top_job,$(j)))
+$(foreach j,$(FACTOR_LIST),$(if $(call top_need,$(j)),\
+  $(eval factor-job-$(call top_job,$(j)): factor-job-$(call top_need,$(j)))))
+
+.PHONY: factor-jobs
+
+factor-job-%:
+	@$(FACTOR_RUN) -x $* $(FACTOR_OUT) || true
+
+factor-jobs: $(addprefix factor-job-,$(FACTOR_JOBS))
+
+test-factor: factor-jobs
+	@mkdir -p $(BUILD)/log
+	@$(FACTOR_RUN) -s $(FACTOR_OUT) > $(BUILD)/log/unit-factor.log 2>&1; \
+	  status=$$?; cat $(BUILD)/log/unit-factor.log | sed 's/^/unit factor: /'; \
 	  exit $$status
 
 # ============================================================================
@@ -53,8 +83,6 @@ TOP_RUN := cd $(ROOT) && BUILD_DIR=$(TOP_OUT) dv/tests/run_top.sh
 
 TOP_LIST         := $(shell $(TOP_RUN) -l)
 TOP_DEFAULT_LIST := $(shell $(TOP_RUN) -l default)
-top_job  = $(firstword $(subst =, ,$(1)))
-top_need = $(word 2,$(subst =, ,$(1)))
 TOP_JOBS         := $(foreach j,$(TOP_LIST),$(call top_job,$(j)))
 TOP_DEFAULT_JOBS := $(foreach j,$(TOP_DEFAULT_LIST),$(call top_job,$(j)))
 $(foreach j,$(TOP_LIST) $(TOP_DEFAULT_LIST),$(if $(call top_need,$(j)),\

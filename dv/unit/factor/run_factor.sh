@@ -2,18 +2,142 @@
 # ============================================================================
 # run_factor.sh : factorization engine regressions
 # ============================================================================
-# Usage: run_factor.sh [BUILD_DIR]   (default build/factor under the repository)
+# run_factor.sh [BUILD_DIR]          every triangle and test, one after another
+# run_factor.sh -l                   the jobs as JOB=NEEDS, largest triangle first
+# run_factor.sh -x JOB [BUILD_DIR]   one job, dD.compile or dD.TEST
+# run_factor.sh -s [BUILD_DIR]       results of the last jobs
+# BUILD_DIR defaults to build/factor under the repository. FACTOR_BANDS
+# selects the triangles and FACTOR_SPLIT those that run a process a test.
 set -uo pipefail
 
 here="$(cd "$(dirname "$0")" && pwd)"
 root="$(cd "$here/../../.." && pwd)"
-build="${1:-$root/build/factor}"
-source "$here/../run_lib.sh"
+runner="$root/tools/run-cocotb.sh"
+module=test_factor_engine
 
-# Smallest, odd-word, middle and default triangles
-for bands in ${FACTOR_BANDS:-8 12 36 64}; do
-  run "factor_d$bands" ino_factor_engine factor.f test_factor_engine \
-    -p "$here:$root/dv/model" -G DET_BANDS="$bands"
+mode=all
+job=""
+while getopts "lx:s" opt; do
+  case "$opt" in
+    l) mode=list ;;
+    x) mode=one; job="$OPTARG" ;;
+    s) mode=summary ;;
+    *) echo "usage: run_factor.sh [-l | -x JOB | -s] [BUILD_DIR]" >&2; exit 2 ;;
+  esac
 done
+shift $((OPTIND - 1))
+build="${1:-$root/build/factor}"
 
-finish
+# Default, middle, odd-word and smallest triangles. A small triangle runs
+# all its tests in one process, because starting a process costs more than
+# most of its tests.
+bands_list="${FACTOR_BANDS:-64 36 12 8}"
+split_list="${FACTOR_SPLIT:-64 36}"
+mapfile -t tests < <(awk '/^@cocotb\.test/ { want = 1; next }
+  want && match($0, /^async def (test_[a-z0-9_]+)/) { sub(/^async def /, ""); sub(/\(.*/, "");
+  print; want = 0 }' "$here/$module.py")
+[[ ${#tests[@]} -gt 0 ]] || { echo "run_factor: no test found in $module.py" >&2; exit 2; }
+
+job_names() {
+  local bands test
+  for bands in $bands_list; do
+    if [[ " $split_list " != *" $bands "* ]]; then
+      echo "d$bands="
+      continue
+    fi
+    echo "d$bands.compile="
+    for test in "${tests[@]}"; do
+      echo "d$bands.$test=d$bands.compile"
+    done
+  done
+}
+
+# ============================================================================
+# One job
+# ============================================================================
+# A split triangle is compiled once into the simulator's cache, and each
+# test runs in a process of its own on it. A test whose compile failed is not
+# started and fails.
+run_job() {
+  local name="$1" bands="${1%%.*}" rest="" status=0
+  [[ "$1" == *.* ]] && rest="${1#*.}"
+  local opts=(-t ino_factor_engine -f "$here/factor.f" -p "$here:$root/dv/model"
+              -G DET_BANDS="${bands#d}")
+  local cache="$build/$bands/cache"
+  mkdir -p "$build"
+  rm -f "$build/$name.status"
+  if [[ -z "$rest" ]]; then
+    "$runner" -b "$build/$bands" -m "$module" "${opts[@]}" > "$build/$name.log" 2>&1 \
+      || status=$?
+  elif [[ "$rest" == compile ]]; then
+    rm -rf "$cache"
+    SIM_CACHE="$cache" SIM_COMPILE_ONLY=1 "$runner" -b "$build/$bands" -m "$module" \
+      "${opts[@]}" > "$build/$name.log" 2>&1 || status=$?
+  elif [[ "$(cat "$build/$bands.compile.status" 2>/dev/null)" != 0 ]]; then
+    echo "run_factor: $bands.compile failed or did not run" > "$build/$name.log"
+    status=1
+  else
+    SIM_CACHE="$cache" "$runner" -b "$build/$bands/$rest" -m "$module" \
+      -e "^$module\\.$rest\$" "${opts[@]}" > "$build/$name.log" 2>&1 || status=$?
+  fi
+  echo "$status" > "$build/$name.status"
+  return "$status"
+}
+
+# Wall, user and system seconds beside the log
+timed_job() {
+  local status=0 TIMEFORMAT="%0R %0U %0S"
+  { time run_job "$1" || status=$?; } 2> "$build/$1.time"
+  return "$status"
+}
+
+# ============================================================================
+# Results
+# ============================================================================
+# Every test of every triangle counts from its own log. A missing or
+# unparsed log fails.
+summary() {
+  local passed=0 failed=0 entry name line p f
+  while read -r entry; do
+    name="${entry%%=*}"
+    [[ "$name" == *.compile ]] && continue
+    line="$(grep -E '^run-cocotb: [0-9]+ passed' "$build/$name.log" 2>/dev/null | tail -n 1)"
+    if [[ -z "$line" ]]; then
+      p=0
+      f=1
+      echo "$name: no result, see $name.log"
+    else
+      p="$(sed -E 's/^run-cocotb: ([0-9]+) passed, ([0-9]+) failed.*/\1/' <<< "$line")"
+      f="$(sed -E 's/^run-cocotb: ([0-9]+) passed, ([0-9]+) failed.*/\2/' <<< "$line")"
+      [[ "$p" == 0 && "$f" == 0 ]] && f=1
+      [[ "$f" != 0 ]] && echo "$name: $f failed"
+    fi
+    passed=$((passed + p))
+    failed=$((failed + f))
+  done < <(job_names)
+  echo "$passed passed, $failed failed"
+  [[ $failed -eq 0 && $passed -gt 0 ]]
+}
+
+# ============================================================================
+# Modes
+# ============================================================================
+case "$mode" in
+  list)
+    job_names
+    ;;
+  one)
+    mkdir -p "$build"
+    timed_job "$job"
+    ;;
+  summary)
+    summary
+    ;;
+  all)
+    mkdir -p "$build"
+    while read -r entry; do
+      timed_job "${entry%%=*}" || true
+    done < <(job_names)
+    summary
+    ;;
+esac
