@@ -40,42 +40,44 @@ space      := $(subst ,, )
 top_build   = $(TOP_OPTS) $(join $(addprefix -G,$(addsuffix =,$(TOP_PARAMS))),$(1))
 top_env     = INO_BUILD=$(subst $(space),$(comma),$(strip $(1)))
 
-# Builds run whole, PIXELS IN_BANDS DET_BANDS LANES BLOCK_LINES WINDOW_BLOCKS FIFO_WORDS
-BUILD_top_odd      := 20 13 12 3 3 3 256
-BUILD_top_lanes7   := 28 16  8 7 2 2 256
-BUILD_top_lanes8   := 32 16  8 8 2 2 256
-BUILD_top_lanes1   := 16  8  8 1 2 2 256
+# Builds run whole, PIXELS IN_BANDS DET_BANDS LANES BLOCK_LINES WINDOW_BLOCKS FIFO_WORDS.
+# The ring build has a single test.
 BUILD_top_ring_f16 := 32  8  8 4 2 2  16
-RUN_top_odd      = $(call top_build,$(BUILD_top_odd)) -m test_top \
-                   -e 'test_(host_end_to_end|window_statistics|double_bit_transposer|ram_inventory)$$'
-RUN_top_lanes7   = $(call top_build,$(BUILD_top_lanes7)) -m test_top \
-                   -e 'test_(host_end_to_end|window_statistics|ram_inventory)$$'
-RUN_top_lanes8   = $(call top_build,$(BUILD_top_lanes8)) -m test_top$(comma)test_review \
-                   -e 'test_(host_end_to_end|no_statistics|double_bit_w_bank|ram_inventory|axi_random_backpressure)$$'
-RUN_top_lanes1   = $(call top_build,$(BUILD_top_lanes1)) -m test_top \
-                   -e 'test_(host_end_to_end|no_statistics|ram_inventory)$$'
 RUN_top_ring_f16 = $(call top_build,$(BUILD_top_ring_f16)) -m test_top -e 'test_full_output_ring'
-WHOLE_RUNS      := top_odd top_lanes7 top_lanes8 top_lanes1 top_ring_f16
+WHOLE_RUNS      := top_ring_f16
 $(foreach r,$(WHOLE_RUNS),$(eval ENV_$(r) = $(call top_env,$(BUILD_$(r)))))
 
-# Builds whose tests run one per process on one shared compile. A run is
-# named BUILD.MODULE.TEST, and the test lists are read from the test files
-# so that new tests join.
+# Builds whose tests run one per process on one shared compile, longest
+# first. A run is named BUILD.MODULE.TEST, and the test lists are read from
+# the test files so that new tests join.
 top_tests = $(shell sed -nE 's/^async def (test_[a-z0-9_]+).*/\1/p' $(COV_ROOT)/dv/tests/$(1).py)
 top_runs  = $(addprefix $(1).$(2).,$(3))
 
 BUILD_top_small  := 16 12  8 2  2 2 256
 BUILD_top_factor := 16 16  8 4  2 2 256
 BUILD_top_bl16   := 24 12  8 5 16 2 256
+BUILD_top_odd    := 20 13 12 3  3 3 256
+BUILD_top_lanes7 := 28 16  8 7  2 2 256
+BUILD_top_lanes8 := 32 16  8 8  2 2 256
+BUILD_top_lanes1 := 16  8  8 1  2 2 256
 SPLIT_RUNS := \
-  $(call top_runs,top_small,test_top,$(filter-out test_full_output_ring,$(call top_tests,test_top))) \
-  $(call top_runs,top_small,test_review,$(filter-out test_axi_random_backpressure,$(call top_tests,test_review))) \
-  $(call top_runs,top_factor,test_factor_top,$(call top_tests,test_factor_top)) \
-  $(call top_runs,top_bl16,test_range,test_window_fill test_window_fill_onboard) \
   $(call top_runs,top_bl16,test_top,test_single_bit_upsets test_reset_mid_traffic \
     $(filter test_double_bit_%,$(call top_tests,test_top))) \
-  $(call top_runs,top_bl16,test_review,test_reset_first_cycle test_axi_random_backpressure)
-SPLIT_BUILDS := top_small top_factor top_bl16
+  $(call top_runs,top_bl16,test_range,test_window_fill test_window_fill_onboard) \
+  $(call top_runs,top_bl16,test_review,test_reset_first_cycle test_axi_random_backpressure) \
+  $(call top_runs,top_odd,test_top,test_host_end_to_end test_window_statistics \
+    test_double_bit_transposer test_ram_inventory) \
+  $(call top_runs,top_lanes8,test_top,test_host_end_to_end test_no_statistics \
+    test_double_bit_w_bank test_ram_inventory) \
+  $(call top_runs,top_lanes8,test_review,test_axi_random_backpressure) \
+  $(call top_runs,top_lanes7,test_top,test_host_end_to_end test_window_statistics \
+    test_ram_inventory) \
+  $(call top_runs,top_factor,test_factor_top,$(call top_tests,test_factor_top)) \
+  $(call top_runs,top_lanes1,test_top,test_host_end_to_end test_no_statistics \
+    test_ram_inventory) \
+  $(call top_runs,top_small,test_top,$(filter-out test_full_output_ring,$(call top_tests,test_top))) \
+  $(call top_runs,top_small,test_review,$(filter-out test_axi_random_backpressure,$(call top_tests,test_review)))
+SPLIT_BUILDS := top_bl16 top_odd top_lanes8 top_lanes7 top_factor top_lanes1 top_small
 
 run_part = $(word $(2),$(subst ., ,$(1)))
 $(foreach r,$(SPLIT_RUNS),$(eval RUN_$(r) = $(call top_build,$(BUILD_$(call run_part,$(r),1))) \
