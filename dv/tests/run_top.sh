@@ -146,8 +146,15 @@ for order, entry in enumerate(os.environ["ENTRIES"].splitlines()):
     for test in found:
         jobs.append((f"{name}.{test}", compile_job, seconds.get(f"{name}.{test}"), order))
 
+# A compile goes ahead of its longest test
+longest = {}
+for job, needs, secs, _ in jobs:
+    if needs != "-" and secs is not None:
+        longest[needs] = max(longest.get(needs, 0), secs)
+jobs = [(job, needs, longest.get(job, secs), order) for job, needs, secs, order in jobs]
+
 # Never measured first, then longest first, then list order
-jobs.sort(key=lambda j: (j[2] is not None, -(j[2] or 0), j[3]))
+jobs.sort(key=lambda j: (j[2] is not None, -(j[2] or 0), j[0] not in longest, j[3]))
 for job, needs, secs, _ in jobs:
     print(job, needs, "-" if secs is None else int(secs))
 PY
