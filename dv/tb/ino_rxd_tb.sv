@@ -24,6 +24,11 @@ module ino_rxd_tb
     input  logic [       0:0] s_axis_tuser,
 
     input logic [TIME_W-1:0] time_tag,
+    input logic              tag_count,
+
+    // Testbench timing
+    output logic [TIME_W-1:0] cycle_count,
+    output logic              activity,
 
     // Register slave
     input  logic [AXIL_ADDR_W-1:0] s_axil_awaddr,
@@ -73,6 +78,31 @@ module ino_rxd_tb
     output logic             irq
 );
 
+  logic [TIME_W-1:0] dut_time_tag;
+
+  // ==========================================================================
+  // Cycle count and time tag
+  // ==========================================================================
+  // The count steps at every falling edge, the point where the tag of the
+  // new cycle is due. With tag_count set the tag is time_tag plus the count,
+  // and the environment offsets time_tag once, so Python needs no wake-up
+  // every cycle.
+  logic [TIME_W-1:0] cycle_count_r;
+
+  initial begin
+    cycle_count_r = '0;
+  end
+
+  always @(negedge clk) begin
+    cycle_count_r <= cycle_count_r + 1'b1;
+  end
+
+  assign cycle_count  = cycle_count_r;
+  assign dut_time_tag = tag_count ? time_tag + cycle_count_r : time_tag;
+
+  // Cycles the observer must sample
+  assign activity     = s_axis_tvalid | rec_valid;
+
   // The synthesized netlist has its build fixed and takes no parameters
 `ifdef INO_GATE_LEVEL
   ino_rxd_top u_dut (
@@ -94,7 +124,7 @@ module ino_rxd_tb
       .o_s_axis_tready (s_axis_tready),
       .i_s_axis_tlast  (s_axis_tlast),
       .i_s_axis_tuser  (s_axis_tuser),
-      .i_time_tag      (time_tag),
+      .i_time_tag      (dut_time_tag),
       .i_s_axil_awaddr (s_axil_awaddr),
       .i_s_axil_awprot (s_axil_awprot),
       .i_s_axil_awvalid(s_axil_awvalid),

@@ -10,7 +10,8 @@ import warnings
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import Event, FallingEdge, RisingEdge
+from cocotb.simtime import convert, get_sim_time
+from cocotb.triggers import Event, FallingEdge, First, ReadWrite, RisingEdge, Timer
 from cocotbext.axi import (AxiLiteBus, AxiLiteMaster, AxiRamWrite, AxiStreamBus,
                            AxiStreamFrame, AxiStreamSource, AxiWriteBus)
 
@@ -21,6 +22,8 @@ import rxd_model as rm                            # noqa: E402
 from scene import Scene, beats_to_bytes, target_spectrum  # noqa: E402
 
 CLOCK_NS = 10
+SAMPLE_LEAD_NS = 1
+TIME_BITS = 64
 
 warnings.filterwarnings("ignore", category=DeprecationWarning)
 
@@ -191,9 +194,8 @@ class RxdEnv:
         self.model = rm.RxdModel(self.build)
         self.tag_per_cycle = tag_per_cycle
         self.tag_base = 0x7A6B_0000_0000_0000
-        self.tag = self.tag_base
+        self._tag = self.tag_base
         self.max_cycles = max_cycles
-        self.cycle = 0
         self.seen = []
         self.beats = []
         self.stalls = 0
@@ -203,17 +205,32 @@ class RxdEnv:
         self.ring_size = 0
         self.ring_base = 0x1000
 
+        # Clock timing in simulator steps
+        self._period = convert(CLOCK_NS, "ns", to="step")
+        self._half = self._period // 2
+        self._lead = convert(SAMPLE_LEAD_NS, "ns", to="step")
+
         dut.rst_n.value = 0
-        dut.time_tag.value = self.tag
         dut.s_axis_tvalid.value = 0
         dut.s_axis_tlast.value = 0
         dut.s_axis_tuser.value = 0
         dut.s_axis_tdata.value = 0
 
+        # The wrapper adds its falling-edge count to the tag, offset here so
+        # that cycle n of this environment carries tag_base + n
+        if tag_per_cycle:
+            count = int(dut.cycle_count.value)
+            dut.time_tag.value = (self.tag_base - count) % (1 << TIME_BITS)
+            dut.tag_count.value = 1
+        else:
+            dut.time_tag.value = self.tag_base
+            dut.tag_count.value = 0
+
         # Frames flushed by a reset are expected and would flood the log
         for bus in ("s_axis", "s_axil", "m_axi"):
             logging.getLogger(f"cocotb.{dut._name}.{bus}").setLevel(logging.ERROR)
-        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        self._start = get_sim_time("step")
+        cocotb.start_soon(self._start_clock())
         self.axis = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis"), dut.clk,
                                     dut.rst_n, reset_active_level=False)
         self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk,
@@ -221,48 +238,145 @@ class RxdEnv:
         self.ram = RingMemory(AxiWriteBus.from_prefix(dut, "m_axi"), dut.clk,
                               dut.rst_n, reset_active_level=False, size=1 << 20)
         cocotb.start_soon(self._observe())
+        cocotb.start_soon(self._watchdog())
+
+    async def _start_clock(self):
+        # The simulator's clock rises at once, so the reset and the idle
+        # stream are written first to keep the ports known at that edge
+        await ReadWrite()
+        Clock(self.dut.clk, CLOCK_NS, unit="ns", impl="gpi").start()
 
     # ------------------------------------------------------------------
-    # Per-cycle observer: beats, time tag, record tap, watchdog
+    # Cycle count and time tag
     # ------------------------------------------------------------------
+    # Cycle n starts at the n-th falling edge after the clock starts. The
+    # observer samples each cycle SAMPLE_LEAD_NS ahead of its falling edge,
+    # so that the model holds the cycle's beat before any task woken by that
+    # edge runs. The count already reads n at the sample point.
+    @property
+    def cycle(self):
+        elapsed = get_sim_time("step") - self._start + self._lead - self._half
+        return elapsed // self._period + 1 if elapsed >= 0 else 0
+
+    def _sample_time(self, cycle):
+        return self._start + self._half + (cycle - 1) * self._period - self._lead
+
+    @property
+    def tag(self):
+        if self.tag_per_cycle:
+            return self.tag_base + self.cycle
+        return self._tag
+
+    @tag.setter
+    def tag(self, value):
+        self._tag = value
+
+    # ------------------------------------------------------------------
+    # Observer of beats, record tap and run budget
+    # ------------------------------------------------------------------
+    # The observer sleeps while the stream and the tap are idle and no run
+    # of the model is due, and samples every cycle otherwise. Within a cycle
+    # the run budget is settled first, then the beat and then the record.
     async def _observe(self):
         dut = self.dut
+        valid = dut.s_axis_tvalid
+        rec_valid = dut.rec_valid
+        rec_data = dut.rec_data
+        activity = dut.activity
+        cycle = 1
+        await Timer(self._sample_time(cycle) - get_sim_time("step"), unit="step")
         while True:
-            await FallingEdge(dut.clk)
-            self.cycle += 1
+            busy = self.in_reset
+            if not self.in_reset:
+                self.model.tick(cycle)
+                if int(valid.value):
+                    busy = True
+                    if int(dut.s_axis_tready.value):
+                        self._beat(dut, cycle)
+                    else:
+                        self.stalls += 1
+                if int(rec_valid.value):
+                    busy = True
+                    self.seen.append((cycle, int(rec_data.value)))
+
+            # Next cycle to sample
+            if busy:
+                cycle += 1
+            else:
+                due = self._run_due()
+                if due is not None and due <= cycle + 1:
+                    cycle += 1
+                else:
+                    edge = RisingEdge(activity)
+                    if due is None:
+                        fired = await edge
+                    else:
+                        timer = Timer(self._sample_time(due) - get_sim_time("step"),
+                                      unit="step")
+                        fired = await First(edge, timer)
+                    if fired is edge:
+                        cycle = max(cycle + 1, self._next_cycle())
+                    else:
+                        cycle = due
+            wait = self._sample_time(cycle) - get_sim_time("step")
+            if wait > 0:
+                await Timer(wait, unit="step")
+
+    def _run_due(self):
+        run = self.model.run
+        if run is None:
+            return None
+        return run.start + self.build.factor_cycles
+
+    def _next_cycle(self):
+        """the cycle of the first sample point after now"""
+        elapsed = get_sim_time("step") - self._sample_time(1)
+        return elapsed // self._period + 2 if elapsed >= 0 else 1
+
+    async def _watchdog(self):
+        while True:
+            limit = self.max_cycles + 1
+            wait = self._sample_time(limit) - get_sim_time("step")
+            if wait > 0:
+                await Timer(wait, unit="step")
             if self.cycle > self.max_cycles:
                 raise AssertionError(f"watchdog: {self.max_cycles} cycles passed")
-            if self.tag_per_cycle:
-                self.tag = self.tag_base + self.cycle
-                dut.time_tag.value = self.tag
-            if self.in_reset:
-                continue
-            self.model.tick(self.cycle)
-            if int(dut.s_axis_tvalid.value):
-                if int(dut.s_axis_tready.value):
-                    self._beat(dut)
-                else:
-                    self.stalls += 1
-            if int(dut.rec_valid.value):
-                self.seen.append((self.cycle, int(dut.rec_data.value)))
 
-    def _beat(self, dut):
+    def _beat(self, dut, cycle):
         data = int(dut.s_axis_tdata.value)
         first = int(dut.s_axis_tuser.value) & 1
         last = int(dut.s_axis_tlast.value)
-        self.beats.append((self.cycle, first, last))
-        result = self.model.feed_beat(self.cycle, data, first, last, self.tag)
+        self.beats.append((cycle, first, last))
+        tag = self.tag_base + cycle if self.tag_per_cycle else self._tag
+        result = self.model.feed_beat(cycle, data, first, last, tag)
         if last:
-            self.last_beat = self.cycle
+            self.last_beat = cycle
             self.line_done.set()
         if result is not None:
             self.last_line = result
 
     async def cycles(self, count):
-        for _ in range(count):
-            await RisingEdge(self.dut.clk)
+        """return at the count-th rising edge from now"""
+        clk = self.dut.clk
+        if count <= 0:
+            return
+        await RisingEdge(clk)
+        if count > 3:
+            # At a rising edge now, so the last one is a whole number of
+            # periods away
+            await Timer((count - 1) * self._period - self._half + self._lead, unit="step")
+            await RisingEdge(clk)
+        else:
+            for _ in range(count - 1):
+                await RisingEdge(clk)
 
     async def wait_cycle(self, cycle):
+        """return at the falling edge that starts the cycle"""
+        if self.cycle >= cycle:
+            return
+        wait = self._sample_time(cycle) - self._lead - get_sim_time("step")
+        if wait > 0:
+            await Timer(wait, unit="step")
         while self.cycle < cycle:
             await FallingEdge(self.dut.clk)
 
