@@ -86,8 +86,10 @@ run_job() {
 
 # Wall, user and system seconds beside the log
 timed_job() {
-  local status=0 TIMEFORMAT="%0R %0U %0S"
+  local status=0 wall user system TIMEFORMAT="%0R %0U %0S"
   { time run_job "$1" || status=$?; } 2> "$build/$1.time"
+  read -r wall user system < <(tail -n 1 "$build/$1.time")
+  echo "=== factor $1: status $status, $wall s wall, $((user + system)) s CPU"
   return "$status"
 }
 
