@@ -46,11 +46,11 @@ $(addprefix test-,$(UNITS)): test-%:
 	  exit $$status
 
 # ============================================================================
-# Factorization engine, one target a job
+# Factorization engine jobs
 # ============================================================================
-# Each triangle is compiled once and each of its tests is a job of its own,
-# so that the default triangle spreads over the job slots. The summary
-# passes or fails the suite.
+# The default triangle is compiled once and each of its tests is a job of
+# its own, so that it spreads over the job slots. The other triangles are a
+# job each. The summary passes or fails the suite.
 FACTOR_OUT  := $(BUILD)/factor
 FACTOR_RUN  := cd $(ROOT) && dv/unit/factor/run_factor.sh
 FACTOR_LIST := $(shell $(FACTOR_RUN) -l)

@@ -28,11 +28,11 @@ done
 shift $((OPTIND - 1))
 build="${1:-$root/build/factor}"
 
-# Default, middle, odd-word and smallest triangles. A small triangle runs
-# all its tests in one process, because starting a process costs more than
-# most of its tests.
+# Default, middle, odd-word and smallest triangles. Only the default
+# triangle runs a process a test: a process start costs 4 to 6 CPU seconds,
+# and the others take no longer whole than the longest top-level jobs.
 bands_list="${FACTOR_BANDS:-64 36 12 8}"
-split_list="${FACTOR_SPLIT:-64 36}"
+split_list="${FACTOR_SPLIT:-64}"
 mapfile -t tests < <(awk '/^@cocotb\.test/ { want = 1; next }
   want && match($0, /^async def (test_[a-z0-9_]+)/) { sub(/^async def /, ""); sub(/\(.*/, "");
   print; want = 0 }' "$here/$module.py")
