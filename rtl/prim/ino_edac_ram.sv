@@ -71,6 +71,7 @@ module ino_edac_ram
   logic                         superseded;
   logic                         want_writeback;
   logic                         capture;
+  logic                         hold_load;
   logic                         hold_valid_r;
   logic      [      ADDR_W-1:0] hold_addr_r;
   logic      [       RAM_W-1:0] hold_code_r;
@@ -198,6 +199,14 @@ module ino_edac_ram
   assign capture        = want_writeback
                           && (!hold_valid_r || writeback_go || (hold_addr_r == read_addr_r));
 
+  // The word and address load on every read that meets a free holding
+  // register, whatever the decode finds, and only hold_valid_r waits for the
+  // decode flags. This keeps the flags off the load enable of the whole
+  // codeword, the longest path of the wrapper. A read of the held address
+  // leaves the word as it is, because it can only correct to the same
+  // codeword.
+  assign hold_load = read_valid && (!hold_valid_r || writeback_go);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hold_valid_r <= 1'b0;
@@ -212,7 +221,7 @@ module ino_edac_ram
   // rather than left as flops that nothing loads
   if (WRITE_BACK != 0) begin : g_hold
     always_ff @(posedge i_clk) begin
-      if (capture) begin
+      if (hold_load) begin
         hold_addr_r <= read_addr_r;
         hold_code_r <= {read_check, read_data};
       end
@@ -385,6 +394,12 @@ module ino_edac_ram
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    owner_write && hold_valid_r && (i_addr == hold_addr_r) && !capture
                    |=> !hold_valid_r);
+
+  // A correction that leaves the holding register as it is must be of the
+  // held address, so the held codeword stays right
+  a_capture_without_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   capture && !hold_load |-> hold_valid_r && (hold_addr_r == read_addr_r));
 `endif
 
 endmodule
