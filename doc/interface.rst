@@ -183,8 +183,11 @@ Offset     Name           Access Reset        Fields
 
 Memory identifiers m are: 0 row accumulator, 1 transposer, 2 ring, 3 W bank,
 4 mu bank, 5 work RAM, 6 event FIFO, 7 band map, 8 mask. A swept memory
-reports a bad word once until its owner rewrites it, so ERR_m +4 and the log
-count bad words rather than reads for the ring, the banks and the tables
+reports a bad word once until its owner rewrites it, and holds up to four
+such words at once, released by their own rewrites in any order. ERR_m +4
+and the log therefore count bad words rather than reads for the ring, the
+banks and the tables. A fifth bad word in one ring entry, bank RAM or table
+copy is counted on every read until a held word is rewritten
 (Inowroclaw-RXD Specification, section 7).
 
 4.3 Status

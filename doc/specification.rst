@@ -475,21 +475,32 @@ enabled. One event is one log entry and one count in the uncorrectable
 counter of the memory kind.
 
 A swept memory (one ring entry, the W RAM or mu RAM of one bank, or one copy
-of the band-map or mask table) reports each bad word once. When a read
+of the band-map or mask table) reports each bad word once. It holds the
+addresses of the uncorrectable words that it reported, up to four
+(HELD_WORDS of the RAM wrapper), and compares them in parallel. When a read
 issued in cycle R finds an uncorrectable word at address A and reports it,
-the memory holds A. Reads issued after cycle R then report no uncorrectable
-word of that memory, whichever reader issues them (the owner, the walker or
-the ring diagnostic window), until the owner writes address A. Reads issued
-after that write report again, so a word that is rewritten and goes bad
-again is reported once more. Owner writes are the scatter accumulator's
-writes to a ring entry, a run's step 5 or a host upload for a bank, and host
-writes, the commit and the background copy for a table copy. The walker
-keeps its schedule, and the owner actions of the table above follow every
-uncorrectable read, reported or not (an entry dies, a bank turns invalid, a
-line is dropped and counted in LINES_TABLE). A second bad word read while
-the memory holds A is reported only by a read issued after A is rewritten.
-Single-bit corrections are always reported, and the other memories report
-every uncorrectable read.
+the memory holds A. Reads of A issued after cycle R then report no
+uncorrectable word, whichever reader issues them (the owner, the walker or
+the ring diagnostic window), until the owner writes address A. Reads of A
+issued after that write report again, so a word that is rewritten and goes
+bad again is reported once more. Other bad words of the memory are reported
+and held in the same way while A is held, and each held address is released
+by its own rewrite, in any order. An owner write of A issued in cycle R + 1
+has already replaced the word, so A is not held.
+
+A bad word that is reported while all four entries are in use is not held,
+and each read of it is reported and counted until a rewrite frees an entry.
+The held addresses are kept rather than replaced, because a sweep over more
+bad words than entries would otherwise report every one of them on each
+pass.
+
+Owner writes are the scatter accumulator's writes to a ring entry, a run's
+step 5 or a host upload for a bank, and host writes, the commit and the
+background copy for a table copy. The walker keeps its schedule, and the
+owner actions of the table above follow every uncorrectable read, reported
+or not (an entry dies, a bank turns invalid, a line is dropped and counted
+in LINES_TABLE). Single-bit corrections are always reported, and the other
+memories report every uncorrectable read.
 
 8 Host-Loaded Mode
 ==================

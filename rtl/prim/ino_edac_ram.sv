@@ -13,6 +13,7 @@ module ino_edac_ram
     parameter int      WRITE_BACK = 1,
     parameter int      SWEEP      = 0,
     parameter int      SPLIT      = 1,
+    parameter int      HELD_WORDS = 4,
     parameter int      ADDR_W     = (WORDS > 1) ? $clog2(WORDS) : 1
 ) (
     input  logic                   i_clk,
@@ -280,20 +281,31 @@ module ino_edac_ram
   // ==========================================================================
   // Uncorrectable words reported once
   // ==========================================================================
-  // A swept memory reports its first uncorrectable word and then keeps
-  // quiet about uncorrectable words, from any reader, until the owner writes
-  // that address again. Owners still see every error on o_rerr and
-  // o_sweep_dbl. The address and write are compared a cycle late, on flops,
-  // to keep the compare off the owner's address path. A write in the cycle
-  // after the reporting read has already replaced the word, so it arms
-  // nothing.
+  // A swept memory holds the address of every uncorrectable word that it
+  // reported, up to HELD_WORDS of them, and keeps quiet about these
+  // addresses, from any reader, until the owner writes them again. Owners
+  // still see every error on o_rerr and o_sweep_dbl. A bad word that finds
+  // every entry in use is reported on each read until an entry is freed.
+  // Replacing a held address instead would make a sweep over one more bad
+  // word than entries report all of them on every pass.
+  //
+  // The address and write are compared a cycle late, on flops, to keep the
+  // compare off the owner's address path. A write in the cycle after the
+  // reporting read has already replaced the word, so it holds nothing.
   if (SWEEP != 0) begin : g_report_once
-    logic              owner_write_r;
-    logic [ADDR_W-1:0] evt_addr_r;
-    logic              evt_dbl;
-    logic              rewritten;
-    logic              bad_valid_r;
-    logic [ADDR_W-1:0] bad_addr_r;
+    logic                  owner_write_r;
+    logic [    ADDR_W-1:0] evt_addr_r;
+    logic                  evt_dbl;
+    logic                  rewritten;
+    logic [HELD_WORDS-1:0] held_hit;
+    logic [HELD_WORDS-1:0] held_clear;
+    logic [HELD_WORDS-1:0] held_kept;
+    logic                  held_taken;
+    logic [HELD_WORDS-1:0] held_load;
+    logic                  report;
+    logic                  insert;
+    logic [HELD_WORDS-1:0] held_valid_r;
+    logic [    ADDR_W-1:0] held_addr_r   [HELD_WORDS];
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -314,26 +326,46 @@ module ino_edac_ram
       end
     end
 
-    assign rewritten = owner_write_r && (read_addr_r == evt_addr_r);
+    // Held address compares
+    always_comb begin
+      for (int e = 0; e < HELD_WORDS; e++) begin
+        held_hit[e]   = held_valid_r[e] && (held_addr_r[e] == evt_addr_r);
+        held_clear[e] = owner_write_r && (held_addr_r[e] == read_addr_r);
+      end
+    end
 
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        bad_valid_r <= 1'b0;
-      end else if (!bad_valid_r) begin
-        bad_valid_r <= evt_dbl && !rewritten;
-      end else if (owner_write_r && (read_addr_r == bad_addr_r)) begin
-        bad_valid_r <= 1'b0;
+    assign rewritten = owner_write_r && (read_addr_r == evt_addr_r);
+    assign report    = !(|held_hit);
+    assign insert    = evt_dbl && report && !rewritten;
+    assign held_kept = held_valid_r & ~held_clear;
+
+    // Lowest free entry takes the new address
+    always_comb begin
+      held_taken = !insert;
+      for (int e = 0; e < HELD_WORDS; e++) begin
+        held_load[e] = !held_taken && !held_kept[e];
+        held_taken |= !held_kept[e];
       end
     end
 
     always_ff @(posedge i_clk) begin
-      if (!bad_valid_r) begin
-        bad_addr_r <= evt_addr_r;
+      if (!i_rst_n) begin
+        held_valid_r <= '0;
+      end else begin
+        held_valid_r <= held_kept | held_load;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      for (int e = 0; e < HELD_WORDS; e++) begin
+        if (held_load[e]) begin
+          held_addr_r[e] <= evt_addr_r;
+        end
       end
     end
 
     for (genvar p = 0; p < SPLIT; p++) begin : g_quiet
-      assign o_evt[p] = (bad_valid_r && evt_r[p].dbl) ? '0 : evt_r[p];
+      assign o_evt[p] = (!report && evt_r[p].dbl) ? '0 : evt_r[p];
     end
 
   end else begin : g_report_all
@@ -354,6 +386,8 @@ module ino_edac_ram
     else $fatal(1, "ino_edac_ram: SPLIT %0d does not divide DATA_W %0d", SPLIT, DATA_W);
     assert (ADDR_W <= EVT_ADDR_W && INST >= 0 && INST < 16)
     else $fatal(1, "ino_edac_ram: address or instance does not fit the event");
+    assert (HELD_WORDS >= 1)
+    else $fatal(1, "ino_edac_ram: HELD_WORDS %0d is below one", HELD_WORDS);
   end
 
   a_free_without_request :
@@ -400,6 +434,24 @@ module ino_edac_ram
   a_capture_without_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    capture && !hold_load |-> hold_valid_r && (hold_addr_r == read_addr_r));
+
+  // Every held address is held once, and a reported bad word takes one
+  // entry unless it was rewritten or every entry is in use
+  if (SWEEP != 0) begin : g_held_checks
+    for (genvar e = 0; e < HELD_WORDS; e++) begin : g_held
+      for (genvar f = e + 1; f < HELD_WORDS; f++) begin : g_other
+        a_held_unique :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                         !(g_report_once.held_valid_r[e] && g_report_once.held_valid_r[f]
+                           && (g_report_once.held_addr_r[e] == g_report_once.held_addr_r[f])));
+      end
+    end
+
+    a_reported_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     g_report_once.insert && !(&g_report_once.held_kept)
+                     |-> (g_report_once.held_load != '0));
+  end
 `endif
 
 endmodule

@@ -352,14 +352,17 @@ async def bad_word_back_to_back_reads(dut):
     outs += [await ram.tick(req=1, addr=other) for _ in range(3)]
     assert sum(1 for o in outs for e in o["evt"] if e["valid"] and e["dbl"]) == 1
     assert sum(1 for o in outs if o["rerr"]) == 2
-    # a second bad word waits until the first is rewritten
+    # a second bad word is reported while the first is held, and neither again
     await ram.flip(other, ram.data_bit(0, 1), ram.data_bit(0, 4))
-    outs = [await ram.tick(req=1, addr=other) for _ in range(3)]
-    assert not any(e["valid"] and e["dbl"] for o in outs for e in o["evt"])
-    await ram.tick(req=1, we=1, addr=addr, wdata=ram.model[addr])
     outs = [await ram.tick(req=1, addr=other) for _ in range(4)]
     reports = [e for o in outs for e in o["evt"] if e["valid"] and e["dbl"]]
     assert len(reports) == 1 and reports[0]["addr"] == other
+    outs = [await ram.tick(req=1, addr=a) for a in (addr, other, addr, other, 0, 0)]
+    assert not any(e["valid"] and e["dbl"] for o in outs for e in o["evt"])
+    # rewriting the first leaves the second held
+    await ram.tick(req=1, we=1, addr=addr, wdata=ram.model[addr])
+    outs = [await ram.tick(req=1, addr=other) for _ in range(4)]
+    assert not any(e["valid"] and e["dbl"] for o in outs for e in o["evt"])
     # a write in the cycle after the reporting read leaves nothing armed
     await ram.tick(req=1, we=1, addr=other, wdata=ram.model[other])
     await ram.flip(addr, ram.data_bit(0, 2), ram.data_bit(0, 3))
@@ -370,3 +373,85 @@ async def bad_word_back_to_back_reads(dut):
     outs = [await ram.tick(req=1, addr=addr) for _ in range(4)]
     reports = [e for o in outs for e in o["evt"] if e["valid"] and e["dbl"]]
     assert len(reports) == 1 and reports[0]["addr"] == addr
+
+
+def double_reports(outs):
+    return [e["addr"] for o in outs for e in o["evt"] if e["valid"] and e["dbl"]]
+
+
+async def read_in_turn(ram, addrs):
+    """Owner reads of addrs back to back, then idle; addresses reported."""
+    outs = [await ram.tick(req=1, addr=a) for a in addrs]
+    outs += [await ram.tick() for _ in range(LATENCY_TICKS + 2)]
+    return double_reports(outs)
+
+
+@cocotb.test()
+async def bad_words_held_together(dut):
+    ram = await setup(dut)
+    if not ram.sweep:
+        return
+    held = int(dut.HELD_WORDS.value)
+    bad = ram.rng.sample(range(ram.words), held)
+    for addr in bad:
+        await ram.flip(addr, ram.data_bit(0, 0), ram.data_bit(0, 6))
+
+    async def sweep_and_count(sweeps):
+        """Walker in free cycles, owner reading the bad words in turn."""
+        outs = []
+        for cycle in range(sweeps * 2 * ram.words):
+            busy = cycle % 3 == 0
+            addr = bad[(cycle // 3) % held]
+            outs.append(await ram.tick(req=int(busy), addr=addr if busy else 0,
+                                       free=int(not busy)))
+        return double_reports(outs)
+
+    # every bad word once over several sweeps
+    reports = await sweep_and_count(4)
+    assert sorted(reports) == sorted(bad), f"reports {reports}, bad words {bad}"
+
+    # the second is rewritten first, goes bad again and is reported once more
+    await ram.tick(req=1, we=1, addr=bad[1], wdata=ram.model[bad[1]])
+    assert await sweep_and_count(2) == []
+    await ram.flip(bad[1], ram.data_bit(0, 2), ram.data_bit(0, 3))
+    reports = await sweep_and_count(3)
+    assert reports == [bad[1]], f"reports {reports} after rewriting {bad[1]}"
+
+    # then the first
+    await ram.tick(req=1, we=1, addr=bad[0], wdata=ram.model[bad[0]])
+    await ram.flip(bad[0], ram.data_bit(0, 4), ram.data_bit(0, 5))
+    reports = await sweep_and_count(3)
+    assert reports == [bad[0]], f"reports {reports} after rewriting {bad[0]}"
+
+
+@cocotb.test()
+async def held_table_full_reports_every_read(dut):
+    ram = await setup(dut)
+    if not ram.sweep:
+        return
+    held = int(dut.HELD_WORDS.value)
+    bad = ram.rng.sample(range(ram.words), held + 1)
+    extra = bad[held]
+    for addr in bad:
+        await ram.flip(addr, ram.data_bit(0, 1), ram.data_bit(0, 7))
+
+    async def reads(addrs):
+        outs = [await ram.tick(req=1, addr=a, sweep_en=0) for a in addrs]
+        outs += [await ram.tick(sweep_en=0) for _ in range(LATENCY_TICKS + 2)]
+        return double_reports(outs)
+
+    # a full table keeps its words, one more bad word is reported on each read
+    assert await reads(bad[:held]) == bad[:held]
+    assert await reads([extra]) == [extra]
+    assert await reads([extra, extra]) == [extra, extra]
+    assert await reads(bad[:held]) == [], "a held word reported again"
+
+    # a rewrite frees an entry, which the next report of the extra word takes
+    freed = bad[held // 2]
+    await ram.tick(req=1, we=1, addr=freed, wdata=ram.model[freed], sweep_en=0)
+    assert await reads([extra]) == [extra]
+    assert await reads([extra] + bad[:held]) == []
+
+    # the rewritten word goes bad again with the table full
+    await ram.flip(freed, ram.data_bit(0, 2), ram.data_bit(0, 5))
+    assert await reads([freed, freed]) == [freed, freed]
