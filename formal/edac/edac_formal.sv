@@ -21,7 +21,9 @@ module edac_formal
     input logic              i_free,
     input logic              i_sweep_en,
     input logic [      7:0]  i_flip_bit,
-    input logic              i_flip
+    input logic              i_flip,
+    input logic [      7:0]  i_flip_bit2,
+    input logic              i_flip2
 );
 
   localparam int PART_W = DATA_W / SPLIT;
@@ -65,12 +67,15 @@ module edac_formal
   // gives free cycles only without a request. The watched address is
   // a constant picked by the solver. The script cuts the RAM write data, and every
   // write, write-backs included, may store its word with one bit flipped,
-  // so a stored word never holds more than one flip.
+  // so a stored word never holds more than one flip. With ONCE defined a
+  // write may flip a second bit, so words turn uncorrectable, and only the
+  // report-once properties are checked.
   logic              first_r = 1'b1;
   logic [ RAM_W-1:0] flip_mask;
   logic [ADDR_W-1:0] watch_addr_r;
 
-  assign flip_mask = i_flip ? (RAM_W'(1) << i_flip_bit) : '0;
+  assign flip_mask = (i_flip ? (RAM_W'(1) << i_flip_bit) : '0)
+                     ^ (i_flip2 ? (RAM_W'(1) << i_flip_bit2) : '0);
 
   // The watched address has no reset and no initial value, so it keeps the
   // value the solver gives it at the start
@@ -85,6 +90,10 @@ module edac_formal
     assume (!i_req || int'(i_addr) < WORDS);
     assume (int'(watch_addr_r) < WORDS);
     assume (!i_flip || int'(i_flip_bit) < RAM_W);
+    assume (!i_flip2 || int'(i_flip_bit2) < RAM_W);
+`ifndef ONCE
+    assume (!i_flip2);
+`endif
     assume (u_edac.u_ram.i_wdata == (u_edac.ram_wdata ^ flip_mask));
   end
 
@@ -126,6 +135,7 @@ module edac_formal
     exp_data_r[1]  <= exp_data_r[0];
   end
 
+`ifndef ONCE
   // ==========================================================================
   // Properties
   // ==========================================================================
@@ -195,5 +205,84 @@ module edac_formal
       cover (ram_wb && u_edac.hold_addr_r == watch_addr_r);
     end
   end
+`else
+  // ==========================================================================
+  // Bad words reported once
+  // ==========================================================================
+  // The watched address is reported once until the owner writes it. A report
+  // holds it unless the owner wrote it in the cycle before. A write clears it
+  // for reads issued after the write. An event shows the state as it was
+  // when its read was issued, so held_issue_r trails by one cycle. With
+  // WORDS equal to HELD_WORDS the table is never full for an address that it
+  // does not hold.
+  logic held_model_r = 1'b0;
+  logic held_issue_r = 1'b0;
+  logic wrote_watch_r = 1'b0;
+  logic wrote_watch;
+  logic report_watch;
+  logic held_rtl;
+
+  assign wrote_watch = i_req && i_we && (i_addr == watch_addr_r);
+
+  always_comb begin
+    report_watch = 1'b0;
+    for (int p = 0; p < SPLIT; p++) begin
+      report_watch |= evt[p].valid && evt[p].dbl && (evt[p].addr == EVT_ADDR_W'(watch_addr_r));
+    end
+    held_rtl = 1'b0;
+    for (int e = 0; e < u_edac.HELD_WORDS; e++) begin
+      held_rtl |= u_edac.g_report_once.held_valid_r[e]
+                  && (u_edac.g_report_once.held_addr_r[e] == watch_addr_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_model_r  <= 1'b0;
+      held_issue_r  <= 1'b0;
+      wrote_watch_r <= 1'b0;
+    end else begin
+      wrote_watch_r <= wrote_watch;
+      held_issue_r  <= held_model_r || report_watch;
+      if (wrote_watch) begin
+        held_model_r <= 1'b0;
+      end else if (report_watch && !wrote_watch_r) begin
+        held_model_r <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (!first_r && i_rst_n) begin
+      // An uncorrectable read of the watched word is reported exactly when
+      // the word is not held
+      for (int p = 0; p < SPLIT; p++) begin
+        if (u_edac.evt_r[p].addr == EVT_ADDR_W'(watch_addr_r)) begin
+          assert ((evt[p].valid && evt[p].dbl)
+                  == (u_edac.evt_r[p].valid && u_edac.evt_r[p].dbl && !held_issue_r));
+        end
+      end
+
+      // Strengthening for induction: the table holds the watched address
+      // as the reference does, but for a clear that is one cycle late
+      assert (held_model_r
+              == (held_rtl && !(u_edac.g_report_once.owner_write_r
+                                && u_edac.read_addr_r == watch_addr_r)));
+      for (int p = 0; p < SPLIT; p++) begin
+        if (u_edac.evt_r[p].valid) begin
+          assert (u_edac.evt_r[p].addr == EVT_ADDR_W'(u_edac.g_report_once.evt_addr_r));
+        end
+      end
+      for (int e = 0; e < u_edac.HELD_WORDS; e++) begin
+        for (int f = e + 1; f < u_edac.HELD_WORDS; f++) begin
+          assert (!(u_edac.g_report_once.held_valid_r[e] && u_edac.g_report_once.held_valid_r[f]
+                    && (u_edac.g_report_once.held_addr_r[e]
+                        == u_edac.g_report_once.held_addr_r[f])));
+        end
+      end
+      cover (report_watch && (|u_edac.g_report_once.held_valid_r));
+    end
+  end
+`endif
 
 endmodule
