@@ -581,3 +581,73 @@ async def test_double_counted_once(dut):
     bench.model.uncorrectable(active)
     bench.check_status()
     assert counter.count == 2, f"{counter.count - 1} reports after the rewrite"
+
+
+class DoublesByWord:
+    """Uncorrectable events per port and word address, one sample per cycle."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.seen = {}
+        cocotb.start_soon(self.watch())
+
+    async def watch(self):
+        while True:
+            await FallingEdge(self.dut.i_clk)
+            for port in range(4):
+                word = int(self.dut.o_evt[port].value)
+                if evt_fields(word)["dbl"]:
+                    key = (port, (word >> 10) & 0xFFFF)
+                    self.seen[key] = self.seen.get(key, 0) + 1
+
+    def counts(self):
+        """counts by word address, for a test whose doubles sit in one RAM"""
+        assert len({port for port, _ in self.seen}) <= 1, self.seen
+        return {addr: n for (_, addr), n in self.seen.items()}
+
+
+@cocotb.test()
+async def test_doubles_held_together(dut):
+    """Two bad words of one W RAM read back to back: each reported once, again after a rewrite."""
+    bench, rng = await setup(dut, 23)
+    await bench.set_host_mode(True)
+    w_entries, mu = bench.random_coefficients(rng)
+    await bench.upload(1, w_entries, mu)
+    await bench.upload_done()
+    await bench.line_start(block_first=True)
+    active = int(dut.o_active_bank.value)
+    period = bench.words + bench.det_bands
+    counter = DoublesByWord(dut)
+
+    # The bank turns invalid at its first bad word and is then neither read
+    # nor swept, so the two words are adjacent and met by one pass of reads
+    first = rng.randrange(bench.words - 1)
+    bad = [first, first + 1]
+    for addr in bad:
+        bench.flip(active, "w", addr, [1, 6])
+    await bench.read_all("w")
+    await bench.idle(4 * period)
+    await bench.read_all("w")
+    bench.model.uncorrectable(active)
+    bench.check_status()
+    assert counter.counts() == {a: 1 for a in bad}, counter.counts()
+
+    # The bank is rewritten by the second of two uploads, and both go bad again
+    bad_bank = active
+    for upload in (2, 3):
+        w_entries, mu = bench.random_coefficients(rng)
+        await bench.upload(upload, w_entries, mu)
+        await bench.upload_done()
+        await bench.line_start(block_first=True)
+        bench.check_status()
+    active = int(dut.o_active_bank.value)
+    assert active == bad_bank and int(dut.o_active_valid.value) == 1
+    await bench.idle(2 * period)
+    assert counter.counts() == {a: 1 for a in bad}, counter.counts()
+    for addr in bad:
+        bench.flip(active, "w", addr, [3, 8])
+    await bench.read_all("w")
+    await bench.idle(4 * period)
+    bench.model.uncorrectable(active)
+    bench.check_status()
+    assert counter.counts() == {a: 2 for a in bad}, counter.counts()

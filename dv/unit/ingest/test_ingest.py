@@ -534,3 +534,93 @@ async def test_table_word_counted_once(dut):
     await env.idle(sweeps)
     assert reports.count == 2, f"{reports.count - 1} reports after the rewrite"
     await env.finish()
+
+
+MEM_BANDMAP = 7
+HELD_WORDS = 4
+
+
+class TableReportsByWord:
+    """Uncorrectable events of one table kind by instance and word address."""
+
+    def __init__(self, dut, mem):
+        self.dut = dut
+        self.mem = mem
+        self.seen = {}
+        self.ports = len(dut.o_evt.value) // EVT_W
+        cocotb.start_soon(self.watch())
+
+    async def watch(self):
+        while True:
+            await FallingEdge(self.dut.i_clk)
+            word = int(self.dut.o_evt.value)
+            for port in range(self.ports):
+                evt = word >> (EVT_W * port)
+                valid, dbl, mem = evt >> 37 & 1, evt >> 36 & 1, evt >> 30 & 0xF
+                if valid and dbl and mem == self.mem:
+                    key = (evt >> 26 & 0xF, evt >> 10 & 0xFFFF)
+                    self.seen[key] = self.seen.get(key, 0) + 1
+
+    def counts(self):
+        """counts by word address, for a test whose doubles sit in one copy"""
+        assert len({inst for inst, _ in self.seen}) <= 1, self.seen
+        return {addr: n for (_, addr), n in self.seen.items()}
+
+
+@cocotb.test()
+async def test_table_words_held_together(dut):
+    """Bad words of the shadow band map: each once, rewritten in any order, a full table."""
+    env = Env(dut, seed=19)
+    await env.start()
+    await env.wait_ready()
+    await env.idle(env.det_bands + 8)
+    reports = TableReportsByWord(dut, MEM_BANDMAP)
+    sweeps = 8 * (env.pixels // 32 + env.det_bands + 2)
+    shadow = dut.u_bandmap.g_copy[1]
+    bad = env.rng.sample(range(env.det_bands), HELD_WORDS + 1)
+    stored = {}
+    for word in bad:
+        err, stored[word] = await env.host("bandmap", 4 * word)
+        assert not err
+
+    async def rewrite(word):
+        err, _ = await env.host("bandmap", 4 * word, True, stored[word])
+        assert not err, f"band map write {word} refused"
+
+    # Two bad words in the shadow copy, each reported once over many sweeps
+    for word in bad[:2]:
+        flip_two_bits(shadow, word)
+    await env.idle(sweeps)
+    assert reports.counts() == {w: 1 for w in bad[:2]}, reports.counts()
+
+    # The second is rewritten first and goes bad again, then the first
+    await rewrite(bad[1])
+    await env.idle(sweeps)
+    assert reports.counts() == {w: 1 for w in bad[:2]}, reports.counts()
+    flip_two_bits(shadow, bad[1])
+    await env.idle(sweeps)
+    assert reports.counts() == {bad[0]: 1, bad[1]: 2}, reports.counts()
+    await rewrite(bad[0])
+    flip_two_bits(shadow, bad[0])
+    await env.idle(sweeps)
+    assert reports.counts() == {bad[0]: 2, bad[1]: 2}, reports.counts()
+
+    # Three more fill the table, the one left over is reported on every sweep
+    for word in bad[2:]:
+        flip_two_bits(shadow, word)
+    await env.idle(sweeps)
+    counts = reports.counts()
+    new = sorted(counts[w] for w in bad[2:])
+    assert new[:2] == [1, 1] and new[2] >= 3, counts
+    extra = [w for w in bad[2:] if counts[w] > 1][0]
+
+    # A rewrite frees an entry, which the left-over word takes at its next read
+    await rewrite(bad[0])
+    before = reports.counts()[extra]
+    await env.idle(sweeps)
+    after = reports.counts()[extra]
+    assert after - before <= 1, f"{after - before} reports of word {extra} with a free entry"
+    await env.idle(sweeps)
+    assert reports.counts()[extra] == after, "the left-over word was not held"
+    assert reports.counts()[bad[0]] == 2
+    await env.finish()

@@ -21,6 +21,11 @@ ADDR_DIAG_SEL = 0x100
 ADDR_DIAG_STATUS = 0x104
 ADDR_DIAG_DATA = 0x108
 
+# Event layout and held bad words of one ring entry RAM
+EVT_W = 38
+EVT_ADDR_LSB = 10
+HELD_WORDS = 4
+
 
 # ----------------------------------------------------------------------------
 # Bench
@@ -35,6 +40,7 @@ class Bench:
         self.dead_blocks = set()
         self.evt_dbl = [0] * self.build.entries
         self.evt_single = [0] * self.build.entries
+        self.dbl_by_word = [{} for _ in range(self.build.entries)]
 
     async def start(self):
         dut = self.dut
@@ -63,8 +69,15 @@ class Bench:
                     if valid >> e & 1:
                         if dbl >> e & 1:
                             self.evt_dbl[e] += 1
+                            word = self.event_word(e)
+                            self.dbl_by_word[e][word] = self.dbl_by_word[e].get(word, 0) + 1
                         else:
                             self.evt_single[e] += 1
+
+    def event_word(self, entry):
+        """address field of the entry's event this cycle"""
+        event = int(self.dut.evt.value) >> (EVT_W * entry)
+        return (event >> EVT_ADDR_LSB) & 0xFFFF
 
     # ------------------------------------------------------------------------
     # Host window
@@ -483,3 +496,80 @@ async def test_bad_word_counted_once(dut):
     rows = await bench.table()
     assert rows[victim]["state"] == STATE_DEAD
     assert bench.evt_dbl[victim] == 2, f"{bench.evt_dbl[victim] - 1} reports after reuse"
+
+
+async def dead_entry_with_bad_words(bench, count):
+    """A complete entry with count uncorrectable words, killed by its walker."""
+    dut = bench.dut
+    b = bench.build
+    for _ in range(b.window):
+        await bench.run_block()
+    rows, complete = await bench.check_table()
+    victim = complete[0]
+    words = sorted(bench.rng.sample(range(b.ring_words), count))
+    for word in words:
+        mem = dut.u_ring.g_entry[victim].u_entry_ram.u_ram.mem[word]
+        bits = bench.rng.sample(range(192), 2)
+        mem.value = int(mem.value) ^ (1 << bits[0]) ^ (1 << bits[1])
+    await ClockCycles(dut.i_clk, 2 * (2 * b.ring_words + b.bands))
+    bench.dead_blocks.add(0)
+    rows = await bench.table()
+    assert rows[victim]["state"] == STATE_DEAD
+    # the walker can read a further bad word while the entry dies
+    seen = bench.dbl_by_word[victim]
+    assert seen and all(n == 1 and w in words for w, n in seen.items()), \
+        f"reports by word {seen} before the entry died, bad words {words}"
+    return victim, words
+
+
+@cocotb.test()
+async def test_bad_words_held_together(dut):
+    """Two bad words of one entry are each reported once, and again after reuse."""
+    bench = Bench(dut)
+    await bench.start()
+    b = bench.build
+    victim, words = await dead_entry_with_bad_words(bench, 2)
+    for word in words + words[::-1] + words:
+        err, _ = await bench.diag_read(victim, word)
+        assert err == 1, f"diagnostic read of bad word {word} without an error"
+    seen = bench.dbl_by_word[victim]
+    assert seen == {w: 1 for w in words}, f"reports by word {seen}, bad words {words}"
+
+    # The entry is reused and rewritten, and the same two words go bad again
+    for _ in range(4 * b.entries):
+        await bench.run_block()
+        rows = await bench.table()
+        if rows[victim]["state"] == STATE_COMPLETE:
+            break
+    else:
+        raise AssertionError(f"entry {victim} never complete again")
+    assert bench.dbl_by_word[victim] == {w: 1 for w in words}
+    for word in words:
+        mem = dut.u_ring.g_entry[victim].u_entry_ram.u_ram.mem[word]
+        mem.value = int(mem.value) ^ 0b11
+    await ClockCycles(dut.i_clk, 2 * (2 * b.ring_words + b.bands))
+    for word in words:
+        err, _ = await bench.diag_read(victim, word)
+        assert err == 1
+    seen = bench.dbl_by_word[victim]
+    assert seen == {w: 2 for w in words}, f"reports by word {seen} after reuse"
+
+
+@cocotb.test()
+async def test_held_table_full(dut):
+    """A bad word beyond the held ones is reported on every read, the held ones once."""
+    bench = Bench(dut)
+    await bench.start()
+    b = bench.build
+    if b.ring_words < HELD_WORDS + 1:
+        return
+    victim, words = await dead_entry_with_bad_words(bench, HELD_WORDS + 1)
+    passes = 3
+    for _ in range(passes):
+        for word in words:
+            err, _ = await bench.diag_read(victim, word)
+            assert err == 1
+    seen = bench.dbl_by_word[victim]
+    assert sorted(seen) == words, f"reports by word {seen}, bad words {words}"
+    assert sorted(seen.values()) == [1] * HELD_WORDS + [passes], \
+        f"reports by word {seen}: {HELD_WORDS} held once, one more on each of {passes} passes"
