@@ -506,6 +506,54 @@ async def test_report_once_bandmap(dut):
     await report_once_table(dut, "band map")
 
 
+def bandmap_word(model, word):
+    first, width = model.bandmap_shadow[word]
+    return first | (width - 1) << 8
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_report_once_two_words(dut):
+    env, scene, _ = await bring_up(dut, lines=16)
+    await env.write(env_mod.REG_IRQ_ENABLE, env_mod.IRQ_UNCORR)
+    model = env.model
+    stream = Stream(env, scene)
+    top, rams = ram_table(dut)
+    await stream.line()
+
+    # Two bad words in the shadow copy of the band map, swept during lines
+    active = await active_copy(env, "band map")
+    shadow = [p for p in rams["band map"] if p != active][0]
+    first, second = 2, 5
+    for word in (first, second):
+        assert flip_bits(top, shadow, word, [0, 1]) is not None
+    for _ in range(2):
+        await stream.line()
+    await env.drain()
+    entries = await expect_reports(env, "band map", 2, {(e, w) for e in range(16)
+                                                        for w in (first, second)}, "two upsets")
+    assert sorted(e["addr"] for e in entries) == [first, second], entries
+    place = {(entries[0]["inst"], w) for w in (first, second)}
+
+    # The second is rewritten first, goes bad again and is counted once more
+    await env.write(env_mod.REG_BANDMAP + 4 * second, bandmap_word(model, second))
+    await stream.line()
+    await expect_reports(env, "band map", 2, place, "second rewritten")
+    assert flip_bits(top, shadow, second, [2, 3]) is not None
+    for _ in range(2):
+        await stream.line()
+    entries = await expect_reports(env, "band map", 3, place, "second bad again")
+    assert sorted(e["addr"] for e in entries) == [first, second, second], entries
+
+    # Then the first
+    await env.write(env_mod.REG_BANDMAP + 4 * first, bandmap_word(model, first))
+    assert flip_bits(top, shadow, first, [4, 5]) is not None
+    for _ in range(2):
+        await stream.line()
+    await finish(env)
+    entries = await expect_reports(env, "band map", 4, place, "end")
+    assert sorted(e["addr"] for e in entries) == [first, first, second, second], entries
+
+
 async def diag_read(env, entry, word, limit=400):
     await env.write(env_mod.REG_DIAG + env_mod.DIAG_SEL, entry | (word << 16))
     for _ in range(limit):
