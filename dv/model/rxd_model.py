@@ -35,6 +35,11 @@ SCAT_RMW_LAT  = 6
 SCORE_SLACK   = MUL_LAT + 2
 SUM_GAP       = 2
 
+# Cycles from a CMD write's acceptance to the first beat a commit can meet
+MASK_COMMIT_LEAD    = 3
+BANDMAP_COMMIT_BASE = 5
+RESTART_LEAD        = 2
+
 REC_VOID      = 0
 REC_PIXEL     = 1
 REC_SUMMARY   = 2
@@ -71,6 +76,10 @@ class Build:
     block_lines: int = 8
     window_blocks: int = 8
     fifo_words: int = 256
+
+    @property
+    def bandmap_commit_lead(self):
+        return BANDMAP_COMMIT_BASE + self.det_bands
 
     @property
     def tri(self):
@@ -473,8 +482,11 @@ class RxdModel:
         self.mask_active = [0] * b.pixels
         self.mask_shadow = [0] * b.pixels
         self.bandmap_commit = False
+        self.bandmap_from = None
         self.mask_commit = False
+        self.mask_from = None
         self.restart_request = False
+        self.restart_from = None
         self.restart_armed = False
         self.bandmap_refused = False
         self.banks = [Bank(b.det_bands), Bank(b.det_bands)]
@@ -539,11 +551,13 @@ class RxdModel:
     def write_bandmap(self, band, first, width):
         self.bandmap_shadow[band] = (first, width)
 
-    def commit_bandmap(self):
+    def commit_bandmap(self, cycle=None):
+        """cycle: acceptance of the CMD write, None for one accepted well ahead"""
         if not bandmap_valid(self.bandmap_shadow, self.build.in_bands):
             self.bandmap_refused = True
             return False
         self.bandmap_commit = True
+        self.bandmap_from = None if cycle is None else cycle + self.build.bandmap_commit_lead
         return True
 
     def write_mask_word(self, word, bits):
@@ -552,11 +566,17 @@ class RxdModel:
             if pixel < self.build.pixels:
                 self.mask_shadow[pixel] = (bits >> k) & 1
 
-    def commit_mask(self):
+    def commit_mask(self, cycle=None):
+        """cycle: acceptance of the CMD write, None for one accepted well ahead"""
         self.mask_commit = True
+        self.mask_from = None if cycle is None else cycle + MASK_COMMIT_LEAD
 
-    def stats_restart(self):
-        self.restart_request = True
+    def stats_restart(self, cycle=None):
+        """cycle: acceptance of the CMD write, None for one accepted well ahead"""
+        if cycle is None:
+            self.restart_request = True
+        elif self.restart_from is None:
+            self.restart_from = cycle + RESTART_LEAD
 
     def host_upload(self, wm, ew, mu):
         """host writes of a whole bank followed by UPLOAD_DONE"""
@@ -599,7 +619,7 @@ class RxdModel:
         if first:
             if self.in_line:
                 self._drop("short")
-            self._start_line(time_tag)
+            self._start_line(cycle, time_tag)
         elif not self.in_line:
             return None
         self.line_beats.append(data)
@@ -615,18 +635,23 @@ class RxdModel:
             self._drop("long")
         return None
 
-    def _start_line(self, time_tag):
+    def _start_line(self, cycle, time_tag):
         # A low count outcome arms the restart before this first beat
         self.settle_run()
-        if self.bandmap_commit:
+
+        # A commit accepted too close to this first beat waits for the next
+        if self.bandmap_commit and (self.bandmap_from is None or cycle >= self.bandmap_from):
             self.bandmap_active = list(self.bandmap_shadow)
             self.bandmap_commit = False
             self.restart_request = True
             self.table_bad.discard("band map")
-        if self.mask_commit:
+        if self.mask_commit and (self.mask_from is None or cycle >= self.mask_from):
             self.mask_active = list(self.mask_shadow)
             self.mask_commit = False
             self.table_bad.discard("mask")
+        if self.restart_from is not None and cycle >= self.restart_from:
+            self.restart_from = None
+            self.restart_request = True
         if self.restart_request:
             self.restart_armed = True
             self.restart_request = False

@@ -394,6 +394,59 @@ def test_bandmap_change_restarts_blocks():
     assert model.epoch == 2
 
 
+def test_commit_lead():
+    b = SMALL
+    beats = [0x0800080008000800] * b.beats_per_line
+    for lead, applied in ((rm.MASK_COMMIT_LEAD - 1, False), (rm.MASK_COMMIT_LEAD, True)):
+        model = rm.RxdModel(b)
+        model.set_ctrl(True, False)
+        model.write_mask_word(0, 1 << 4)
+        model.commit_mask(1000 - lead)
+        res, last = feed(model, beats, 1000, 0)
+        assert bool(res.masked[4]) == applied, lead
+        res, _ = feed(model, beats, last + b.line_min + 4, 0)
+        assert res.masked[4]
+
+    assert b.bandmap_commit_lead == rm.BANDMAP_COMMIT_BASE + b.det_bands
+    for lead, applied in ((b.bandmap_commit_lead - 1, False), (b.bandmap_commit_lead, True)):
+        model = rm.RxdModel(b)
+        model.set_ctrl(True, False)
+        feed(model, beats, 100, 0)
+        epoch = model.epoch
+        model.write_bandmap(0, 0, 2)
+        for band in range(1, b.det_bands):
+            model.write_bandmap(band, band + 1, 1)
+        assert model.commit_bandmap(10 ** 5 - lead)
+        res, _ = feed(model, beats, 10 ** 5, 0)
+        assert res is not None
+        assert (model.bandmap_active[0] == (0, 2)) == applied, lead
+        assert (model.epoch != epoch) == applied, lead
+
+
+def test_restart_with_bandmap_commit_lead():
+    b = SMALL
+    beats = [0x0800080008000800] * b.beats_per_line
+    step = b.line_min + 4
+    cases = ((rm.RESTART_LEAD - 1, 0, 1), (rm.RESTART_LEAD, 1, 1),
+             (b.bandmap_commit_lead - 1, 1, 1), (b.bandmap_commit_lead, 1, 0))
+    for lead, restart_here, restart_next in cases:
+        model = rm.RxdModel(b)
+        model.set_ctrl(True, False)
+        feed(model, beats, 100, 0)
+        model.write_bandmap(0, 0, 2)
+        for band in range(1, b.det_bands):
+            model.write_bandmap(band, band + 1, 1)
+        assert model.commit_bandmap(10 ** 5 - lead)
+        model.stats_restart(10 ** 5 - lead)
+        epochs = [model.epoch]
+        for k in range(2):
+            res, _ = feed(model, beats, 10 ** 5 + k * step, 0)
+            assert res is not None
+            epochs.append(model.epoch)
+        assert [epochs[1] - epochs[0], epochs[2] - epochs[1]] == [restart_here, restart_next], lead
+        assert model.bandmap_active[0] == (0, 2)
+
+
 def test_ring_retention():
     model = rm.RxdModel(rm.Build(16, 12, 8, 2, 2, 2, 256))
     cases = [(0, []), (1, []), (2, [0]), (3, [0]), (4, [0, 1]), (6, [0, 1, 2]),
