@@ -446,9 +446,14 @@ def masked_on_tap(env, line):
     return set(range(env.build.pixels)) - flagged
 
 
+def commit_offsets(lead):
+    """both sides of the commit lead, one cycle ahead and well ahead"""
+    return sorted({1, lead - 1, lead, lead + 1, 2 * lead + 6})
+
+
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def test_commit_just_before_first_beat(dut):
-    offsets = (1, 2, 3, 4, 32)
+    offsets = commit_offsets(rm.MASK_COMMIT_LEAD)
     env, scene, _ = await bring_up(dut, lines=2 * len(offsets) + 1, flag=0)
     b = env.build
     await env.send_line(scene.beats(2))
@@ -459,9 +464,10 @@ async def test_commit_just_before_first_beat(dut):
     lead = accepted - start - 1
     assert resp == env_mod.RESP_OKAY and 0 <= lead < 8, (accepted, start, resp)
 
-    # Each commit is accepted before a first beat, so it takes effect there.
-    # A second line lets a late commit land before the next one.
-    applied = {}
+    # A commit accepted at least MASK_COMMIT_LEAD cycles ahead takes effect
+    # at that first beat, and a later one at the following first beat. A
+    # second line lets a late commit land before the next one.
+    applied, wanted = {}, {}
     for k, offset in enumerate(offsets):
         mask = {(3 * k + 1) % b.pixels, (7 * k + 2) % b.pixels}
         words = [0] * ((b.pixels + 31) // 32)
@@ -473,7 +479,8 @@ async def test_commit_just_before_first_beat(dut):
         await env.space_for(b.beats_per_line)
         first, (accepted, resp) = await env.drive_line(
             scene.beats(3 + 2 * k), lead + offset,
-            (env_mod.REG_CMD, env_mod.CMD_MASK_COMMIT, env.model.commit_mask))
+            (env_mod.REG_CMD, env_mod.CMD_MASK_COMMIT,
+             lambda: env.model.commit_mask(env.cycle)))
         assert resp == env_mod.RESP_OKAY
         assert accepted == first - offset, \
             f"commit accepted at cycle {accepted}, first beat at {first}, wanted {offset} ahead"
@@ -486,15 +493,16 @@ async def test_commit_just_before_first_beat(dut):
             applied[offset] = "one line late"
         else:
             applied[offset] = "never"
+        wanted[offset] = ("at that first beat" if offset >= rm.MASK_COMMIT_LEAD
+                          else "one line late")
         dut._log.info("mask commit accepted %d cycles ahead of the first beat at cycle %d: "
-                      "applied %s", offset, first, applied[offset])
+                      "applied %s, specified %s", offset, first, applied[offset], wanted[offset])
         for _ in range(100):
             if not await env.read(env_mod.REG_STATUS) & env_mod.ST_MASK_BUSY:
                 break
         else:
             raise AssertionError(f"MASK_BUSY still set after offset {offset}")
-    late = {k: v for k, v in applied.items() if v != "at that first beat"}
-    assert not late, f"mask commits accepted ahead of a first beat but not applied there: {late}"
+    assert applied == wanted, f"mask commits applied {applied}, specified {wanted}"
     await finish(env)
 
 
@@ -536,10 +544,13 @@ def rendered(scene, bandmap, line):
 
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def test_bandmap_commit_just_before_first_beat(dut):
-    offsets = (1, 2, 3, 4, 8, 16, 32)
+    probe = env_mod.build_from_env(dut)
+    needed = probe.bandmap_commit_lead
+    offsets = commit_offsets(needed)
     env, scene, _ = await bring_up(dut, lines=2 * len(offsets) + 1, flag=0)
     b = env.build
     maps = [small_bandmap(b, widths=(2, 1)), small_bandmap(b)]
+    assert maps[0] != maps[1], maps
     await env.send_line(scene.beats(2))
 
     start = env.cycle
@@ -547,9 +558,11 @@ async def test_bandmap_commit_just_before_first_beat(dut):
     lead = accepted - start - 1
     assert resp == env_mod.RESP_OKAY and 0 <= lead < 8, (accepted, start, resp)
 
-    # A line scored with the new map matches the model only when the
-    # commit took effect at its first beat
-    applied = {}
+    # A commit accepted at least DET_BANDS + 5 cycles ahead takes effect at
+    # that first beat, a later one at the following first beat. The model
+    # follows the same rule, so both lines must match it record for record,
+    # and the two maps differ, so a commit on the wrong side shows.
+    applied, wanted, problems = {}, {}, []
     for k, offset in enumerate(offsets):
         bandmap = maps[k % 2]
         for band, (first, width) in enumerate(bandmap):
@@ -560,34 +573,37 @@ async def test_bandmap_commit_just_before_first_beat(dut):
         first, (accepted, resp) = await env.drive_line(
             rendered(scene, bandmap, 3 + 2 * k), lead + offset,
             (env_mod.REG_CMD, env_mod.CMD_BANDMAP_COMMIT,
-             lambda: commits.append(env.model.commit_bandmap())))
+             lambda: commits.append(env.model.commit_bandmap(env.cycle))))
         assert resp == env_mod.RESP_OKAY and commits == [True]
         assert accepted == first - offset, \
             f"commit accepted at cycle {accepted}, first beat at {first}, wanted {offset} ahead"
-        result = env.model.lines[-1]
+        applied[offset] = ("one line late" if env.model.bandmap_commit
+                           else "at that first beat")
+        wanted[offset] = "at that first beat" if offset >= needed else "one line late"
+        results = [env.model.lines[-1]]
         await env.send_line(rendered(scene, bandmap, 4 + 2 * k))
+        results.append(env.model.lines[-1])
         await env.drain()
         seen = dict(env.seen)
-        differ = [(cycle, record) for cycle, record in result.records
-                  if seen.get(cycle) != record]
-        following = all(seen.get(cycle) == record
-                        for cycle, record in env.model.lines[-1].records)
-        if not differ:
-            applied[offset] = "at that first beat"
-        else:
-            applied[offset] = "one line late" if following else "never"
-            cycle, record = differ[0]
-            got = seen.get(cycle)
-            dut._log.info("line %d: %d of %d records differ, first expected %s, seen %s",
-                          result.line, len(differ), len(result.records),
-                          rm.decode_record(record), got and rm.decode_record(got))
+        for result in results:
+            differ = [(cycle, record) for cycle, record in result.records
+                      if seen.get(cycle) != record]
+            if differ:
+                cycle, record = differ[0]
+                got = seen.get(cycle)
+                problems.append(f"offset {offset}, line {result.line}: {len(differ)} of "
+                                f"{len(result.records)} records differ, first expected "
+                                f"{rm.decode_record(record)}, seen {got and rm.decode_record(got)}")
         dut._log.info("band-map commit accepted %d cycles ahead of the first beat at cycle "
-                      "%d: applied %s", offset, first, applied[offset])
+                      "%d: model applies it %s, specified %s", offset, first,
+                      applied[offset], wanted[offset])
         for _ in range(100):
             if not await env.read(env_mod.REG_STATUS) & env_mod.ST_BANDMAP_BUSY:
                 break
         else:
             raise AssertionError(f"BANDMAP_BUSY still set after offset {offset}")
-    late = {k: v for k, v in applied.items() if v != "at that first beat"}
-    assert not late, f"band-map commits accepted ahead of a first beat: {late}"
+    for text in problems:
+        dut._log.error(text)
+    assert applied == wanted, f"model applies band-map commits {applied}, specified {wanted}"
+    assert not problems, f"{len(problems)} lines differ from the specified commit rule"
     await finish(env)
