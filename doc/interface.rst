@@ -353,6 +353,33 @@ outcome is given below. A reset ends at the first clock edge that samples
 ``i_rst_n`` high, and the first cycle after reset is the cycle that follows
 that edge.
 
+A register write is accepted in the cycle of the later of its AW and W
+handshakes, and a first beat in the cycle of its own handshake. A table
+commit takes effect at the first beat that comes at least N cycles after
+the CMD write is accepted, and every line from that first beat on uses the
+new copy. A commit accepted fewer than N cycles ahead of a first beat,
+including one in the same cycle, takes effect at the following first beat.
+The lead N of each table is given below.
+
+========== ================= ===================================================
+Table      N                 Cause of the lead
+========== ================= ===================================================
+Mask       3                 the command register and the table's pending state
+Band map   DET_BANDS + 5     the commit check reads every entry of the shadow copy
+========== ================= ===================================================
+
+The band-map lead is 69 cycles at DET_BANDS = 64. Each host read of the
+band-map window that reaches the table while the check runs delays the
+check, and so the lead, by one cycle.
+CMD.STATS_RESTART has a lead of 2 cycles on the same terms, and it marks
+the first accepted line whose first beat meets that lead. The copies are
+swapped at every first beat on the sensor port, also that of a line that is
+later dropped or is discarded while CTRL.ENABLE is clear, and a line in
+progress keeps the copy it started with. A refused band map is never
+swapped in and does not restart the statistics.
+
+The outcomes of requests that meet are listed below.
+
 ======================================================= ==============================================================
 Case                                                    Outcome
 ======================================================= ==============================================================
@@ -361,13 +388,15 @@ Host read of a counter in the cycle it increments       the read returns the old
 Run outcome in the cycle of a run start                 both are counted, and a low count sets STATUS.LOW_COUNT
 TAIL write while a burst is being sized                 sizing samples TAIL once, the new TAIL counts from the next burst
 Table commit in the cycle of a first beat               the commit takes effect at the following first beat
+Table commit 1 to N - 1 cycles ahead of a first beat    the commit takes effect at the following first beat
+MASK_COMMIT and BANDMAP_COMMIT in one write             each table meets its own lead, so a write 3 to DET_BANDS + 4 cycles ahead of a first beat swaps the mask there and the band map at the following first beat
 Table write while the table is busy                     refused with SLVERR, the table is unchanged
 Band-map commit while the band map is busy              refused, BANDMAP_REFUSED set, the table is unchanged
 Mask commit while the mask is busy                      ignored, the table is unchanged
 Host bank write in the cycle of a swap                  the write goes to the bank that is inactive after the swap
 Upload started while the inactive bank is pending       the pending and valid flags are cleared, nothing is swapped in
 CMD.UPLOAD_DONE in the cycle of a swap                  the upload's bank is swapped in at the next block
-STATS_RESTART and BANDMAP_COMMIT together               one restart, at the first line under the new band map
+STATS_RESTART and BANDMAP_COMMIT in one write           one restart, at the first line under the new band map, when both leads are met at the same first beat, else the line that meets only the restart's lead restarts under the old band map and the first line under the new one restarts again
 Statistics restart while a factorization run is going   the run is abandoned at the first line under the new configuration, nothing is written, FACT_ABANDONS counts
 HOST_MODE set while a run writes the inactive bank      the remaining writes and the end of the run are ignored, the bank stays invalid, FACT_STOPS counts
 HOST_MODE, an open upload or a pending bank at step 5   the run result is discarded without a failure, FACT_DISCARDS counts (specification, section 10.9)

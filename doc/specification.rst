@@ -258,13 +258,17 @@ to 4. Runs must be in increasing order, must not overlap and must lie inside
 IN_BANDS. Input bands outside every run are discarded. The band map and the
 bad-column mask are separate tables, each with an active and a shadow copy.
 The host writes the shadow copy, and a commit swaps the copies at the next
-first beat. A background copy then refreshes the new shadow from the new
-active copy. A table is busy from its commit until the background copy ends,
-and host writes to a busy table are refused with SLVERR. A band-map commit to
-a busy table is refused and sets BANDMAP_REFUSED, and a mask commit to a busy
-table is ignored. In both cases the table is unchanged. An invalid band map
-is refused at its commit and the previous map stays in force. A band-map
-commit that takes effect restarts the statistics (section 9).
+first beat that comes at least the table's commit lead after the CMD write.
+The lead is longer for the band map, because its check reads every entry of
+the shadow copy before the swap. The leads are given in the Inowroclaw-RXD
+Interface Specification, section 6. A background copy then refreshes the new
+shadow from the new active copy. A table is busy from its commit until the
+background copy ends, and host writes to a busy table are refused with
+SLVERR. A band-map commit to a busy table is refused and sets
+BANDMAP_REFUSED, and a mask commit to a busy table is ignored. In both cases
+the table is unchanged. An invalid band map is refused at its commit and the
+previous map stays in force. A band-map commit that takes effect restarts
+the statistics (section 9).
 
 Bins are summed in a row accumulator of two banks used in turn. A word holds
 four 16-bit partial sums, a saturation bit per pixel and an uncorrectable
@@ -517,16 +521,17 @@ host-loaded bit.
 Reset clears all control state, empties the ring, invalidates both banks,
 restarts line numbering, and runs the table sweep before the sensor port
 becomes ready. A statistics restart from CMD.STATS_RESTART, or a band-map
-commit that takes effect, marks the next accepted line as the first under a
-new configuration. At cycle 0 of that line the ring is emptied, on-board
-banks are invalidated, block numbering restarts with that line, and the
-epoch moves on, so a block from the old configuration is discarded rather
-than completed. Host banks are kept. An on-board result that waits for its
-swap is dropped before the swap of that line is decided, so a pending host
-bank is swapped in as usual and an on-board one never is. A line already in
-its schedule completes
-under its own configuration. Thresholds, SAT_LEVEL and the mask take effect
-at the next first beat without a restart.
+commit that takes effect, marks the next accepted line that meets the
+command's lead (Inowroclaw-RXD Interface Specification, section 6) as the
+first under a new configuration. At cycle 0 of that line the ring is
+emptied, on-board banks are invalidated, block numbering restarts with that
+line, and the epoch moves on, so a block from the old configuration is
+discarded rather than completed. Host banks are kept. An on-board result
+that waits for its swap is dropped before the swap of that line is decided,
+so a pending host bank is swapped in as usual and an on-board one never is.
+A line already in its schedule completes under its own configuration.
+Thresholds and SAT_LEVEL take effect at the next first beat without a
+restart, and so does the mask, after its commit lead.
 
 10 Factorization Engine
 =======================
