@@ -6,6 +6,7 @@ import copy
 import random
 
 import cocotb
+import numpy as np
 from cocotb.triggers import FallingEdge
 
 import rxd_env as env_mod
@@ -504,6 +505,92 @@ async def test_commit_just_before_first_beat(dut):
             raise AssertionError(f"MASK_BUSY still set after offset {offset}")
     assert applied == wanted, f"mask commits applied {applied}, specified {wanted}"
     await finish(env)
+
+
+# ============================================================================
+# Restart and both commits in one CMD write
+# ============================================================================
+async def block_entry_problems(env, result, offset):
+    """a restart shows only in the epoch and block of the line's ring entry"""
+    table = await env.ring_table()
+    live = {(t["block"], t["epoch"]) for t in table
+            if t["state"] in (rm.ENTRY_ACCUMULATING, rm.ENTRY_COMPLETE)}
+    if (result.block, result.epoch) in live:
+        return []
+    return [f"offset {offset}, line {result.line}: no ring entry of block {result.block} "
+            f"in epoch {result.epoch}, live entries {sorted(live)}"]
+
+
+@cocotb.test(timeout_time=2 * TIMEOUT_MS, timeout_unit="ms")
+async def test_restart_and_commits_in_one_write(dut):
+    probe = env_mod.build_from_env(dut)
+    map_lead = probe.bandmap_commit_lead
+    offsets = sorted({0, rm.RESTART_LEAD - 1, rm.RESTART_LEAD, rm.MASK_COMMIT_LEAD,
+                      map_lead - 1, map_lead})
+    env, scene, _ = await bring_up(dut, lines=2 * len(offsets) + 1, flag=0)
+    b = env.build
+    maps = [small_bandmap(b, widths=(2, 1)), small_bandmap(b)]
+    await env.send_line(scene.beats(2))
+
+    start = env.cycle
+    accepted, resp = await env.raw_write(env_mod.REG_IRQ_ENABLE, 0)
+    lead = accepted - start - 1
+    assert resp == env_mod.RESP_OKAY and 0 <= lead < 8, (accepted, start, resp)
+
+    def on_accept():
+        env.model.stats_restart(env.cycle)
+        assert env.model.commit_bandmap(env.cycle)
+        env.model.commit_mask(env.cycle)
+
+    # Each side of the restart, mask and band-map leads, with the line of the
+    # first beat and the one after it
+    command = env_mod.CMD_STATS_RESTART | env_mod.CMD_BANDMAP_COMMIT | env_mod.CMD_MASK_COMMIT
+    seen, wanted, problems = {}, {}, []
+    for k, offset in enumerate(offsets):
+        bandmap = maps[k % 2]
+        for band, (first, width) in enumerate(bandmap):
+            await env.write(env_mod.REG_BANDMAP + 4 * band, first | ((width - 1) << 8))
+            env.model.write_bandmap(band, first, width)
+        mask = {(5 * k + 3) % b.pixels}
+        words = [0] * ((b.pixels + 31) // 32)
+        for p in mask:
+            words[p // 32] |= 1 << (p % 32)
+        for w, bits in enumerate(words):
+            await env.write(env_mod.REG_MASK + 4 * w, bits)
+            env.model.write_mask_word(w, bits)
+        before = env.model.lines[-1]
+        await env.space_for(b.beats_per_line)
+        first, (accepted, resp) = await env.drive_line(
+            rendered(scene, bandmap, 3 + 2 * k), lead + offset, (env_mod.REG_CMD, command, on_accept))
+        assert resp == env_mod.RESP_OKAY
+        assert accepted == first - offset, \
+            f"write accepted at cycle {accepted}, first beat at {first}, wanted {offset} ahead"
+        here = env.model.lines[-1]
+        await env.drain()
+        problems += await block_entry_problems(env, here, offset)
+        await env.send_line(rendered(scene, bandmap, 4 + 2 * k))
+        after = env.model.lines[-1]
+        await env.drain()
+        problems += await block_entry_problems(env, after, offset)
+        seen[offset] = (here.epoch != before.epoch, after.epoch != here.epoch,
+                        set(np.flatnonzero(here.masked)) == mask)
+        wanted[offset] = (offset >= rm.RESTART_LEAD,
+                          offset < map_lead,
+                          offset >= rm.MASK_COMMIT_LEAD)
+        dut._log.info("write %d cycles ahead of a first beat: model restarts (that line, next "
+                      "line, mask there) %s, specified %s", offset, seen[offset], wanted[offset])
+        for _ in range(100):
+            if not await env.read(env_mod.REG_STATUS) & (env_mod.ST_BANDMAP_BUSY
+                                                         | env_mod.ST_MASK_BUSY):
+                break
+        else:
+            raise AssertionError(f"a table still busy after offset {offset}")
+    for text in problems:
+        dut._log.error(text)
+    assert seen == wanted, f"model {seen}, specified {wanted}"
+    assert not problems, f"{len(problems)} lines without their block entry"
+    await finish(env)
+    await env.check_window()
 
 
 # ============================================================================
