@@ -507,6 +507,67 @@ async def test_commit_just_before_first_beat(dut):
     await finish(env)
 
 
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_bandmap_commit_lead_with_host_read(dut):
+    probe = env_mod.build_from_env(dut)
+    needed = probe.bandmap_commit_lead
+    env, scene, _ = await bring_up(dut, lines=5, flag=0)
+    b = env.build
+    maps = [small_bandmap(b, widths=(2, 1)), small_bandmap(b)]
+    await env.send_line(scene.beats(2))
+
+    start = env.cycle
+    accepted, resp = await env.raw_write(env_mod.REG_IRQ_ENABLE, 0)
+    lead = accepted - start - 1
+    assert resp == env_mod.RESP_OKAY and 0 <= lead < 8, (accepted, start, resp)
+
+    async def read_later(cycles):
+        await env.cycles(cycles)
+        await env.read(env_mod.REG_BANDMAP)
+
+    # One band-map read started with the write reaches the table in the
+    # middle of the check and adds a cycle to the lead
+    problems = []
+    for k, offset in enumerate((needed + 1, needed)):
+        bandmap = maps[k % 2]
+        for band, (first, width) in enumerate(bandmap):
+            await env.write(env_mod.REG_BANDMAP + 4 * band, first | ((width - 1) << 8))
+            env.model.write_bandmap(band, first, width)
+        await env.space_for(b.beats_per_line)
+        reader = cocotb.start_soon(read_later(b.det_bands // 2))
+        commits = []
+        first, (accepted, resp) = await env.drive_line(
+            rendered(scene, bandmap, 3 + 2 * k), lead + offset,
+            (env_mod.REG_CMD, env_mod.CMD_BANDMAP_COMMIT,
+             lambda: commits.append(env.model.commit_bandmap(env.cycle + 1))))
+        await reader
+        assert resp == env_mod.RESP_OKAY and commits == [True]
+        assert accepted == first - offset, \
+            f"commit accepted at cycle {accepted}, first beat at {first}, wanted {offset} ahead"
+        late = env.model.bandmap_commit
+        results = [env.model.lines[-1]]
+        await env.send_line(rendered(scene, bandmap, 4 + 2 * k))
+        results.append(env.model.lines[-1])
+        await env.drain()
+        seen = dict(env.seen)
+        for result in results:
+            differ = [cycle for cycle, record in result.records if seen.get(cycle) != record]
+            if differ:
+                problems.append(f"offset {offset} with a read, line {result.line}: "
+                                f"{len(differ)} of {len(result.records)} records differ")
+        dut._log.info("band-map commit %d cycles ahead of a first beat with a host read: "
+                      "specified %s", offset, "one line late" if late else "at that first beat")
+        for _ in range(100):
+            if not await env.read(env_mod.REG_STATUS) & env_mod.ST_BANDMAP_BUSY:
+                break
+        else:
+            raise AssertionError(f"BANDMAP_BUSY still set after offset {offset}")
+    for text in problems:
+        dut._log.error(text)
+    assert not problems, f"{len(problems)} lines differ from a lead of DET_BANDS + 6"
+    await finish(env)
+
+
 # ============================================================================
 # Restart and both commits in one CMD write
 # ============================================================================
