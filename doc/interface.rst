@@ -370,13 +370,12 @@ Band map   DET_BANDS + 5     the commit check reads every entry of the shadow co
 
 The band-map lead is 69 cycles at DET_BANDS = 64. Each host read of the
 band-map window that reaches the table while the check runs delays the
-check, and so the lead, by one cycle.
-CMD.STATS_RESTART has a lead of 2 cycles on the same terms, and it marks
-the first accepted line whose first beat meets that lead. The copies are
-swapped at every first beat on the sensor port, also that of a line that is
-later dropped or is discarded while CTRL.ENABLE is clear, and a line in
-progress keeps the copy it started with. A refused band map is never
-swapped in and does not restart the statistics.
+check, and so the lead, by one cycle. CMD.STATS_RESTART has a lead of 2
+cycles on the same terms, and it marks the first accepted line whose first
+beat meets that lead. The copies are swapped at every first beat on the
+sensor port, also that of a line that is later dropped or is discarded while
+CTRL.ENABLE is clear, and a line in progress keeps the copy it started with.
+A refused band map is never swapped in and does not restart the statistics.
 
 The outcomes of requests that meet are listed below.
 
