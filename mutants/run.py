@@ -6,8 +6,9 @@
 the tree that carries the one-line fault. A copy that does not build, a line
 that no longer holds its old text, and a time-out are reported and fail the
 run, because none of them is a kill. A survivor listed in equivalent.tsv
-passes only when eqy proves the mutated unit equal to the original for every
-parameter set given there.
+passes only when a sequential miter of the mutated and the original unit is
+proved by abc for every parameter set given there, and the same proof finds
+the planted fault of that row.
 """
 
 import argparse
@@ -66,53 +67,124 @@ def make_copy(row):
     return dest
 
 
-EQY_SIDE = """[{side}]
-read_slang -D SYNTHESIS {params} {files} --top {top}
-prep -top {top}
-memory_map
+MITER_SIDE = """read_slang -D SYNTHESIS {params} {files} --top {top}
+hierarchy -top {top}
+setattr -mod -unset keep_hierarchy
+proc
 flatten
+memory_map
+opt_clean
+rename -top {side}
+design -stash {side}
+"""
+
+# Both sides start from the all-zero state, every input free (the reset
+# included). Undefined constants become zero on both sides alike, so that
+# abc compares defined logic.
+MITER_TAIL = """design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+async2sync
+miter -equiv -flatten gold gate miter
+hierarchy -top miter
+setundef -undriven -zero
+setundef -zero
+setundef -init -zero
+opt -fast
+techmap
+opt -fast
+dffunmap
+setundef -zero
+setundef -undriven -zero
+aigmap
+write_aiger -zinit {aiger}
 """
 
 
-def proof_sections(proof):
-    """Optional columns of a proof. Nets named in unmatched are left out of
-    the matching on both sides, so that eqy proves the logic around them
-    instead of the nets themselves. A partition of "one" joins the whole
-    unit into one partition, which saves the start-up of thousands of small
-    ones when the two sides differ in a constant or a few nets."""
-    text = ""
-    names = (proof.get("unmatched") or "").split()
-    if names:
-        lines = [f"{side}-nomatch {name}" for name in names for side in ("gold", "gate")]
-        text += "\n[match *]\n" + "\n".join(lines) + "\n"
-    if (proof.get("partition") or "").strip() == "one":
-        text += "\n[collect *]\njoin *\n"
-    return text
+def miter_verdict(work, top, gold, gate, params, timeout):
+    """Build a sequential miter of gold and gate with yosys and hand it to
+    abc's dprove (register correspondence by induction, then fraiging).
+    Returns equivalent, different or the reason it gave no answer."""
+    work.mkdir(parents=True, exist_ok=True)
+    words = " ".join(f"-G {p}" for p in params.split())
+    aiger = work / "miter.aig"
+    script = work / "miter.ys"
+    script.write_text(
+        MITER_SIDE.format(side="gold", params=words, files=gold, top=top)
+        + MITER_SIDE.format(side="gate", params=words, files=gate, top=top)
+        + MITER_TAIL.format(aiger=aiger))
+    env = dict(os.environ, TMPDIR="/tmp")
+    try:
+        build = subprocess.run(["yosys", "-q", "-l", str(work / "miter.log"), str(script)],
+                               capture_output=True, text=True, timeout=timeout, env=env)
+        if build.returncode != 0:
+            return "miter build failed"
+        proof = subprocess.run(["yosys-abc", "-c", f"read_aiger {aiger}; strash; dprove"],
+                               capture_output=True, text=True, timeout=timeout, env=env)
+    except subprocess.TimeoutExpired:
+        return "time-out"
+    (work / "dprove.log").write_text(proof.stdout + proof.stderr)
+    if proof.returncode != 0:
+        return "abc failed"
+    answer = proof.stdout.lower()
+    if "networks are not equivalent" in answer:
+        return "different"
+    if "networks are equivalent" in answer:
+        return "equivalent"
+    # A miter without registers goes to abc's combinational check, which
+    # answers on a line of its own
+    if "has no latches" in answer:
+        if re.search(r"^satisfiable\b", answer, re.MULTILINE):
+            return "different"
+        if re.search(r"^unsatisfiable\b", answer, re.MULTILINE):
+            return "equivalent"
+    return "undecided"
+
+
+def plant(row, proof):
+    """A copy with the planted fault. Without planted_old the planted text
+    takes the place of the mutant on its line. With it, the copy keeps the
+    mutant and the line of the same file that holds planted_old is replaced,
+    for a mutant whose own line can only change the elaboration."""
+    if not proof["planted_old"]:
+        return make_copy(dict(row, id=row["id"] + "_planted", new=proof["planted_new"]))
+    dest = make_copy(dict(row, id=row["id"] + "_planted"))
+    if dest is None:
+        return None
+    target = dest / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    places = [i for i, text in enumerate(lines)
+              if text.split("//")[0].strip() == proof["planted_old"]]
+    if len(places) != 1:
+        return None
+    index = places[0]
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + proof["planted_new"] + "\n"
+    target.write_text("".join(lines))
+    return dest
 
 
 def prove_equivalent(row, dest, proof, timeout):
-    """Run eqy on the original and the mutated unit, once per parameter set.
-    A proof that fails, errs or runs out of time is not a proof."""
+    """Prove the mutated unit equal to the original for every parameter set,
+    then plant a fault on the same line (the planted column) and require the
+    same proof to find the difference. A proof that passes its planted fault
+    proves nothing, so it fails the row."""
+    planted = plant(row, proof)
+    if planted is None:
+        return False, "planted fault: line gone"
+    notes = []
     for index, params in enumerate(proof["params"].split(";")):
-        words = " ".join(f"-G {p}" for p in params.split())
         gold = " ".join(str(ROOT / f) for f in proof["files"].split())
-        gate = " ".join(str(dest / f) for f in proof["files"].split())
-        config = dest / f"eqy_{index}.eqy"
-        config.write_text(
-            EQY_SIDE.format(side="gold", params=words, files=gold, top=proof["top"])
-            + "\n"
-            + EQY_SIDE.format(side="gate", params=words, files=gate, top=proof["top"])
-            + proof_sections(proof)
-            + "\n[strategy sat]\nuse sat\ndepth 5\n")
-        try:
-            result = subprocess.run(["eqy", "-f", "-j", "1", "-d",
-                                     str(dest / f"eqy_{index}"), str(config)],
-                                    capture_output=True, text=True, timeout=timeout)
-        except subprocess.TimeoutExpired:
-            return False
-        if result.returncode != 0:
-            return False
-    return True
+        for side, copy, want in (("mutant", dest, "equivalent"),
+                                 ("planted", planted, "different")):
+            gate = " ".join(str(copy / f) for f in proof["files"].split())
+            start = time.monotonic()
+            verdict = miter_verdict(dest / f"proof_{index}_{side}", proof["top"],
+                                    gold, gate, params, timeout)
+            notes.append(f"{params or 'defaults'} {side}: {verdict} "
+                         f"{time.monotonic() - start:.0f} s")
+            if verdict != want:
+                return False, "; ".join(notes)
+    return True, "; ".join(notes)
 
 
 def run_one(row, timeout, proof):
@@ -137,16 +209,20 @@ def check_one(row, timeout, proof):
     except subprocess.TimeoutExpired:
         return row, "timeout", ""
     verdict = "killed" if test.returncode != 0 else "survived"
+    log = test.stdout[-1500:]
     if verdict == "survived" and proof is not None:
-        if prove_equivalent(row, dest, proof, timeout):
+        proved, notes = prove_equivalent(row, dest, proof, timeout)
+        log = notes
+        if proved:
             verdict = "equivalent"
-    return row, verdict, test.stdout[-1500:]
+    return row, verdict, log
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", default="", help="units, separated by commas or spaces")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--ids", default="", help="row ids, separated by commas or spaces")
     parser.add_argument("--timeout", type=int, default=1800)
     args = parser.parse_args()
 
@@ -154,6 +230,9 @@ def main():
     units = set(u for u in re.split(r"[,\s]+", args.units) if u)
     if units:
         rows = [r for r in rows if r["unit"] in units]
+    ids = set(i for i in re.split(r"[,\s]+", args.ids) if i)
+    if ids:
+        rows = [r for r in rows if r["id"] in ids]
     if not rows:
         print("mutants: no rows selected")
         sys.exit(1)
@@ -191,9 +270,11 @@ def main():
                 failed += 1
         print(f"{row['id']} {row['unit']:<16} {row['file']}:{row['line']} "
               f"{verdict}{note} {seconds:.0f} s")
+        if row["id"] in proofs and log:
+            print("    " + log.replace("; ", "\n    "))
         if not ok and row["id"] not in known:
             failed += 1
-            if log:
+            if log and row["id"] not in proofs:
                 print("    " + log.strip().replace("\n", "\n    ")[-800:])
     print(f"mutants: {len(results) - failed - listed} passed, {failed} failed, "
           f"{listed} known issues")
