@@ -36,7 +36,12 @@ GL_FIFO_WORDS := 256
 GL_LIST       := $(ROOT)/dv/gl/gl.f
 GL_CELLS      := $(ASAP7_DIR)/verilog/stdcell
 
-# Runs as NAME:MODULE:FILTER. The end-to-end test checks records and
-# summaries against the model, the reset test starts from unknown state.
-GL_RUNS := end_to_end:test_top:test_host_end_to_end$$ \
-           reset_x:test_gl_reset:test_reset_from_unknown$$
+# Cell models: liberty (functions of SYN_LIBS) or kit (GL_CELLS)
+GL_MODELS ?= liberty
+
+# Runs as NAME:MODULE:FILTER. make gl runs GL_RUNS, make gl-long
+# GL_RUNS_LONG. The reset test starts from unknown state, the others check
+# records and summaries against the model.
+GL_RUNS      := reset_x:test_gl_reset:test_reset_from_unknown$$ \
+                long_line:test_top:test_long_line$$
+GL_RUNS_LONG := end_to_end:test_top:test_host_end_to_end$$
