@@ -10,19 +10,15 @@ EQ_CLOCKS  := i_clk
 EQ_THREADS ?= 3
 EQ_WALL_S  ?= 2400
 
-# Open bits of the RTL and the reset of each check. These settings were
-# chosen when the full-size reference still held x where a read could pass
-# the end of an array (the statistics ring's diagnostic and error selects)
-# and where a RAM built without write-back left its holding registers
-# undriven, so an x there may take any value. Both are mended in the RTL,
-# but the strict form has not been run again since. Without the reset no
-# pairing of registers was found in the full-size check, so it starts after
-# i_rst_n low. The engine alone passes without either.
-EQ_RESET_CYCLES     := 2
-EQ_GOLDEN_X_default := dont_care
-EQ_RESET_default    := i_rst_n=0
-EQ_GOLDEN_X_pnr_top := dont_care
-EQ_RESET_pnr_top    := i_rst_n=0
+# Open bits of the RTL and the reset of each check. Every check runs in the
+# strict form, from any power-up of the netlist and with an x of the RTL
+# left free, so that the netlist may rely on no value of it. A reset or
+# dont_care set here would weaken the check named.
+EQ_RESET_CYCLES        := 2
+EQ_GOLDEN_X_default    := free
+EQ_RESET_default       :=
+EQ_GOLDEN_X_pnr_top    := free
+EQ_RESET_pnr_top       :=
 EQ_GOLDEN_X_pnr_factor := free
 EQ_RESET_pnr_factor    :=
 
