@@ -10,7 +10,7 @@ GL_LONG_NAMES := $(foreach r,$(GL_RUNS_LONG),$(word 1,$(subst :, ,$(r))))
 
 # Cell models: functions of the synthesis libraries, or the kit's models
 GL_CELL_FILE := $(GL_BUILD)/synth/cells.v
-GL_MODEL_ARGS = $(if $(filter liberty,$(GL_MODELS)),-M $(GL_CELL_FILE),-c $(GL_CELLS))
+GL_MODEL_ARGS = $(if $(filter $(1),$(GL_KIT_RUNS)),-c $(GL_CELLS),$(if $(filter liberty,$(GL_MODELS)),-M $(GL_CELL_FILE),-c $(GL_CELLS)))
 
 comma := ,
 empty :=
@@ -42,7 +42,7 @@ gl-synth:
 
 $(addprefix gl-,$(GL_RUN_NAMES) $(GL_LONG_NAMES)): gl-%:
 	@$(ROOT)/tools/gl.sh -b $(GL_BUILD)/$* -n $(GL_BUILD)/synth/$(TOP).v -l $(GL_LIST) \
-	  $(GL_MODEL_ARGS) -B $(GL_INO_BUILD) \
+	  $(call GL_MODEL_ARGS,$*) -B $(GL_INO_BUILD) \
 	  -m $(word 2,$(subst :, ,$(filter $*:%,$(GL_ALL_RUNS)))) \
 	  -e '$(word 3,$(subst :, ,$(filter $*:%,$(GL_ALL_RUNS))))' \
 	  -p $(ROOT)/dv/gl:$(ROOT)/dv/tests:$(ROOT)/dv/model -k $(ROOT)/dv/tests/known_issues.txt
