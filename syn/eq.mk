@@ -32,8 +32,11 @@ GL_FIFO_WORDS := 256
 GL_LIST       := $(ROOT)/dv/gl/gl.f
 GL_CELLS      := $(ASAP7_DIR)/verilog/stdcell
 
-# Cell models: liberty (functions of SYN_LIBS) or kit (GL_CELLS)
-GL_MODELS ?= liberty
+# Cell models: liberty (functions of SYN_LIBS) or kit (GL_CELLS). The
+# start from unknown state always takes the kit's models, whose flops and
+# gates treat x as the kit defines it.
+GL_MODELS   ?= liberty
+GL_KIT_RUNS := reset_x
 
 # Runs as NAME:MODULE:FILTER. make gl runs GL_RUNS, make gl-long
 # GL_RUNS_LONG. The reset test starts from unknown state, the others check
