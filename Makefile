@@ -58,9 +58,9 @@ all: ci
 # Phase 1 runs every check, test and coverage run on one set of NPROC job
 # slots, longest first: each top-level test and coverage run is a target of
 # its own, and a Verilator compile takes one slot. The synthesis check of the
-# default build runs beside them. Phase 2 runs the mutants, which take every
-# core themselves.
-CI_PHASE1 := test-top-default coverage-ci test-top synth-check test-units test-model formal elab lint
+# default build and the gate-level run of the small build go beside them.
+# Phase 2 runs the mutants, which take every core themselves.
+CI_PHASE1 := test-top-default coverage-ci test-top synth-check gl test-units test-model formal elab lint
 CI_PHASE2 := mutants
 
 ci:
