@@ -68,22 +68,32 @@ module ino_scatter_accum
   // ==========================================================================
   // Slot timing
   // ==========================================================================
-  logic line_block_first_r;
-  logic line_block_last_r;
+  // Block position of the line (TMR)
+  typedef struct packed {
+    logic block_first;
+    logic block_last;
+  } line_pos_t;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      line_block_first_r <= 1'b0;
-      line_block_last_r  <= 1'b0;
-    end else if (i_sched.line_start) begin
-      line_block_first_r <= i_ctx.block_first;
-      line_block_last_r  <= i_ctx.block_last;
-    end
-  end
+  line_pos_t line_pos_nxt;
+  line_pos_t line_pos_r;
+
+  assign line_pos_nxt = '{block_first: i_ctx.block_first, block_last: i_ctx.block_last};
+
+  ino_tmr_reg #(
+      .WIDTH      ($bits(line_pos_t)),
+      .RESET_VALUE('0)
+  ) u_line_pos_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (i_sched.line_start),
+      .i_d    (line_pos_nxt),
+      .o_q    (line_pos_r)
+  );
 
   logic slot_go;
   logic slot_first;
   logic slot_last;
+  logic slot_fresh;
 
   always_comb begin
     slot_first = int'(i_sched.slot) == FIRST_Q;
@@ -92,20 +102,28 @@ module ino_scatter_accum
                  && int'(i_sched.cyc) == START_CYC
                  && int'(i_sched.slot) >= FIRST_Q
                  && int'(i_sched.slot) <= LAST_Q;
+    slot_fresh = line_pos_r.block_first && slot_first;
   end
 
   // ==========================================================================
-  // Word counter
+  // Word counter (TMR)
   // ==========================================================================
-  logic                           word_run_r;
-  logic [ RING_AW-1:0]            word_r;
-  logic [   IDX_W-1:0]            row0_r;
-  logic [   IDX_W-1:0]            col0_r;
-  logic [   IDX_W-1:0]            band_r;
-  logic                           slot_fresh_r;
-  logic                           slot_sel_r;
-  logic                           slot_end_r;
-  logic                           last_sel_r;
+  // Every field decides where, whether or from which entries a ring word is
+  // written, and most are held for a whole slot, so the counter is
+  // triplicated and loaded from its next state every cycle.
+  typedef struct packed {
+    logic               run;
+    logic [RING_AW-1:0] word;
+    logic [IDX_W-1:0]   row0;
+    logic [IDX_W-1:0]   col0;
+    logic [IDX_W-1:0]   band;
+    logic               fresh;
+    logic               sel;
+    logic               block_end;
+  } counter_t;
+
+  counter_t                       counter_nxt;
+  counter_t                       counter_r;
 
   logic [STAT_LANES:0][IDX_W-1:0] tri_row;
   logic [STAT_LANES:0][IDX_W-1:0] tri_col;
@@ -129,46 +147,47 @@ module ino_scatter_accum
     return {row + IDX_W'(2), IDX_W'(over) - row - IDX_W'(2)};
   endfunction
 
-  assign in_band_words = int'(word_r) >= W_WORDS;
+  assign in_band_words = int'(counter_r.word) >= W_WORDS;
 
   for (genvar n = 0; n <= STAT_LANES; n++) begin : g_step
-    assign {tri_row[n], tri_col[n]} = tri_place(row0_r, col0_r, 3'(n));
+    assign {tri_row[n], tri_col[n]} = tri_place(counter_r.row0, counter_r.col0, 3'(n));
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      word_run_r   <= 1'b0;
-      word_r       <= '0;
-      row0_r       <= '0;
-      col0_r       <= '0;
-      band_r       <= '0;
-      slot_fresh_r <= 1'b0;
-      slot_sel_r   <= 1'b0;
-      slot_end_r   <= 1'b0;
-      last_sel_r   <= 1'b0;
-    end else if (slot_go) begin
-      word_run_r   <= 1'b1;
-      word_r       <= '0;
-      row0_r       <= '0;
-      col0_r       <= '0;
-      band_r       <= '0;
-      slot_fresh_r <= line_block_first_r && slot_first;
-      slot_sel_r   <= (line_block_first_r && slot_first) ? 1'b0 : ~last_sel_r;
-      last_sel_r   <= (line_block_first_r && slot_first) ? 1'b0 : ~last_sel_r;
-      slot_end_r   <= line_block_last_r && slot_last;
-    end else if (word_run_r) begin
-      word_r <= word_r + 1'b1;
-      if (int'(word_r) == RING_WORDS - 1) begin
-        word_run_r <= 1'b0;
+  always_comb begin
+    counter_nxt = counter_r;
+    if (slot_go) begin
+      counter_nxt.run       = 1'b1;
+      counter_nxt.word      = '0;
+      counter_nxt.row0      = '0;
+      counter_nxt.col0      = '0;
+      counter_nxt.band      = '0;
+      counter_nxt.fresh     = slot_fresh;
+      counter_nxt.sel       = slot_fresh ? 1'b0 : ~counter_r.sel;
+      counter_nxt.block_end = line_pos_r.block_last && slot_last;
+    end else if (counter_r.run) begin
+      counter_nxt.word = counter_r.word + 1'b1;
+      if (int'(counter_r.word) == RING_WORDS - 1) begin
+        counter_nxt.run = 1'b0;
       end
       if (in_band_words) begin
-        band_r <= band_r + IDX_W'(STAT_LANES);
+        counter_nxt.band = counter_r.band + IDX_W'(STAT_LANES);
       end else begin
-        row0_r <= tri_row[STAT_LANES];
-        col0_r <= tri_col[STAT_LANES];
+        counter_nxt.row0 = tri_row[STAT_LANES];
+        counter_nxt.col0 = tri_col[STAT_LANES];
       end
     end
   end
+
+  ino_tmr_reg #(
+      .WIDTH      ($bits(counter_t)),
+      .RESET_VALUE('0)
+  ) u_counter_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (counter_nxt),
+      .o_q    (counter_r)
+  );
 
   // ==========================================================================
   // Entry indices, broadcast to the lanes
@@ -181,15 +200,15 @@ module ino_scatter_accum
   always_ff @(posedge i_clk) begin
     for (int n = 0; n < STAT_LANES; n++) begin
       if (in_band_words) begin
-        idx_row_r[n]     <= BAND_IDX_W'(band_r + IDX_W'(n));
+        idx_row_r[n]     <= BAND_IDX_W'(counter_r.band + IDX_W'(n));
         idx_col_r[n]     <= '0;
         idx_col_one_r[n] <= 1'b1;
-        idx_en_r[n]      <= word_run_r;
+        idx_en_r[n]      <= counter_r.run;
       end else begin
         idx_row_r[n]     <= (int'(tri_row[n]) < DET_BANDS) ? BAND_IDX_W'(tri_row[n]) : '0;
         idx_col_r[n]     <= (int'(tri_row[n]) < DET_BANDS) ? BAND_IDX_W'(tri_col[n]) : '0;
         idx_col_one_r[n] <= 1'b0;
-        idx_en_r[n]      <= word_run_r && int'(tri_row[n]) < DET_BANDS;
+        idx_en_r[n]      <= counter_r.run && int'(tri_row[n]) < DET_BANDS;
       end
     end
   end
@@ -263,8 +282,8 @@ module ino_scatter_accum
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r <= '0;
-    end else if (word_run_r && word_r == '0) begin
-      count_r <= (slot_fresh_r ? '0 : count_r) + COUNT_W'(slot_count);
+    end else if (counter_r.run && counter_r.word == '0) begin
+      count_r <= (counter_r.fresh ? '0 : count_r) + COUNT_W'(slot_count);
     end
   end
 
@@ -283,20 +302,25 @@ module ino_scatter_accum
   word_ctl_t [WRITE_DELAY:1] ctl_r;
 
   always_comb begin
-    ctl_head.valid     = word_run_r;
-    ctl_head.fresh     = slot_fresh_r;
-    ctl_head.sel       = slot_sel_r;
-    ctl_head.block_end = slot_end_r && int'(word_r) == RING_WORDS - 1;
-    ctl_head.addr      = word_r;
+    ctl_head.valid     = counter_r.run;
+    ctl_head.fresh     = counter_r.fresh;
+    ctl_head.sel       = counter_r.sel;
+    ctl_head.block_end = counter_r.block_end && int'(counter_r.word) == RING_WORDS - 1;
+    ctl_head.addr      = counter_r.word;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ctl_r <= '0;
-    end else begin
-      ctl_r <= {ctl_r[WRITE_DELAY-1:1], ctl_head};
-    end
-  end
+  // Triplicated, because an upset would send a read or a write to another
+  // word or entry, and the ring takes the ports straight from the votes.
+  ino_tmr_reg #(
+      .WIDTH      (WRITE_DELAY * $bits(word_ctl_t)),
+      .RESET_VALUE('0)
+  ) u_ctl_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    ({ctl_r[WRITE_DELAY-1:1], ctl_head}),
+      .o_q    (ctl_r)
+  );
 
   // The first slot of a block adds to zero, so the read data is cleared as
   // it arrives. The select is held in copies, each for a slice of the word,
@@ -355,16 +379,32 @@ module ino_scatter_accum
   // ==========================================================================
   // Block end
   // ==========================================================================
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_block_done <= 1'b0;
-      o_block_sel  <= 1'b0;
-    end else begin
-      o_block_done <= ctl_r[WRITE_DELAY].valid && ctl_r[WRITE_DELAY].block_end;
-      o_block_sel  <= ctl_r[WRITE_DELAY].sel;
-    end
-  end
+  typedef struct packed {
+    logic done;
+    logic sel;
+  } block_end_t;
 
+  block_end_t block_end_nxt;
+  block_end_t block_end_r;
+
+  assign block_end_nxt = '{
+          done: ctl_r[WRITE_DELAY].valid && ctl_r[WRITE_DELAY].block_end,
+          sel: ctl_r[WRITE_DELAY].sel
+      };
+
+  ino_tmr_reg #(
+      .WIDTH      ($bits(block_end_t)),
+      .RESET_VALUE('0)
+  ) u_block_end_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (block_end_nxt),
+      .o_q    (block_end_r)
+  );
+
+  assign o_block_done = block_end_r.done;
+  assign o_block_sel  = block_end_r.sel;
   assign o_block_count = count_r;
 
   // ==========================================================================
@@ -386,7 +426,20 @@ module ino_scatter_accum
     !(o_scat_rd && o_scat_wr && (o_scat_rd_sel == o_scat_wr_sel)));
 
   a_slot_apart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_go |-> !word_run_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_go |-> !counter_r.run);
+
+  // A slot writes every word once, in order, into one entry
+  a_write_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_scat_wr && o_scat_wr_addr != '0) |->
+      ($past(o_scat_wr) && o_scat_wr_addr == $past(o_scat_wr_addr) + 1'b1
+       && o_scat_wr_sel == $past(o_scat_wr_sel)))
+  else $error("scatter write out of order");
+
+  a_write_run_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_scat_wr && int'(o_scat_wr_addr) != RING_WORDS - 1) |=> o_scat_wr)
+  else $error("scatter write run cut short");
 
   a_fresh_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -499,11 +499,8 @@ class CopyUpsets:
     assertions check that, so no register is hit in two cycles in a row.
     """
 
-    def __init__(self, dut, rng, entries):
+    def __init__(self, dut, rng, registers):
         self.dut = dut
-        ring = dut.u_ring
-        registers = [getattr(ring, name) for name in RING_TMR]
-        registers += [ring.g_table[e].u_entry_reg for e in range(entries)]
         self.targets = []
         for tmr in registers:
             width = len(tmr.o_q)
@@ -530,7 +527,10 @@ async def test_ring_copy_upsets(dut):
     bench = Bench(dut)
     await bench.start()
     b = bench.build
-    upsets = CopyUpsets(dut, bench.rng, b.entries)
+    ring = dut.u_ring
+    registers = [getattr(ring, name) for name in RING_TMR]
+    registers += [ring.g_table[e].u_entry_reg for e in range(b.entries)]
+    upsets = CopyUpsets(dut, bench.rng, registers)
     cocotb.start_soon(upsets.run())
     for blk in range(b.window + 2):
         window = []
@@ -545,4 +545,103 @@ async def test_ring_copy_upsets(dut):
     upsets.running = False
     assert bench.evt_dbl == [0] * b.entries, bench.evt_dbl
     dut._log.info("%d flips over %d bits of the copies", upsets.flips, len(upsets.targets))
+    assert upsets.flips >= len(upsets.targets), "some register bits never flipped"
+
+
+# ----------------------------------------------------------------------------
+# Upsets in the scatter's triplicated registers
+# ----------------------------------------------------------------------------
+SCATTER_TMR = ("u_line_pos_reg", "u_counter_reg", "u_ctl_reg", "u_block_end_reg")
+
+
+class WriteLog:
+    """Scatter reads and writes as seen by the ring, one run per slot."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.writes = []
+        self.reads = []
+        self.block_done = []
+        self.running = True
+
+    async def run(self):
+        dut = self.dut
+        cycle = 0
+        while self.running:
+            await RisingEdge(dut.i_clk)
+            await ReadOnly()
+            cycle += 1
+            if int(dut.scat_wr.value):
+                self.writes.append((cycle, int(dut.scat_wr_sel.value),
+                                    int(dut.scat_wr_addr.value)))
+            if int(dut.scat_rd.value):
+                self.reads.append((cycle, int(dut.scat_rd_sel.value),
+                                   int(dut.scat_rd_addr.value)))
+            if int(dut.block_done.value):
+                self.block_done.append(int(dut.block_sel.value))
+
+    def runs(self, accesses):
+        runs = []
+        last = None
+        for cycle, sel, addr in accesses:
+            if last is None or cycle != last + 1:
+                runs.append([])
+            runs[-1].append((sel, addr))
+            last = cycle
+        return runs
+
+    def check(self, build, blocks):
+        """Every slot writes each word once in order into the entry its place selects."""
+        slots_per_block = build.slots * build.block_lines
+        runs = self.runs(self.writes)
+        assert len(runs) == blocks * slots_per_block, \
+            f"{len(runs)} write runs for {blocks * slots_per_block} slots"
+        for n, run in enumerate(runs):
+            place = n % slots_per_block
+            sel = place % 2
+            expect = [(sel, w) for w in range(build.ring_words)]
+            assert run == expect, f"slot {place} of block {n // slots_per_block}: " \
+                f"writes {run[:4]}... differ from {expect[:4]}..."
+        reads = self.runs(self.reads)
+        read_places = [p for p in range(slots_per_block) if p != 0]
+        assert len(reads) == blocks * len(read_places), \
+            f"{len(reads)} read runs for {blocks * len(read_places)} slots"
+        for n, run in enumerate(reads):
+            place = read_places[n % len(read_places)]
+            sel = 1 - place % 2
+            expect = [(sel, w) for w in range(build.ring_words)]
+            assert run == expect, f"read run {n}: {run[:4]}... differ from {expect[:4]}..."
+        assert len(self.block_done) == blocks, f"{len(self.block_done)} block ends"
+        end_sel = (slots_per_block - 1) % 2
+        assert self.block_done == [end_sel] * blocks, self.block_done
+
+
+@cocotb.test()
+async def test_scatter_copy_upsets(dut):
+    """One flipped copy of a scatter register every second cycle misdirects no write."""
+    bench = Bench(dut)
+    await bench.start()
+    b = bench.build
+    log = WriteLog(dut)
+    cocotb.start_soon(log.run())
+    accum = dut.u_accum
+    registers = [getattr(accum, name) for name in SCATTER_TMR]
+    upsets = CopyUpsets(dut, bench.rng, registers)
+    cocotb.start_soon(upsets.run())
+    for blk in range(b.window + 2):
+        window = []
+        ctx = await bench.run_block(window=window)
+        assert ctx["block"] == blk
+        bench.check_window(window[0], blk)
+        rows, complete = await bench.check_table()
+        assert blk in complete, f"block {blk} not complete"
+        await bench.check_entry(complete[blk], blk, bench.sample_words())
+        held = sorted(complete)
+        assert held == list(range(max(0, blk - b.window), blk + 1)), held
+    upsets.running = False
+    log.running = False
+    log.check(b, b.window + 2)
+    assert bench.evt_dbl == [0] * b.entries, bench.evt_dbl
+    dut._log.info("%d flips over %d bits of the copies, %d writes checked", upsets.flips,
+                  len(upsets.targets), len(log.writes))
     assert upsets.flips >= len(upsets.targets), "some register bits never flipped"
