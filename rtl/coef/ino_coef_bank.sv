@@ -171,7 +171,18 @@ module ino_coef_bank
     end
   end
 
-  // Accepted write, applied in the cycle after the request
+  // Accepted write, applied in the cycle after the request. The kind and
+  // index decide whether and where a host word is written, so they are
+  // triplicated.
+  typedef struct packed {
+    logic               exp;
+    logic               mu;
+    logic               w;
+    logic [ENTRY_W-1:0] index;
+  } host_write_t;
+
+  host_write_t          hw_nxt;
+  host_write_t          hw_r;
   logic                 hw_exp_r;
   logic                 hw_mu_r;
   logic                 hw_w_r;
@@ -179,19 +190,34 @@ module ino_coef_bank
   logic [AXIL_DATA_W-1:0] hw_data_r;
   host_rsp_t            rsp_r;
 
+  always_comb begin
+    hw_nxt.exp   = i_host.req & i_host.we & req_ok & req_is_exp;
+    hw_nxt.mu    = i_host.req & i_host.we & req_ok & req_is_mu;
+    hw_nxt.w     = i_host.req & i_host.we & req_ok & req_is_w;
+    hw_nxt.index = req_index;
+  end
+
+  ino_tmr_reg #(
+    .WIDTH      ($bits(host_write_t)),
+    .RESET_VALUE('0)
+  ) u_host_write (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_en   (1'b1),
+    .i_d    (hw_nxt),
+    .o_q    (hw_r)
+  );
+
+  assign hw_exp_r   = hw_r.exp;
+  assign hw_mu_r    = hw_r.mu;
+  assign hw_w_r     = hw_r.w;
+  assign hw_index_r = hw_r.index;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      hw_exp_r   <= 1'b0;
-      hw_mu_r    <= 1'b0;
-      hw_w_r     <= 1'b0;
-      hw_index_r <= '0;
       hw_data_r  <= '0;
       rsp_r      <= '0;
     end else begin
-      hw_exp_r   <= i_host.req & i_host.we & req_ok & req_is_exp;
-      hw_mu_r    <= i_host.req & i_host.we & req_ok & req_is_mu;
-      hw_w_r     <= i_host.req & i_host.we & req_ok & req_is_w;
-      hw_index_r <= req_index;
       hw_data_r  <= i_host.wdata;
       rsp_r.ack  <= i_host.req;
       rsp_r.err  <= i_host.req & ~req_ok;
@@ -392,19 +418,33 @@ module ino_coef_bank
     .o_q    ({w_wr_r, mu_wr_r, read_sel_r, swap_sel_r, swap_plain_r, swap_restart_r})
   );
 
+  // Write addresses, triplicated like the write enables
+  logic [W_AW-1:0]  w_wr_addr_nxt;
+  logic [MU_AW-1:0] mu_wr_addr_nxt;
+
+  assign w_wr_addr_nxt  = hw_word_wr ? W_AW'(hw_index_r[ENTRY_W-1:2]) : i_fact_w_addr;
+  assign mu_wr_addr_nxt = hw_mu_r ? hw_index_r[MU_AW-1:0] : i_fact_mu_addr[MU_AW-1:0];
+
+  ino_tmr_reg #(
+    .WIDTH      (W_AW + MU_AW),
+    .RESET_VALUE('0)
+  ) u_write_addr (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_en   (1'b1),
+    .i_d    ({w_wr_addr_nxt, mu_wr_addr_nxt}),
+    .o_q    ({w_wr_addr_r, mu_wr_addr_r})
+  );
+
   always_ff @(posedge i_clk) begin
     if (hw_word_wr) begin
-      w_wr_addr_r <= W_AW'(hw_index_r[ENTRY_W-1:2]);
       w_wr_data_r <= hw_word;
     end else begin
-      w_wr_addr_r <= i_fact_w_addr;
       w_wr_data_r <= i_fact_w_data;
     end
     if (hw_mu_r) begin
-      mu_wr_addr_r <= hw_index_r[MU_AW-1:0];
       mu_wr_data_r <= hw_data_r;
     end else begin
-      mu_wr_addr_r <= i_fact_mu_addr[MU_AW-1:0];
       mu_wr_data_r <= i_fact_mu_data;
     end
   end

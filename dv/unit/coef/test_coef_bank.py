@@ -581,3 +581,67 @@ async def test_double_counted_once(dut):
     bench.model.uncorrectable(active)
     bench.check_status()
     assert counter.count == 2, f"{counter.count - 1} reports after the rewrite"
+
+
+# ============================================================================
+# Upsets in the write steering copies
+# ============================================================================
+COEF_TMR = ("u_host_write", "u_write_addr", "u_request", "u_active", "u_upload_open")
+
+
+class CopyUpsets:
+    """Flips one bit of one copy every second cycle, every bit of every copy in turn."""
+
+    def __init__(self, dut, rng, registers):
+        self.dut = dut
+        self.targets = []
+        for tmr in registers:
+            width = len(tmr.o_q)
+            for copy in range(3):
+                storage = getattr(tmr, f"u_copy_{copy}").q_r
+                for bit in range(width):
+                    self.targets.append((storage, bit))
+        rng.shuffle(self.targets)
+        self.flips = 0
+        self.running = True
+
+    async def run(self):
+        while self.running:
+            await FallingEdge(self.dut.i_clk)
+            await FallingEdge(self.dut.i_clk)
+            storage, bit = self.targets[self.flips % len(self.targets)]
+            storage.value = int(storage.value) ^ (1 << bit)
+            self.flips += 1
+
+
+@cocotb.test()
+async def test_write_copy_upsets(dut):
+    """One flipped copy of a write steering register every second cycle changes no word."""
+    bench, rng = await setup(dut, 23)
+    upsets = CopyUpsets(dut, rng, [getattr(dut, name) for name in COEF_TMR])
+    cocotb.start_soon(upsets.run())
+
+    # Run writes, then a host upload into the other bank, until every bit
+    # of every copy has been hit
+    rounds = 0
+    while rounds < 1 or upsets.flips < len(upsets.targets):
+        await bench.set_host_mode(False)
+        w_words = [rng.getrandbits(96) for _ in range(bench.words)]
+        mu_words = [rng.getrandbits(32) for _ in range(bench.det_bands)]
+        await bench.fact_run(-4, 0x5A, w_words, mu_words)
+        await bench.line_start(block_first=True)
+        bench.check_status()
+        await bench.check_reads()
+
+        await bench.set_host_mode(True)
+        w_entries, mu_host = bench.random_coefficients(rng)
+        await bench.upload(7, w_entries, mu_host)
+        await bench.upload_done()
+        await bench.line_start(block_first=True)
+        bench.check_status()
+        assert int(dut.o_active_host.value) == 1
+        await bench.check_reads()
+        rounds += 1
+    upsets.running = False
+    dut._log.info("%d flips over %d bits of the copies in %d rounds", upsets.flips,
+                  len(upsets.targets), rounds)
