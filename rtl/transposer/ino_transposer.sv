@@ -244,23 +244,46 @@ module ino_transposer
   logic      [       1:0] bank_we;
   logic      [  TP_W-1:0] bank_wdata_r;
 
-  // Ingest writes land one cycle after they are presented
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      bank_req <= '0;
-      bank_we  <= '0;
-    end else begin
-      for (int j = 0; j < 2; j++) begin
-        bank_req[j] <= bank_wr[j] || bank_rd[j];
-        bank_we[j]  <= bank_wr[j];
-      end
+  // Ingest writes land one cycle after they are presented. The bank
+  // requests, write enables and addresses are triplicated, because an upset
+  // would write a valid word over another pixel's word.
+  typedef struct packed {
+    logic [1:0]             req;
+    logic [1:0]             we;
+    logic [1:0][ADDR_W-1:0] addr;
+  } bank_port_t;
+
+  bank_port_t port_nxt;
+  bank_port_t port_r;
+
+  always_comb begin
+    for (int j = 0; j < 2; j++) begin
+      port_nxt.req[j]  = bank_wr[j] || bank_rd[j];
+      port_nxt.we[j]   = bank_wr[j];
+      port_nxt.addr[j] = bank_wr[j] ? i_tp_wr_addr : cur_addr;
+    end
+  end
+
+  ino_tmr_reg #(
+    .WIDTH      ($bits(bank_port_t)),
+    .RESET_VALUE('0)
+  ) u_port_reg (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_en   (1'b1),
+    .i_d    (port_nxt),
+    .o_q    (port_r)
+  );
+
+  always_comb begin
+    for (int j = 0; j < 2; j++) begin
+      bank_req[j]  = port_r.req[j];
+      bank_we[j]   = port_r.we[j];
+      bank_addr[j] = port_r.addr[j];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int j = 0; j < 2; j++) begin
-      bank_addr[j] <= bank_wr[j] ? i_tp_wr_addr : cur_addr;
-    end
     if (i_tp_wr) begin
       bank_wdata_r <= i_tp_wr_data;
     end

@@ -6,7 +6,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge
 
 from sched_model import Build, FEED_OUT_LAT, INGEST_LAT, ACC_LAT
 
@@ -348,3 +348,56 @@ async def feed_uncorrectable(dut):
     dut._log.info("%d lines, %d feed beats checked", bench.lines, bench.beats)
     assert not bench.errors, f"{len(bench.errors)} mismatches"
     assert seen_dbl >= 1, "no uncorrectable event from bank 1"
+
+
+# ============================================================================
+# Upsets in the bank port copies
+# ============================================================================
+class CopyUpsets:
+    """Flips one bit of one copy every second cycle, every bit of every copy in turn."""
+
+    def __init__(self, dut, rng, registers):
+        self.dut = dut
+        self.targets = []
+        for tmr in registers:
+            width = len(tmr.o_q)
+            for copy in range(3):
+                storage = getattr(tmr, f"u_copy_{copy}").q_r
+                for bit in range(width):
+                    self.targets.append((storage, bit))
+        rng.shuffle(self.targets)
+        self.flips = 0
+        self.running = True
+
+    async def run(self):
+        while self.running:
+            await FallingEdge(self.dut.i_clk)
+            await FallingEdge(self.dut.i_clk)
+            storage, bit = self.targets[self.flips % len(self.targets)]
+            storage.value = int(storage.value) ^ (1 << bit)
+            self.flips += 1
+
+
+@cocotb.test()
+async def feed_port_copy_upsets(dut):
+    """One flipped copy of a bank port register every second cycle changes no feed beat."""
+    bench = Bench(dut)
+    rng = bench.rng
+    build = bench.build
+    await bench.start()
+    upsets = CopyUpsets(dut, rng, [dut.u_transposer.u_port_reg])
+    cocotb.start_soon(upsets.run())
+
+    line_a = random_line(rng, build)
+    line_b = random_line(rng, build)
+    bench.queue_line(0, line_a)
+    await bench.run_line(0, line_a, during=(1, line_b))
+    await bench.run_line(1, line_b, during=(0, line_a))
+    await bench.run_line(0, line_a)
+    while upsets.flips < len(upsets.targets):
+        await bench.run_line(1, line_b)
+    upsets.running = False
+
+    dut._log.info("%d lines, %d feed beats checked, %d flips over %d bits of the copies",
+                  bench.lines, bench.beats, upsets.flips, len(upsets.targets))
+    assert not bench.errors, f"{len(bench.errors)} mismatches"
