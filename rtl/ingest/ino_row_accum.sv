@@ -53,29 +53,28 @@ module ino_row_accum
 
   typedef struct packed {
     logic              first;
-    logic              last;
-    logic              bank;
-    logic [SEL_W-1:0]  ram;
-    logic [ADDR_W-1:0] addr;
     logic [BEAT_W-1:0] samples;
     logic [3:0]        sat;
     logic [3:0]        mask;
-    logic              tp_bank;
-    logic [TP_AW-1:0]  tp_addr;
   } beat_t;
 
   typedef struct packed {
-    logic              last;
-    logic              bank;
-    logic [SEL_W-1:0]  ram;
-    logic [ADDR_W-1:0] addr;
     logic              unc;
     logic [3:0]        sat;
     logic [BEAT_W-1:0] sums;
     logic [3:0]        mask;
+  } sum_t;
+
+  // Write steering of a beat, from the read stage to the write stage
+  typedef struct packed {
+    logic              valid;
+    logic              last;
+    logic              bank;
+    logic [SEL_W-1:0]  ram;
+    logic [ADDR_W-1:0] addr;
     logic              tp_bank;
     logic [TP_AW-1:0]  tp_addr;
-  } sum_t;
+  } steer_t;
 
   // ==========================================================================
   // Declarations
@@ -85,9 +84,8 @@ module ino_row_accum
   beat_t                 beat_s6_r;
   sum_t                  sum_s6;
   sum_t                  sum_s7_r;
-  logic                  valid_s5_r;
-  logic                  valid_s6_r;
-  logic                  valid_s7_r;
+  steer_t                steer_s4;
+  steer_t [7:5]          steer_r;
 
   logic                  rd_go;
   logic  [     RI_W-1:0] rd_ram;
@@ -111,15 +109,24 @@ module ino_row_accum
   always_comb begin
     beat_s4         = '0;
     beat_s4.first   = i_bin_first;
-    beat_s4.last    = i_bin_last;
-    beat_s4.bank    = i_bank;
-    beat_s4.ram     = i_ram;
-    beat_s4.addr    = i_addr;
     beat_s4.samples = i_samples;
     beat_s4.sat     = i_sat;
     beat_s4.mask    = i_mask;
-    beat_s4.tp_bank = i_tp_bank;
-    beat_s4.tp_addr = i_tp_addr;
+  end
+
+  // Cleared between beats, so the copies never take the unknown fields of
+  // an idle cycle, which would break their agreement check in simulation
+  always_comb begin
+    steer_s4       = '0;
+    steer_s4.valid = i_valid;
+    if (i_valid) begin
+      steer_s4.last    = i_bin_last;
+      steer_s4.bank    = i_bank;
+      steer_s4.ram     = i_ram;
+      steer_s4.addr    = i_addr;
+      steer_s4.tp_bank = i_tp_bank;
+      steer_s4.tp_addr = i_tp_addr;
+    end
   end
 
   // The first band of a bin starts from zero and reads nothing. Later bands
@@ -127,17 +134,18 @@ module ino_row_accum
   assign rd_go  = i_valid && !i_bin_first;
   assign rd_ram = RI_W'((~i_bank) ? NRB : 0) + RI_W'(i_ram);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      valid_s5_r <= 1'b0;
-      valid_s6_r <= 1'b0;
-      valid_s7_r <= 1'b0;
-    end else begin
-      valid_s5_r <= i_valid;
-      valid_s6_r <= valid_s5_r;
-      valid_s7_r <= valid_s6_r;
-    end
-  end
+  // Triplicated, because an upset would write a valid word into another
+  // accumulator or transposer word, or drop or repeat a write
+  ino_tmr_reg #(
+      .WIDTH      (3 * $bits(steer_t)),
+      .RESET_VALUE('0)
+  ) u_steer_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    ({steer_r[6:5], steer_s4}),
+      .o_q    (steer_r)
+  );
 
   always_ff @(posedge i_clk) begin
     beat_s5_r   <= beat_s4;
@@ -154,14 +162,8 @@ module ino_row_accum
 
   always_comb begin
     sum_s6         = '0;
-    sum_s6.last    = beat_s6_r.last;
-    sum_s6.bank    = beat_s6_r.bank;
-    sum_s6.ram     = beat_s6_r.ram;
-    sum_s6.addr    = beat_s6_r.addr;
     sum_s6.unc     = part[UNC_B] || part_err;
     sum_s6.mask    = beat_s6_r.mask;
-    sum_s6.tp_bank = beat_s6_r.tp_bank;
-    sum_s6.tp_addr = beat_s6_r.tp_addr;
     for (int n = 0; n < 4; n++) begin
       sum_s6.sums[n*X_W+:X_W] = part[n*LANE_W+:X_W] + beat_s6_r.samples[n*SAMPLE_W+:SAMPLE_W];
       sum_s6.sat[n]           = part[n*LANE_W+X_W] || beat_s6_r.sat[n];
@@ -175,8 +177,8 @@ module ino_row_accum
   // ==========================================================================
   // Write stage
   // ==========================================================================
-  assign wr_go  = valid_s7_r && !sum_s7_r.last;
-  assign wr_ram = RI_W'(sum_s7_r.bank ? NRB : 0) + RI_W'(sum_s7_r.ram);
+  assign wr_go  = steer_r[7].valid && !steer_r[7].last;
+  assign wr_ram = RI_W'(steer_r[7].bank ? NRB : 0) + RI_W'(steer_r[7].ram);
 
   always_comb begin
     wr_word        = '0;
@@ -186,9 +188,9 @@ module ino_row_accum
     end
   end
 
-  assign o_tp_wr      = valid_s7_r && sum_s7_r.last;
-  assign o_tp_wr_bank = sum_s7_r.tp_bank;
-  assign o_tp_wr_addr = sum_s7_r.tp_addr;
+  assign o_tp_wr      = steer_r[7].valid && steer_r[7].last;
+  assign o_tp_wr_bank = steer_r[7].tp_bank;
+  assign o_tp_wr_addr = steer_r[7].tp_addr;
   assign o_tp_wr_data = {sum_s7_r.mask, {4{sum_s7_r.unc}}, sum_s7_r.sat, sum_s7_r.sums};
 
   // ==========================================================================
@@ -209,7 +211,7 @@ module ino_row_accum
     assign ram_rd[r] = rd_go && (rd_ram == RI_W'(r));
     assign ram_wr[r] = wr_go && (wr_ram == RI_W'(r));
     assign req       = ram_rd[r] || ram_wr[r];
-    assign addr      = ram_wr[r] ? RAW'(sum_s7_r.addr) : RAW'(i_addr);
+    assign addr      = ram_wr[r] ? RAW'(steer_r[7].addr) : RAW'(i_addr);
 
     ino_edac_ram #(
         .WORDS     (WORDS),

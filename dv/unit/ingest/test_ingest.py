@@ -550,17 +550,18 @@ class CopyUpsets:
     assertions check that, so no register is hit in two cycles in a row.
     """
 
-    def __init__(self, dut, rng):
+    def __init__(self, dut, rng, registers=None):
         self.dut = dut
         self.targets = []
-        for table in TABLES:
-            for name in TABLE_TMR:
-                tmr = getattr(getattr(dut, table), name)
-                width = len(tmr.o_q)
-                for copy in range(3):
-                    storage = getattr(tmr, f"u_copy_{copy}").q_r
-                    for bit in range(width):
-                        self.targets.append((storage, bit))
+        if registers is None:
+            registers = [getattr(getattr(dut, table), name)
+                         for table in TABLES for name in TABLE_TMR]
+        for tmr in registers:
+            width = len(tmr.o_q)
+            for copy in range(3):
+                storage = getattr(tmr, f"u_copy_{copy}").q_r
+                for bit in range(width):
+                    self.targets.append((storage, bit))
         rng.shuffle(self.targets)
         self.flips = 0
         self.running = True
@@ -608,5 +609,29 @@ async def test_table_copy_upsets(dut):
     assert env.drops == {"short": 0, "long": 0, "overrun": 0, "table": 0}, env.drops
     assert not int(dut.o_table_err.value), "table error raised"
     assert not int(dut.o_bandmap_refused.value), "valid band map refused"
+    dut._log.info("%d flips over %d bits of the copies in %d rounds",
+                  upsets.flips, len(upsets.targets), rounds)
+
+
+@cocotb.test()
+async def test_row_accum_copy_upsets(dut):
+    """One flipped copy of the row accumulator's write steering misdirects no write."""
+    env = Env(dut, seed=29)
+    await env.start()
+    upsets = CopyUpsets(dut, env.rng, [dut.u_row_accum.u_steer_reg])
+    cocotb.start_soon(upsets.run())
+    await env.wait_ready()
+    rounds = 0
+    while rounds < 2 or upsets.flips < 2 * len(upsets.targets):
+        env.runs = ref.random_map(env.rng, env.det_bands, env.in_bands)
+        await env.load_bandmap(env.runs)
+        await env.idle(env.det_bands + 8)
+        await env.good_line(f"s{rounds}a", restart=1, gap=0.0)
+        await env.good_line(f"s{rounds}b", restart=0, gap=0.2)
+        await env.wait_not_busy("bandmap")
+        rounds += 1
+    upsets.running = False
+    await env.finish()
+    assert env.drops == {"short": 0, "long": 0, "overrun": 0, "table": 0}, env.drops
     dut._log.info("%d flips over %d bits of the copies in %d rounds",
                   upsets.flips, len(upsets.targets), rounds)
