@@ -190,11 +190,14 @@ module ino_coef_bank
   logic [AXIL_DATA_W-1:0] hw_data_r;
   host_rsp_t            rsp_r;
 
+  // The index is cleared without a host write, so the copies never take an
+  // idle request's unknown address, which would break their agreement check
+  // in simulation
   always_comb begin
     hw_nxt.exp   = i_host.req & i_host.we & req_ok & req_is_exp;
     hw_nxt.mu    = i_host.req & i_host.we & req_ok & req_is_mu;
     hw_nxt.w     = i_host.req & i_host.we & req_ok & req_is_w;
-    hw_nxt.index = req_index;
+    hw_nxt.index = (i_host.req & i_host.we) ? req_index : '0;
   end
 
   ino_tmr_reg #(
