@@ -491,19 +491,41 @@ the memory holds A is reported only by a read issued after A is rewritten.
 Single-bit corrections are always reported, and the other memories report
 every uncorrectable read.
 
-A flop upset is invisible to SECDED. In the ingest tables and the
-statistics ring, the control registers whose upset could change a stored
-word are triplicated and voted where they are used. In each table these are the state, the reset sweep address, the copy selects,
-the write enables and write data selects, the port registers, and the
-registers of the background copy, the host access and the owner read. In
-the statistics ring they are the entry table, the accumulating pair, the
-epoch, the early window test, the scatter read entry and the live set of a
-run. The commit check, the host read tags and the status flags of a table
-and the ring's diagnostic window stay plain. An upset there can refuse a
-valid band map, which the host sees in BANDMAP_REFUSED, pass an invalid map
-that the host wrote, or change one host response. The window sums of the
-ring and their read enables stay plain like the rest of the datapath, so an
-upset there changes the result of one run.
+A flop upset is invisible to SECDED. The control registers whose upset
+could send a write to another word, drop one or repeat one are therefore
+triplicated and voted where they are used, in the memories listed below.
+
+===================== ==================================================================
+Memory                Triplicated registers
+===================== ==================================================================
+Band map and mask     state, reset sweep address, copy selects, write enables and write
+                      data selects, port registers, and the registers of the background
+                      copy, the host access and the owner read
+Statistics ring       entry table, accumulating pair, epoch, early window test, scatter
+                      read entry, live set of a run
+Scatter accumulator   block position of the line, word counter (run flag, word address,
+                      triangle position, entry select, fresh and block end flags), the
+                      read-modify-write control of every word, block end report
+Row accumulator       valid flag, bin end flag, bank, RAM select and address of a beat,
+                      with its transposer bank and address, from the read to the write
+Transposer            bank requests, write enables and addresses
+Coefficient banks     write enables, write addresses, accepted host write and its index
+===================== ==================================================================
+
+The commit check, the host read tags and the status flags of a table and
+the ring's diagnostic window stay plain. An upset there can refuse a valid
+band map, which the host sees in BANDMAP_REFUSED, pass an invalid map that
+the host wrote, or change one host response. The window sums of the ring,
+the scatter's lane registers, lane entry indices, lane sums and read data, and
+the row accumulator's samples stay plain like the rest of the datapath, so
+an upset there changes the result of one run or one block's statistics.
+
+Three write paths still have plain steering registers. The record FIFO's
+pointers, counts and staging flag can lose or repeat records. The
+factorization engine's RAM requests and the address tags that lead to them
+can write a wrong work RAM word, so a run can end with a wrong W. The RAM
+wrapper's read flags, read address and write-back holding register can
+write a corrected word back over another word.
 
 8 Host-Loaded Mode
 ==================
