@@ -517,8 +517,9 @@ the ring's diagnostic window stay plain. An upset there can refuse a valid
 band map, which the host sees in BANDMAP_REFUSED, pass an invalid map that
 the host wrote, or change one host response. The window sums of the ring,
 the scatter's lane registers, lane entry indices, lane sums and read data, and
-the row accumulator's samples stay plain like the rest of the datapath, so
-an upset there changes the result of one run or one block's statistics.
+the row accumulator's samples and first-band flag stay plain like the rest
+of the datapath, so an upset there changes the result of one run, one
+block's statistics or one pixel's sum.
 
 Three write paths still have plain steering registers. The record FIFO's
 pointers, counts and staging flag can lose or repeat records. The
