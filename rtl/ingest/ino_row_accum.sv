@@ -79,29 +79,29 @@ module ino_row_accum
   // ==========================================================================
   // Declarations
   // ==========================================================================
-  beat_t                 beat_s4;
-  beat_t                 beat_s5_r;
-  beat_t                 beat_s6_r;
-  sum_t                  sum_s6;
-  sum_t                  sum_s7_r;
-  steer_t                steer_s4;
-  steer_t [7:5]          steer_r;
+  beat_t                  beat_s4;
+  beat_t                  beat_s5_r;
+  beat_t                  beat_s6_r;
+  sum_t                   sum_s6;
+  sum_t                   sum_s7_r;
+  steer_t                 steer_s4;
+  steer_t [          7:5] steer_r;
 
-  logic                  rd_go;
-  logic  [     RI_W-1:0] rd_ram;
-  logic  [     RI_W-1:0] rd_ram_s5_r;
-  logic  [     RI_W-1:0] rd_ram_s6_r;
-  logic                  wr_go;
-  logic  [     RI_W-1:0] wr_ram;
-  logic  [    ROW_W-1:0] wr_word;
+  logic                   rd_go;
+  logic   [     RI_W-1:0] rd_ram;
+  logic   [     RI_W-1:0] rd_ram_s5_r;
+  logic   [     RI_W-1:0] rd_ram_s6_r;
+  logic                   wr_go;
+  logic   [     RI_W-1:0] wr_ram;
+  logic   [    ROW_W-1:0] wr_word;
 
-  logic  [       NR-1:0] ram_rd;
-  logic  [       NR-1:0] ram_wr;
-  logic  [    ROW_W-1:0] ram_rdata   [RAM_CODES];
-  logic  [RAM_CODES-1:0] ram_rerr;
+  logic   [       NR-1:0] ram_rd;
+  logic   [       NR-1:0] ram_wr;
+  logic   [    ROW_W-1:0] ram_rdata   [RAM_CODES];
+  logic   [RAM_CODES-1:0] ram_rerr;
 
-  logic  [    ROW_W-1:0] part;
-  logic                  part_err;
+  logic   [    ROW_W-1:0] part;
+  logic                   part_err;
 
   // ==========================================================================
   // Read stage
@@ -161,9 +161,9 @@ module ino_row_accum
   assign part_err = !beat_s6_r.first && ram_rerr[rd_ram_s6_r];
 
   always_comb begin
-    sum_s6         = '0;
-    sum_s6.unc     = part[UNC_B] || part_err;
-    sum_s6.mask    = beat_s6_r.mask;
+    sum_s6      = '0;
+    sum_s6.unc  = part[UNC_B] || part_err;
+    sum_s6.mask = beat_s6_r.mask;
     for (int n = 0; n < 4; n++) begin
       sum_s6.sums[n*X_W+:X_W] = part[n*LANE_W+:X_W] + beat_s6_r.samples[n*SAMPLE_W+:SAMPLE_W];
       sum_s6.sat[n]           = part[n*LANE_W+X_W] || beat_s6_r.sat[n];

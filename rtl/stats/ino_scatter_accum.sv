@@ -122,12 +122,12 @@ module ino_scatter_accum
     logic               block_end;
   } counter_t;
 
-  counter_t                       counter_nxt;
-  counter_t                       counter_r;
+  counter_t                           counter_nxt;
+  counter_t                           counter_r;
 
-  logic [STAT_LANES:0][IDX_W-1:0] tri_row;
-  logic [STAT_LANES:0][IDX_W-1:0] tri_col;
-  logic                           in_band_words;
+  logic     [STAT_LANES:0][IDX_W-1:0] tri_row;
+  logic     [STAT_LANES:0][IDX_W-1:0] tri_col;
+  logic                               in_band_words;
 
   // Entry n places after (row, col) in row order, each found on its own
   // rather than through a chain of single steps. A step of up to four
@@ -403,8 +403,8 @@ module ino_scatter_accum
       .o_q    (block_end_r)
   );
 
-  assign o_block_done = block_end_r.done;
-  assign o_block_sel  = block_end_r.sel;
+  assign o_block_done  = block_end_r.done;
+  assign o_block_sel   = block_end_r.sel;
   assign o_block_count = count_r;
 
   // ==========================================================================
@@ -429,11 +429,26 @@ module ino_scatter_accum
   assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_go |-> !counter_r.run);
 
   // A slot writes every word once, in order, into one entry
+  logic               a_wr_prev_r;
+  logic               a_wr_sel_prev_r;
+  logic [RING_AW-1:0] a_wr_addr_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      a_wr_prev_r      <= 1'b0;
+      a_wr_sel_prev_r  <= 1'b0;
+      a_wr_addr_prev_r <= '0;
+    end else begin
+      a_wr_prev_r      <= o_scat_wr;
+      a_wr_sel_prev_r  <= o_scat_wr_sel;
+      a_wr_addr_prev_r <= o_scat_wr_addr;
+    end
+  end
+
   a_write_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_scat_wr && o_scat_wr_addr != '0) |->
-      ($past(o_scat_wr) && o_scat_wr_addr == $past(o_scat_wr_addr) + 1'b1
-       && o_scat_wr_sel == $past(o_scat_wr_sel)))
+    (o_scat_wr && o_scat_wr_addr != '0) |-> (a_wr_prev_r && o_scat_wr_sel == a_wr_sel_prev_r
+                                             && o_scat_wr_addr == a_wr_addr_prev_r + 1'b1))
   else $error("scatter write out of order");
 
   a_write_run_whole :
