@@ -2,6 +2,48 @@
 
 ## Unreleased
 
+Changes since the previous landing.
+
+### Design
+* A swept memory holds up to four reported bad words at once, so a second
+  bad word is counted when it is found, not after the first is rewritten.
+* The write-back holding word of the SECDED RAM wrapper loads on every read
+  into an empty holding register, so the decode flags no longer drive its
+  load enable.
+* The registers that steer writes are triplicated in the ingest tables, the
+  statistics ring, the scatter accumulator, the coefficient banks, the
+  transposer and the row accumulator. The specification, section 7, lists
+  them and the paths left plain.
+* The interface specification states the lead between a CMD write and the
+  first beat at which a table commit or a statistics restart takes effect:
+  3 cycles for the mask, DET_BANDS + 5 for the band map, 2 for a restart.
+
+### Verification
+* Corner tests reach the cover points that no test reached, and two test
+  plan cover expressions were mended. The soak compares the stale bit on
+  host-loaded and unscored lines.
+* The top-level environment wakes Python only when the stream, the record
+  tap or a modelled engine run is active, and the clock runs in the
+  simulator.
+* SECDED single and double flips with free data are proved by BDDs at every
+  data width of the default build. The sequencer latency proof closes at the
+  default, odd, min and max builds as well.
+* Mutant survivors are proved equivalent by a sequential miter and abc's
+  dprove, each proof with a planted fault it must find. M38 and M55 are
+  proved. Three scatter rows left the table with their lines, and three
+  were drawn in the scatter's new steering.
+
+### Flow
+* Equivalence checks run in the strict form, with no reset and x in the RTL
+  left free.
+* `make gl` runs a start from unknown state with the kit's cell models and
+  a short top-level test with models written from the Liberty functions,
+  in CI. The eight-line test moved to `make gl-long`.
+* The factorization engine's D = 64 tests and the coverage runs of the odd
+  and lane builds run one process a test on a shared compile.
+
+## Previous landing
+
 Changes since the landing that added the factorization engine.
 
 ### Design

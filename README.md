@@ -33,6 +33,9 @@ and sequencer state are triplicated.
   after the reset table sweep.
 * Run-time band map (bins of 1 to 4 input bands) and bad-column mask, each
   with an active and a shadow copy, checked commits and a background copy.
+  A commit takes effect at the first line whose first beat comes at least
+  3 cycles (mask) or DET_BANDS + 5 cycles (band map, 69 in the default
+  build) after the CMD write is accepted.
 * Score engine of LANES lanes with four 25 x 25 four-stage multipliers each,
   bit-exact block floating point as the specification defines it.
 * Record tap and AXI4 event writer with a SECDED FIFO, 16-beat bursts, up to
@@ -53,7 +56,11 @@ and sequencer state are triplicated.
   host upload (host-loaded mode).
 * Scrub-on-read write-back, a background sweep of the ring, the coefficient
   banks and the tables, per-memory error counters and a 16-entry error log.
-  A swept memory reports a bad word once until its owner rewrites it.
+  A swept memory reports a bad word once until its owner rewrites it, and
+  holds up to four such words at once.
+* The registers that steer writes into the tables, the statistics ring, the
+  scatter accumulator and the coefficient banks are triplicated, so that
+  an upset cannot put a valid codeword at a wrong address.
 * AXI4-Lite register file, C header in `sw/ino_rxd_regs.h`.
 
 ## Record timing
@@ -97,23 +104,24 @@ every shipped build), `elab` (the synthesis tool's elaboration check, which
 fails on any latch, loop, undriven or multiply driven net and on any
 warning), `test` (model self-checks, unit regressions and top-level
 regressions), `formal`, `synth-check` (synthesis and static timing of the
-default build) and the coverage runs, then `mutants`. `.ci/run` installs the
-Python packages and runs it. Tools and their commands are kept in `tools/`,
-whose README gives their versions and which tool runs each step.
+default build), `gl` (gate-level runs of the synthesized small build) and
+the coverage runs, then `mutants`. `.ci/run` installs the Python packages
+and runs it. Tools and their commands are kept in `tools/`, whose README
+gives their versions and which tool runs each step.
 
 Targets outside CI:
 
 | Target | Run | Time |
 |---|---|---|
 | `make synth` | synthesis of the default build, reports in `build/syn/default/` | about 2 min on 8 cores |
-| `make pnr` | synthesis and layout of the two layouts below, with their report | 13 min on 3 cores |
-| `make eq` | equivalence of the synthesized default build with the RTL, after `make synth` | 10 min on 3 threads |
-| `make eq-pnr` | equivalence of both routed netlists with the RTL, after `make pnr` | 3.6 min |
-| `make gl` | synthesized small build: one top-level test, and a start from unknown state | 88 min, of which 79 min for the test |
+| `make pnr` | synthesis and layout of the two layouts below, with their report | 10 min on 3 cores |
+| `make eq` | equivalence of the synthesized default build with the RTL, after `make synth` | about 8 min on 3 threads |
+| `make eq-pnr` | equivalence of both routed netlists with the RTL, after `make pnr` | 2 min |
+| `make gl-long` | synthesized small build through `test_host_end_to_end` (eight lines) | synthesis, then 5 to 14 min |
 | `make test-long` | default datapath, BLOCK_LINES 2 and WINDOW_BLOCKS 2, through a window fill | 75 min on one core |
-| `make test-default-window` | default build through its first window fill and swap | not run to the end, about 4 h of one core |
+| `make test-default-window` | default build through its first window fill and swap (73 lines) | not run to the end, about 4.5 h of one core (known issue 1) |
 | `make coverage-long` | coverage with the engine at D = 64 | not measured |
-| `make -C formal secded-long` | SECDED double flips with free data at 96, 128 and 192 bits | undecided, see the known issues |
+| `make -C formal secded-every-width` | SECDED single and double flips with free data, BDD proofs at every data width from 4 to 256 bits | 22 min on three jobs |
 
 ## Layout
 
@@ -124,19 +132,21 @@ from one configuration (`pnr/config.mk`) and one SDC (`pnr/ino_pnr.sdc`) at
 reduced build keeps every datapath width (25 x 25 lane multipliers, the
 36 x 36 engine multiplier, 48-bit sums, the 72-bit form) and places SRAM
 macros. No legal build comes near 40,000 cells, because memories under the
-macro limit stay in flops. The figures below were measured by `make pnr`.
+macro limit stay in flops. The figures below were measured by `make pnr`
+on this version, in 10 minutes on three cores, and `make eq-pnr` proves
+both routed netlists equal to the RTL in the strict form.
 
 | Figure | Top level (32 / 12 / 12 / 1 / 2 / 2) | Factorization engine (D = 64) |
 |---|---|---|
-| Cells after synthesis | 165,586 | 44,413 |
-| Cells after layout (no fill, decap or tap) | 181,176 | 50,577 |
+| Cells after synthesis | 170,714 | 44,531 |
+| Cells after layout (no fill, decap or tap) | 185,484 | 51,314 |
 | SRAM macros | 59 | 3 |
-| Setup worst slack and TNS, slow corner | +270.70 ps, 0 | +386.84 ps, 0 |
-| Setup worst slack and TNS, fast corner | +887.54 ps, 0 | +795.62 ps, 0 |
-| Hold worst slack and TNS, slow corner | +27.83 ps, 0 | +34.06 ps, 0 |
-| Hold worst slack and TNS, fast corner | +0.66 ps, 0 | +8.09 ps, 0 |
-| Core area, utilization | 79,334.6 µm², 42.4 % | 41,687.0 µm², 41.8 % |
-| Unrouted nets | 0 of 187,238 | 0 of 52,160 |
+| Setup worst slack and TNS, slow corner | +364.74 ps, 0 | +163.47 ps, 0 |
+| Setup worst slack and TNS, fast corner | +933.34 ps, 0 | +825.57 ps, 0 |
+| Hold worst slack and TNS, slow corner | +30.59 ps, 0 | +39.84 ps, 0 |
+| Hold worst slack and TNS, fast corner | +5.82 ps, 0 | +6.25 ps, 0 |
+| Core area, utilization | 81,031.9 µm², 42.4 % | 41,698.0 µm², 42.0 % |
+| Unrouted nets | 0 of 191,636 | 0 of 52,910 |
 | Router DRC violations | 0 | 0 |
 
 The build of the top level is PIXELS / IN_BANDS / DET_BANDS / LANES /
@@ -165,26 +175,29 @@ which reach every end of the parameter ranges with on-board statistics.
 | Default datapath with on-board statistics (BLOCK_LINES 2, WINDOW_BLOCKS 2) | window fill, three runs and two swaps in 9 lines at LINE_MIN, every record and summary bit-exact and at its cycle, tready high, 3,057 flags against float64 with no disagreement | as specified | `make test-long` |
 | Single-bit upsets in every memory kind, the work RAM included | no output bit or cycle changed | invisible | `make test` |
 | Double-bit upsets in every memory kind | handled as the error table states | as specified | `make test` |
-| Constrained-random soak, three builds, seeds 1 to 3 | 297 accepted lines in 18 stretches between resets, 1.56 M cycles, 3,335 records as the model predicts on the tap and in memory, 86 double-bit and 5,294 single-bit upsets | every record as predicted | `make test` |
+| Upsets in one copy of the triplicated steering registers of the tables, ring, scatter accumulator, coefficient banks, transposer and row accumulator | no misdirected or lost write in the unit testbenches, every bit of every copy flipped | invisible | `make test` |
+| Constrained-random soak, three builds, seeds 1 to 3 | 297 accepted lines in 18 stretches between resets, 3,335 records as the model predicts on the tap and in memory, 86 double-bit and 5,294 single-bit upsets, the stale bit compared on every record but 152 (known issue 9) | every record as predicted | `make test` |
+| Table commits | a commit takes effect at a first beat 3 cycles (mask) or DET_BANDS + 5 cycles (band map) after the CMD write and one line later at one cycle less, at D = 8 and 12 | as specified | `make test` |
 | Run outcomes | every counter and FACT_STATUS as the interface specification, section 4.6, states for good, low count, pivot, range, abort, three discard causes and stop | as specified | `make test` |
-| Bad swept words | one count and one log entry per bad word in the mask, band map, ring entry and W bank over many sweep periods, one more after the owner rewrites the word | reported once | `make test` |
+| Bad swept words | one count and one log entry per bad word in the mask, band map, ring entry and W bank over many sweep periods, two bad words held at once and rewritten in either order, a fifth word counted on every read | reported once | `make test` |
 | Walker sweep | every swept word read within the period of the specification, section 6.1, on five builds | every word | `make test` |
 | SECDED, widths 10 to 256 | every single flip corrected, every double flip detected (exhaustive simulation) | all | `make test` |
-| SECDED proofs | single flips with free data at 10, 32, 69, 76, 96, 128 and 192 bits, double flips with free data at 10, 32, 69 and 76 bits, double flips at 96, 128 and 192 bits with zero data and an XOR-only encoder | full width, free data | `make formal` |
+| SECDED proofs | single and double flips with free data at 10, 32, 69, 76, 96, 128 and 192 bits by BDDs; five planted codec faults each give a counterexample | full width, free data | `make formal` |
 | Record FIFO | order, no loss or duplicate, overflow flagged, progress within 5 cycles: unbounded proofs | pass | `make formal` |
 | Event writer progress | a W beat within 8 cycles while a record is held, bounded proof to depth 30 | pass | `make formal` |
-| SECDED RAM wrapper, TMR register, sequencer latency | one access per cycle, write-back cancelled by an owner write, corrected read, single upset never seen, fixed start latency: unbounded proofs | pass | `make formal` |
-| Formal run | 30 tasks pass in 4 min 37 s on three jobs | pass | `make formal` |
-| Line and branch coverage | 98.4 % lines, 98.3 % branches over 127 runs, the engine at D = 8, 12 and 36 and the range build range_bl16 included; lowest unit rtl/prim at 91.6 % lines | 90 % | `make coverage` |
-| Cover points | 71 points: 50 hit, 2 unreachable by construction, 17 not reached and listed (known issue 5); the engine's low-count and abort points were hit once their bind was mended, in the engine testbench | every point | `make coverage` |
-| Mutants | 62 rows in every unit: 51 killed, 7 proved equivalent, 2 waived (M08, M10), 2 surviving as known issues (M38, M55) | all accounted for | `make mutants` |
-| Synthesis, default build, slow corner | 487,125 cells, 115,637 registers, 338,643 µm² with SRAM macros | | `make synth-check` |
-| Timing at 1,875 ps, static timing of the synthesized netlist, data pins | worst slack +18.6 ps, total negative slack 0 | 0 or more | `make synth-check` |
-| Triplicated registers kept by synthesis | 1,404 bits in each of three copies | every copy | `make synth-check` |
-| Equivalence, synthesized default build (486,622 cells, 118 macros) | proved from reset, with x in the RTL taken as don't-care | exit 0 | `make eq` |
-| Equivalence, routed netlists | engine proved in the strict form, top level from reset with x as don't-care | exit 0 | `make eq-pnr` |
-| Gate level, synthesized small build (243,735 cells) | test_host_end_to_end passes with every record at its cycle; from unknown state every control output is known from the second reset cycle on | pass | `make gl` |
-| CI time, clean clone, empty HOME, 8 cores | checks, tests and coverage 62 min with other work on the machine, then the mutants, 11 min on eight jobs in a clean clone | near 30 min | `.ci/run` |
+| SECDED RAM wrapper, TMR register, sequencer latency | one access per cycle, write-back cancelled by an owner write, corrected read, a bad word reported exactly when it is not held, single upset never seen, fixed start latency at the small, default, odd, min and max builds: unbounded proofs | pass | `make formal` |
+| Formal run | every task passes: 48 proofs and the planted codec faults, each rejected | pass | `make formal` |
+| Line and branch coverage | 98.4 % lines, 98.3 % branches over 150 runs, the engine at D = 8, 12 and 36 and the range build range_bl16 included; lowest unit rtl/prim at 91.8 % lines | 90 % | `make coverage` |
+| Cover points | 71 points: 69 hit, 2 unreachable by construction (known issue 5) | every point | `make coverage` |
+| Mutants | 62 rows in every unit: 51 killed, 9 proved equivalent by a sequential miter, each proof also finding a planted fault (known issue 3), 2 waived (M08, M10) | all accounted for | `make mutants` |
+| Synthesis, default build, slow corner | 495,037 cells, 117,944 registers, 339,801 µm² with SRAM macros | | `make synth-check` |
+| Timing at 1,875 ps, static timing of the synthesized netlist, data pins | worst slack +23.7 ps (statistics ring window adder), total negative slack 0 | 0 or more | `make synth-check` |
+| Triplicated registers kept by synthesis | 2,018 bits in each of three copies | every copy | `make synth-check` |
+| Equivalence, synthesized default build (493,530 cells with 118 macros) | proved in the strict form, from any power-up state with x in the RTL free, in 212 s | exit 0 | `make eq` |
+| Equivalence, routed netlists | both proved in the strict form, top level in 89 s, engine in 21 s | exit 0 | `make eq-pnr` |
+| Gate level, synthesized small build (248,666 cells) | from unknown state with the kit's cell models, every control output known from the second reset cycle on; `test_long_line` with cell models written from the Liberty functions, every record at its cycle and in memory | pass | `make gl` |
+| Gate level, eight lines (248,666 cells) | `test_host_end_to_end` passes with every record at its cycle, 275 s of simulation | pass | `make gl-long` |
+| CI time, clean clone, empty HOME, 8 cores | 66 min in a clean clone with other work on the machine: checks, tests and coverage 54 min, then the mutants 11 min | near 30 min | `.ci/run` |
 
 The worst setup slack, cells and area of each unit from the same synthesis
 run are listed below (static timing of the synthesized netlist, data pins
@@ -194,86 +207,87 @@ score engine.
 
 | Unit | Slack (ps) | Cells | Area (µm²) |
 |---|---|---|---|
-| score engine (lanes included) | +93.1 | 234,269 | 35,183.1 |
-| scatter accumulator (lanes included) | +263.8 | 60,493 | 9,235.0 |
-| ingest | +100.4 | 27,238 | 6,685.9 |
-| transposer | +343.9 | 6,202 | 161,860.9 |
-| statistics ring | +18.6 | 60,168 | 90,983.4 |
-| coefficient banks | +173.8 | 24,813 | 10,592.2 |
-| record former | +163.8 | 2,695 | 316.7 |
-| event writer | +106.6 | 10,637 | 4,597.7 |
-| error log | +167.7 | 7,879 | 1,159.2 |
-| register file | +132.0 | 6,639 | 856.6 |
-| sequencer | +275.4 | 6,702 | 879.0 |
-| factorization engine | +61.7 | 44,582 | 16,610.8 |
+| score engine (lanes included) | +153.7 | 234,496 | 35,122.7 |
+| scatter accumulator (lanes included) | +241.0 | 60,787 | 9,388.1 |
+| ingest | +43.2 | 30,548 | 7,121.9 |
+| transposer | +430.9 | 6,415 | 161,883.6 |
+| statistics ring | +23.7 | 62,845 | 91,364.6 |
+| coefficient banks | +186.8 | 26,260 | 10,753.9 |
+| record former | +194.5 | 2,707 | 317.0 |
+| event writer | +152.4 | 10,503 | 4,587.9 |
+| error log | +187.9 | 9,550 | 1,292.4 |
+| register file | +47.5 | 7,442 | 962.6 |
+| sequencer | +275.2 | 6,683 | 877.2 |
+| factorization engine | +72.9 | 44,878 | 16,627.4 |
 
 ## Known issues
 
 Each item is a missing feature, a missed target or a known weakness.
 
 1. The default build's first window fill and swap (`make test-default-window`,
-   73 lines) has not been run to the end. It reached line 12 in 54 minutes and
-   needs about 4 hours of one core.
-2. SECDED double flips at 96, 128 and 192 bits are proved with zero data and
-   a proof that the encoder is built of XOR cells only, so the result holds
-   for any data by linearity. The free-data proofs
-   (`make -C formal secded-long`) did not finish in 15 minutes with any
-   engine. The free-data proofs that do finish rely on Yosys's experimental
-   XOR-tree balancing pass.
-3. Mutants M38 (score engine row tracker) and M55 (engine multiplier) survive
-   and are listed in `mutants/known_issues.tsv`. Both are equivalent by
-   reasoning, but no equivalence proof finished or could be trusted. An eqy
-   setup with the multiplier's pipeline registers left unmatched passed a
-   planted fault that changes the product, so proofs across registers
-   without reset are not trusted until that is understood. The TMR register
-   has one mutant, because only its vote line takes an operator of the fixed
-   list.
+   73 lines) has not been run to the end on this version. The simulator
+   takes about 225 s of one core for each line of the default build (4.5 h
+   for the run), and most of that time is the simulator's own work on the
+   score and scatter lanes, so a faster testbench does not shorten it.
+2. CI takes about 65 minutes, not half an hour, after two attempts.
+   The top-level environment no longer wakes Python on idle cycles and the
+   long engine and coverage jobs are split, but the simulators' own cost per
+   cycle sets the floor: about 0.25 ms of CPU a cycle for the smallest
+   top-level build on the simulator and about 1 ms under Verilator with
+   coverage.
+3. The mutant proofs use a sequential miter of the original and mutated unit
+   proved by abc's `dprove`, each with a planted fault that the same proof
+   must find, and not eqy. eqy's SAT strategy was seen to pass a planted
+   fault in a partition that holds a register of one side only, because its
+   base case takes contradictory initial-value constraints. The proofs start
+   from the all-zero state with every input free. M38 is proved at D = 8
+   and 12 only, because at D = 64 the planted fault was not found in 1,535 s.
+   The TMR register has one mutant, because only its vote line takes an
+   operator of the fixed list.
 4. `test_factor_target_beyond_range` fails its 2^-10 check at a loaded
    condition number of 1.49e5 (D = 8), beyond the target's range, with
    2^-9.53. W keeps nine bits of headroom over its largest diagonal entry, so
    the smallest columns of W carry fewer bits. Inside the range the worst is
    2^-10.99 (D = 12), at a loaded condition number of only 99, less than one
    bit from the target.
-5. Seventeen cover points are not reached by any test and are listed with
-   reasons in `dv/cov/cover_waivers.txt`: row accumulator upsets and a
-   single-bit FIFO upset at the top level under Verilator, a double-bit mu bank
-   upset, a second correction while the first waits for its write-back,
-   HOST_MODE cleared during an open upload, the FIFO half and full while the
-   memory port stalls, bins of 3 and 4 bands in a coverage build, and two
-   test plan scenarios whose cover expressions need checking.
-6. A swept memory that holds one reported bad word stays quiet about a second
-   bad word until the first is rewritten, so a second bad word that is
-   rewritten first is never counted (specification, section 7).
-7. The write-back capture path after the SECDED decode in the RAM wrappers
-   has the least slack of the design (+18.6 ps in the statistics ring), and
-   synthesis meets it only with buffer trees on nets of 16 or more register
-   pins and a 5 % derate in its layout estimate.
-8. The table RAMs' per-copy select and port registers and the ring's early
-   window test are plain flops reloaded every cycle. An upset there
-   misdirects one access for one cycle, and a misdirected write puts a valid
-   codeword into the active copy, which SECDED cannot detect.
-9. The soak compares the stale bit only on lines scored by a valid on-board
-   bank (250 bits left open over the CI seeds), and flips only sample bits of
-   row accumulator and transposer words, because the specification does not
-   say whether an uncorrectable word's saturation and mask bits are used.
-10. The top level's layout is at 165,586 cells, not near 40,000, and its hold
-    margin at the fast corner is +0.66 ps. The SRAM macros have one typical
-    Liberty view, read at both corners.
+5. Two cover points, `err_rowacc_lost` and `err_fifo_lost`, cannot be hit,
+   because those RAMs have no write-back. Three points are hit once only
+   (`err_ring_lost`, `err_mask_lost`, `err_mubank_dbl`).
+6. A swept memory holds up to four reported bad words. A fifth bad word in
+   the same ring entry, bank RAM or table copy is counted and logged on
+   every read until a held word is rewritten (specification, section 7).
+7. Synthesis slack moves by up to about 140 ps with small changes elsewhere
+   in the design, and the worst path (the SECDED decode into the write-back
+   holding word of a ring entry RAM, or the ring's window adder) has only a
+   few tens of picoseconds. Synthesis meets the clock with buffer trees on
+   nets of 16 or more register pins and a 5 % derate in its layout estimate.
+8. The record FIFO's pointers, counts and staging flag, the factorization
+   engine's work RAM requests and their address tags, the engine's writes
+   into the inactive coefficient bank, and the RAM wrappers' read flags,
+   read address and write-back holding register are plain flops. One upset
+   there can lose or repeat records, write a wrong work RAM word, or write a
+   corrected word back over another word, and SECDED cannot see it
+   (specification, section 7). The ring's window sums and their read
+   enables are plain datapath, so an upset there changes one run's W.
+9. The soak leaves the stale bit uncompared on 152 records of unscored lines
+   over the CI seeds, because the specification does not say whether an
+   invalid bank carries the stale mark (the design sets it). The soak flips
+   only sample bits of row accumulator and transposer words, because the
+   specification does not say whether an uncorrectable word's saturation and
+   mask bits are used.
+10. The top level's layout is at 185,484 cells, not near 40,000, and
+    its hold margin at the fast corner is +5.82 ps. The SRAM macros
+    have one typical Liberty view, read at both corners.
 11. The engine's abandon path (a statistics restart during a run) cannot be
     reached at the top level, because a run ends before the next line starts.
     Only the engine's own testbench exercises it.
 12. The line summary carries only the low 7 bits of the line number, because
     the counts, the window mask and the time tag fill the other bits.
-13. CI takes over an hour, not half an hour: checks, tests and coverage
-    took 62 minutes in a clean clone while other work shared the machine,
-    and the mutants follow them in 11 minutes, with eqy proofs of up to 10
-    minutes each.
-14. The equivalence checks of the full-size build and of the routed top
-    level start from reset and take x in the RTL as don't-care. They were set
-    so while the ring still read past an array end and RAMs without
-    write-back left their holding registers undriven. Both are mended, but
-    the strict form has not been run since (it gave no answer in 30 minutes
-    before).
-15. The gate-level run takes 88 minutes, so it is outside CI.
-16. The sequencer latency proof is unbounded at the small build only.
-    Induction does not converge at the default build.
+13. A strict equivalence check of a routed netlist with a planted fault (one
+    XOR cell made an XNOR) ended with no answer (exit 2) after 1,547 s, and
+    again from reset after 1,500 s, never with a difference. A failing check
+    cannot pass, but it may not point at its cause.
+14. The eight-line gate-level run (`make gl-long`) takes 5 to 14 minutes
+    and stays outside CI. The gate-level runs other than the start from
+    unknown state use cell models written from the Liberty functions,
+    because the kit's models are six to seven times slower.
