@@ -103,6 +103,22 @@ module ino_rxd_tb
   // Cycles the observer must sample
   assign activity     = s_axis_tvalid | rec_valid;
 
+  // ==========================================================================
+  // Assertion control
+  // ==========================================================================
+  // A control test upsets all three copies of a triplicated register, which
+  // the register's own assertions report. The test raises checks_off first,
+  // so that its comparison with the model alone judges the run.
+  logic checks_off;
+
+  initial begin
+    checks_off = 1'b0;
+  end
+
+  always @(posedge checks_off) begin
+    $assertoff(0, u_dut);
+  end
+
   // The synthesized netlist has its build fixed and takes no parameters
 `ifdef INO_GATE_LEVEL
   ino_rxd_top u_dut (

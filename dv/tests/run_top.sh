@@ -50,6 +50,7 @@ runs=(
   "small_up   test_top,test_walker   16   12   8  2  2  2  256  test_(window_statistics|single_bit_upsets|uniform_scene|double_bit_\w+|walker_sweep_period)$"
   "small_l2   test_top               16   12   8  2  2  2  256  \.test_(?!full_output_ring|window_statistics|single_bit_upsets|uniform_scene|double_bit_)"
   "review     test_review            16   12   8  2  2  2  256  \.test_(?!axi_random_backpressure)"
+  "tmr        test_tmr_upsets        16   12   8  2  2  2  256  test_tmr_\w+$"
   "odd        test_top,test_walker,test_corners   20   13  12  3  3  3  256  test_(host_end_to_end|window_statistics|double_bit_transposer|ram_inventory|walker_sweep_period|bandmap_commit_just_before_first_beat)$"
   "lanes3     test_top               24   16   8  3  2  2  256  test_(host_end_to_end|window_statistics|ram_inventory)$"
   "lanes8     test_top,test_review   32   16   8  8  2  2  256  test_(host_end_to_end|no_statistics|double_bit_w_bank|ram_inventory|axi_random_backpressure)$"

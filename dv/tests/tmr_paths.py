@@ -1,0 +1,204 @@
+# ============================================================================
+# tmr_paths.py : triplicated registers and single-copy upsets
+# ============================================================================
+
+import json
+import os
+import random
+import subprocess
+
+from cocotb.handle import HierarchyArrayObject, HierarchyObject
+
+from ram_paths import resolve
+
+TMR_MODULE = "ino_tmr_reg"
+COPIES = ("u_copy_0", "u_copy_1", "u_copy_2")
+COPY_STATE = "q_r"
+
+TB_TOP = "ino_rxd_tb"
+DUT = "u_dut"
+PARAMETERS = ("PIXELS", "IN_BANDS", "DET_BANDS", "LANES", "BLOCK_LINES",
+              "WINDOW_BLOCKS", "FIFO_WORDS")
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
+
+
+# ============================================================================
+# Instances in the simulator's hierarchy
+# ============================================================================
+def discover(root, prefix=""):
+    """paths of every ino_tmr_reg instance below root, by walking the hierarchy"""
+    found = []
+    for child in root:
+        if not isinstance(child, (HierarchyObject, HierarchyArrayObject)):
+            continue
+        name = child._name
+        path = f"{prefix}.{name}" if prefix else name
+        if isinstance(child, HierarchyArrayObject):
+            for element in child:
+                found += discover(element, f"{prefix}.{element._name}" if prefix
+                                  else element._name)
+            continue
+        if child._def_name == TMR_MODULE:
+            found.append(path)
+        else:
+            found += discover(child, path)
+    return found
+
+
+def copy_states(top, path):
+    instance = resolve(top, path)
+    return [getattr(getattr(instance, copy), COPY_STATE) for copy in COPIES]
+
+
+def state_width(handle):
+    return len(handle)
+
+
+# ============================================================================
+# Instances in the elaborated design
+# ============================================================================
+# The listing comes from an elaboration of the simulated file list with the
+# build's parameters, so that it is made afresh for every run and holds no
+# name written by hand. Instance caching is off because a cached body would
+# stand for every instance of the same parameters.
+def elaborate(out_dir, params, filelist=None):
+    """{path below the DUT: WIDTH} of every ino_tmr_reg instance, and the listing file"""
+    filelist = filelist or os.environ.get("TB_FILELIST") or os.path.join(ROOT, "dv", "tb", "tb.f")
+    ast = os.path.join(out_dir, "tmr_elab.json")
+    command = ["slang", "-q", "-F", filelist, "--top", TB_TOP, "--disable-instance-caching",
+               "--ast-json", ast]
+    for name in PARAMETERS:
+        command += ["-G", f"{name}={params[name]}"]
+    done = subprocess.run(command, capture_output=True, text=True, check=False)
+    if done.returncode != 0:
+        raise RuntimeError(f"elaboration failed ({done.returncode}): {done.stderr[-2000:]}")
+    with open(ast) as handle:
+        design = json.load(handle)["design"]
+    os.remove(ast)
+
+    found = {}
+    for member in design["members"]:
+        if member.get("kind") == "Instance" and member["name"] == TB_TOP:
+            _instances(member["body"], [], found)
+    prefix = DUT + "."
+    found = {path[len(prefix):]: width for path, width in found.items()
+             if path.startswith(prefix)}
+    listing = os.path.join(out_dir, "tmr_instances.txt")
+    with open(listing, "w") as handle:
+        for path in sorted(found):
+            handle.write(f"{path} {found[path]}\n")
+    return found, listing
+
+
+def _parameter(body, name):
+    for member in body.get("members", []):
+        if member.get("kind") == "Parameter" and member.get("name") == name:
+            return int(member["value"])
+    return None
+
+
+def _instances(scope, path, found):
+    for member in scope.get("members", []):
+        kind = member.get("kind")
+        if kind == "Instance":
+            body = member["body"]
+            here = path + [member["name"]]
+            if body.get("name") == TMR_MODULE:
+                found[".".join(here)] = _parameter(body, "WIDTH")
+            else:
+                _instances(body, here, found)
+        elif kind == "GenerateBlock":
+            if not member.get("isUninstantiated"):
+                _instances(member, path + [member["name"]], found)
+        elif kind == "GenerateBlockArray":
+            variable = member.get("loopVariable", "").split()[-1]
+            for block in member.get("members", []):
+                if block.get("kind") != "GenerateBlock" or block.get("isUninstantiated"):
+                    continue
+                index = _parameter(block, variable)
+                _instances(block, path + [f"{member['name']}[{index}]"], found)
+
+
+# ============================================================================
+# Single-copy upsets
+# ============================================================================
+class TmrUpsets:
+    """one bit of one copy at a time, every bit of every copy once a pass
+
+    A pass takes one random bit of every instance first, so that a short run
+    still reaches every register, and then the other copy bits, each part in
+    a shuffled order. An instance is not hit again within GAP cycles of its
+    last upset, so two copies of one register are never upset together, and
+    a bit that waits for its instance is taken later in the pass.
+    """
+
+    GAP = 16
+
+    def __init__(self, dut, seed):
+        self.top = getattr(dut, DUT)
+        self.paths = sorted(discover(self.top))
+        self.states = {p: copy_states(self.top, p) for p in self.paths}
+        self.widths = {p: state_width(self.states[p][0]) for p in self.paths}
+        self.rng = random.Random(seed)
+        self.order = []
+        self.passes = 0
+        self.last = {}
+        self.log = []
+        self.unknown = 0
+        self.missed = []
+
+    @property
+    def bits(self):
+        return sum(self.widths.values())
+
+    def _next(self, cycle):
+        if not self.order:
+            first = [(path, self.rng.randrange(len(COPIES)), self.rng.randrange(self.widths[path]))
+                     for path in self.paths]
+            rest = sorted({(path, copy, bit) for path in self.paths
+                           for copy in range(len(COPIES))
+                           for bit in range(self.widths[path])} - set(first))
+            self.rng.shuffle(first)
+            self.rng.shuffle(rest)
+            self.order = first + rest
+            self.passes += 1
+        for k, (path, _, _) in enumerate(self.order):
+            if cycle - self.last.get(path, -self.GAP) >= self.GAP:
+                return self.order.pop(k)
+        return None
+
+    def inject(self, cycle):
+        """flip one bit of one copy; returns (path, copy, bit, value) or None"""
+        chosen = self._next(cycle)
+        if chosen is None:
+            return None
+        path, copy, bit = chosen
+        handle = self.states[path][copy]
+        value = handle.value
+        if not value.is_resolvable:
+            self.unknown += 1
+            return None
+        flipped = int(value) ^ (1 << bit)
+        handle.value = flipped
+        self.last[path] = cycle
+        self.log.append((cycle, path, copy, bit))
+        return path, copy, bit, flipped
+
+    def landed(self, upset):
+        """after the write, the copy holds the flipped value"""
+        path, copy, bit, flipped = upset
+        value = self.states[path][copy].value
+        if not value.is_resolvable or int(value) != flipped:
+            self.missed.append(upset)
+
+    def figures(self):
+        instances = {path for _, path, _, _ in self.log}
+        bits = {(path, bit) for _, path, _, bit in self.log}
+        copy_bits = {(path, copy, bit) for _, path, copy, bit in self.log}
+        return {"instances": len(self.paths), "bits per copy": self.bits,
+                "upsets": len(self.log), "passes begun": self.passes,
+                "instances hit": len(instances),
+                "register bits hit": len(bits), "copy bits hit": len(copy_bits),
+                "per copy": [sum(1 for entry in self.log if entry[2] == c)
+                             for c in range(len(COPIES))]}
