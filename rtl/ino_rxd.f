@@ -4,6 +4,7 @@ prim/ino_ram_pkg.sv
 ingest/ino_ingest_pkg.sv
 score/ino_score_pkg.sv
 factor/ino_factor_pkg.sv
+regs/ino_regs_pkg.sv
 prim/ino_secded_enc.sv
 prim/ino_secded_dec.sv
 prim/ino_ram_macro.sv
@@ -29,7 +30,10 @@ stats/ino_scatter_accum.sv
 stats/ino_stat_ring.sv
 writer/ino_event_fifo.sv
 writer/ino_event_writer.sv
+regs/ino_regs_decode.sv
 regs/ino_regs_window.sv
+regs/ino_regs_config.sv
+regs/ino_regs_status.sv
 regs/ino_regs.sv
 factor/ino_factor_mul.sv
 factor/ino_factor_seed.sv

@@ -440,7 +440,7 @@ async def test_status_and_counters(dut):
         read = cocotb.start_soon(env.read(COUNTERS[name]))
         while True:
             await FallingEdge(dut.clk)
-            if int(dut.u_regs.rd_state_r.value) == 1:
+            if int(dut.u_regs.u_status.rd_state_r.value) == 1:
                 break
         env.set_event(name, True, cause=1)
         await FallingEdge(dut.clk)
@@ -638,7 +638,7 @@ async def test_interrupts(dut):
         write = cocotb.start_soon(env.write(0x60, bit))
         while True:
             await FallingEdge(dut.clk)
-            if int(dut.u_regs.wr_irq_status.value):
+            if int(dut.u_regs.u_config.wr_irq_status.value):
                 break
         env.set_event(name, True)
         await FallingEdge(dut.clk)
@@ -654,7 +654,7 @@ async def test_tmr_config(dut):
     env = Env(dut)
     await env.start()
     assert await env.write(0x30, 0x1234) == OKAY
-    victim = dut.u_regs.u_sat_level.u_copy_0.q_r
+    victim = dut.u_regs.u_config.u_sat_level.u_copy_0.q_r
     await FallingEdge(dut.clk)
     victim.value = 0x1234 ^ 0x00F0
     await FallingEdge(dut.clk)

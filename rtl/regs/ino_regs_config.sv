@@ -1,0 +1,445 @@
+// ============================================================================
+// ino_regs_config.sv : register write channel, configuration and commands
+// ============================================================================
+
+module ino_regs_config
+  import ino_pkg::*;
+  import ino_regs_pkg::*;
+#(
+    parameter  int PIXELS    = 1024,
+    parameter  int DET_BANDS = 64,
+    localparam int STRB_W    = AXIL_DATA_W / 8
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_alive,
+
+    // AXI4-Lite write channels
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [AXIL_ADDR_W-1:0] i_s_axil_awaddr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                   i_s_axil_awvalid,
+    output logic                   o_s_axil_awready,
+    input  logic [AXIL_DATA_W-1:0] i_s_axil_wdata,
+    input  logic [     STRB_W-1:0] i_s_axil_wstrb,
+    input  logic                   i_s_axil_wvalid,
+    output logic                   o_s_axil_wready,
+    output logic [            1:0] o_s_axil_bresp,
+    output logic                   o_s_axil_bvalid,
+    input  logic                   i_s_axil_bready,
+
+    // Window engine
+    output logic                   o_win_want,
+    output logic [    WINDOWS-1:0] o_win_select,
+    output logic [AXIL_ADDR_W-1:0] o_win_addr,
+    output logic [AXIL_DATA_W-1:0] o_win_wdata,
+    input  logic                   i_win_grant,
+    input  logic                   i_win_done,
+    input  logic                   i_win_err,
+
+    // Configuration
+    output logic                  o_enable,
+    output logic                  o_host_mode,
+    output logic [  SAMPLE_W-1:0] o_sat_level,
+    output logic [       D_W-1:0] o_flag_thr,
+    output logic [       D_W-1:0] o_excl_thr,
+    output logic [   SHIFT_W-1:0] o_load_shift,
+    output logic [          31:0] o_min_count,
+    output logic [AXI_ADDR_W-1:0] o_ring_base,
+    output logic [          31:0] o_ring_size,
+    output logic [          31:0] o_ring_tail,
+    output logic [     IRQ_W-1:0] o_irq_enable,
+    output logic [     IRQ_W-1:0] o_irq_clear,
+
+    // Command pulses
+    output logic o_stats_restart,
+    output logic o_bandmap_commit,
+    output logic o_mask_commit,
+    output logic o_upload_done,
+    output logic o_writer_clear,
+    output logic o_log_clear
+);
+
+  // ==========================================================================
+  // Declarations
+  // ==========================================================================
+  wr_state_e                           wr_state_r;
+  wr_state_e                           wr_state_nxt;
+  logic                                aw_have_r;
+  logic      [        AXIL_ADDR_W-1:0] aw_addr_r;
+  logic                                w_have_r;
+  logic      [        AXIL_DATA_W-1:0] w_data_r;
+  logic      [             STRB_W-1:0] w_strb_r;
+  logic      [                    1:0] bresp_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  decode_t                             wr_decode;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                wr_local;
+  logic                                wr_window;
+  logic                                wr_error;
+  logic                                wr_ctrl;
+  logic                                wr_cmd;
+  logic                                wr_sat_level;
+  logic                                wr_flag_lo;
+  logic                                wr_flag_hi;
+  logic                                wr_excl_lo;
+  logic                                wr_excl_hi;
+  logic                                wr_load_shift;
+  logic                                wr_min_count;
+  logic                                wr_ring_base;
+  logic                                wr_ring_size;
+  logic                                wr_ring_tail;
+  logic                                wr_irq_status;
+  logic                                wr_irq_enable;
+  logic      [        AXIL_DATA_W-1:0] wr_merge;
+
+  logic      [                    1:0] ctrl_q;
+  logic      [           SAMPLE_W-1:0] sat_q;
+  logic      [                   31:0] flag_lo_q;
+  logic      [                   15:0] flag_hi_q;
+  logic      [                   31:0] excl_lo_q;
+  logic      [                   15:0] excl_hi_q;
+  logic      [            SHIFT_W-1:0] shift_q;
+  logic      [                   31:0] min_count_q;
+  logic      [AXI_ADDR_W-BASE_LSB-1:0] base_q;
+  logic      [                   31:0] size_q;
+  logic      [                   31:0] tail_q;
+  logic      [              IRQ_W-1:0] irq_enable_q;
+  logic      [              CMD_W-1:0] cmd_r;
+
+  // ==========================================================================
+  // Address decode
+  // ==========================================================================
+  ino_regs_decode #(
+      .PIXELS   (PIXELS),
+      .DET_BANDS(DET_BANDS),
+      .WRITE    (1'b1)
+  ) u_decode (
+      .i_addr  (aw_addr_r),
+      .o_decode(wr_decode)
+  );
+
+  // ==========================================================================
+  // Write channel
+  // ==========================================================================
+  assign o_s_axil_awready = i_alive & ~aw_have_r & (wr_state_r == WR_IDLE);
+  assign o_s_axil_wready  = i_alive & ~w_have_r & (wr_state_r == WR_IDLE);
+  assign o_s_axil_bvalid  = (wr_state_r == WR_RESP);
+  assign o_s_axil_bresp   = bresp_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_have_r <= 1'b0;
+      w_have_r  <= 1'b0;
+    end else begin
+      if (o_s_axil_awready && i_s_axil_awvalid) begin
+        aw_have_r <= 1'b1;
+      end else if (wr_state_r == WR_RESP && i_s_axil_bready) begin
+        aw_have_r <= 1'b0;
+      end
+      if (o_s_axil_wready && i_s_axil_wvalid) begin
+        w_have_r <= 1'b1;
+      end else if (wr_state_r == WR_RESP && i_s_axil_bready) begin
+        w_have_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_s_axil_awready && i_s_axil_awvalid) begin
+      aw_addr_r <= {i_s_axil_awaddr[AXIL_ADDR_W-1:2], 2'b00};
+    end
+    if (o_s_axil_wready && i_s_axil_wvalid) begin
+      w_data_r <= i_s_axil_wdata;
+      w_strb_r <= i_s_axil_wstrb;
+    end
+  end
+
+  // Local writes happen in the single WR_DECODE cycle
+  assign wr_local  = (wr_state_r == WR_DECODE) & wr_decode.local_reg;
+  assign wr_window = (wr_state_r == WR_DECODE) & wr_decode.window;
+
+  always_comb begin
+    wr_state_nxt = wr_state_r;
+    unique case (wr_state_r)
+      WR_IDLE:   wr_state_nxt = (aw_have_r && w_have_r) ? WR_DECODE : WR_IDLE;
+      WR_DECODE: begin
+        if (!wr_decode.window) begin
+          wr_state_nxt = WR_RESP;
+        end else if (i_win_grant) begin
+          wr_state_nxt = WR_WINDOW;
+        end
+      end
+      WR_WINDOW: wr_state_nxt = i_win_done ? WR_RESP : WR_WINDOW;
+      WR_RESP:   wr_state_nxt = i_s_axil_bready ? WR_IDLE : WR_RESP;
+      default:   wr_state_nxt = WR_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_state_r <= WR_IDLE;
+      bresp_r    <= RESP_OKAY;
+    end else begin
+      wr_state_r <= wr_state_nxt;
+      if (wr_state_r == WR_DECODE && !wr_decode.window) begin
+        bresp_r <= wr_error ? RESP_SLVERR : RESP_OKAY;
+      end else if (wr_state_r == WR_WINDOW && i_win_done) begin
+        bresp_r <= i_win_err ? RESP_SLVERR : RESP_OKAY;
+      end
+    end
+  end
+
+  assign o_win_want   = wr_window;
+  assign o_win_select = wr_decode.select;
+  assign o_win_addr   = wr_decode.offset;
+  assign o_win_wdata  = w_data_r;
+
+  // ==========================================================================
+  // Register selects
+  // ==========================================================================
+  function automatic logic [AXIL_DATA_W-1:0] merge(input logic [AXIL_DATA_W-1:0] old,
+                                                   input logic [AXIL_DATA_W-1:0] data,
+                                                   input logic [STRB_W-1:0] strb);
+    logic [AXIL_DATA_W-1:0] result;
+    for (int b = 0; b < STRB_W; b++) begin
+      result[8*b+:8] = strb[b] ? data[8*b+:8] : old[8*b+:8];
+    end
+    return result;
+  endfunction
+
+  // Old value of the addressed RW register, for partial strobes
+  always_comb begin
+    unique case (aw_addr_r)
+      REG_CTRL:        wr_merge = merge(32'(ctrl_q), w_data_r, w_strb_r);
+      REG_SAT_LEVEL:   wr_merge = merge(32'(sat_q), w_data_r, w_strb_r);
+      REG_FLAG_THR_LO: wr_merge = merge(flag_lo_q, w_data_r, w_strb_r);
+      REG_FLAG_THR_HI: wr_merge = merge(32'(flag_hi_q), w_data_r, w_strb_r);
+      REG_EXCL_THR_LO: wr_merge = merge(excl_lo_q, w_data_r, w_strb_r);
+      REG_EXCL_THR_HI: wr_merge = merge(32'(excl_hi_q), w_data_r, w_strb_r);
+      REG_LOAD_SHIFT:  wr_merge = merge(32'(shift_q), w_data_r, w_strb_r);
+      REG_MIN_COUNT:   wr_merge = merge(min_count_q, w_data_r, w_strb_r);
+      REG_RING_BASE:   wr_merge = merge({base_q, {BASE_LSB{1'b0}}}, w_data_r, w_strb_r);
+      REG_RING_SIZE:   wr_merge = merge(size_q, w_data_r, w_strb_r);
+      REG_RING_TAIL:   wr_merge = merge(tail_q, w_data_r, w_strb_r);
+      REG_IRQ_ENABLE:  wr_merge = merge(32'(irq_enable_q), w_data_r, w_strb_r);
+      default:         wr_merge = merge('0, w_data_r, w_strb_r);
+    endcase
+  end
+
+  always_comb begin
+    wr_error = 1'b0;
+    if (!wr_decode.window) begin
+      unique case (aw_addr_r)
+        REG_CTRL, REG_CMD, REG_SAT_LEVEL, REG_FLAG_THR_LO, REG_FLAG_THR_HI,
+        REG_EXCL_THR_LO, REG_EXCL_THR_HI, REG_LOAD_SHIFT, REG_MIN_COUNT,
+        REG_RING_BASE, REG_RING_SIZE, REG_RING_TAIL, REG_IRQ_STATUS,
+        REG_IRQ_ENABLE:
+        wr_error = 1'b0;
+        default: wr_error = 1'b1;
+      endcase
+    end
+  end
+
+  assign wr_ctrl       = wr_local & (aw_addr_r == REG_CTRL);
+  assign wr_cmd        = wr_local & (aw_addr_r == REG_CMD);
+  assign wr_sat_level  = wr_local & (aw_addr_r == REG_SAT_LEVEL);
+  assign wr_flag_lo    = wr_local & (aw_addr_r == REG_FLAG_THR_LO);
+  assign wr_flag_hi    = wr_local & (aw_addr_r == REG_FLAG_THR_HI);
+  assign wr_excl_lo    = wr_local & (aw_addr_r == REG_EXCL_THR_LO);
+  assign wr_excl_hi    = wr_local & (aw_addr_r == REG_EXCL_THR_HI);
+  assign wr_load_shift = wr_local & (aw_addr_r == REG_LOAD_SHIFT);
+  assign wr_min_count  = wr_local & (aw_addr_r == REG_MIN_COUNT);
+  assign wr_ring_base  = wr_local & (aw_addr_r == REG_RING_BASE);
+  assign wr_ring_size  = wr_local & (aw_addr_r == REG_RING_SIZE);
+  assign wr_ring_tail  = wr_local & (aw_addr_r == REG_RING_TAIL);
+  assign wr_irq_status = wr_local & (aw_addr_r == REG_IRQ_STATUS);
+  assign wr_irq_enable = wr_local & (aw_addr_r == REG_IRQ_ENABLE);
+
+  // ==========================================================================
+  // Configuration registers
+  // ==========================================================================
+  ino_tmr_reg #(
+      .WIDTH      (2),
+      .RESET_VALUE('0)
+  ) u_ctrl (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (wr_ctrl),
+      .i_d    (wr_merge[1:0]),
+      .o_q    (ctrl_q)
+  );
+
+  ino_tmr_reg #(
+      .WIDTH      (SAMPLE_W),
+      .RESET_VALUE(SAT_RESET)
+  ) u_sat_level (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (wr_sat_level),
+      .i_d    (wr_merge[SAMPLE_W-1:0]),
+      .o_q    (sat_q)
+  );
+
+  ino_tmr_reg #(
+      .WIDTH      (32),
+      .RESET_VALUE('0)
+  ) u_flag_lo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (wr_flag_lo),
+      .i_d    (wr_merge),
+      .o_q    (flag_lo_q)
+  );
+
+  ino_tmr_reg #(
+      .WIDTH      (16),
+      .RESET_VALUE(THR_HI_RESET)
+  ) u_flag_hi (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (wr_flag_hi),
+      .i_d    (wr_merge[15:0]),
+      .o_q    (flag_hi_q)
+  );
+
+  ino_tmr_reg #(
+      .WIDTH      (32),
+      .RESET_VALUE('0)
+  ) u_excl_lo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (wr_excl_lo),
+      .i_d    (wr_merge),
+      .o_q    (excl_lo_q)
+  );
+
+  ino_tmr_reg #(
+      .WIDTH      (16),
+      .RESET_VALUE(THR_HI_RESET)
+  ) u_excl_hi (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (wr_excl_hi),
+      .i_d    (wr_merge[15:0]),
+      .o_q    (excl_hi_q)
+  );
+
+  ino_tmr_reg #(
+      .WIDTH      (SHIFT_W),
+      .RESET_VALUE(SHIFT_RESET)
+  ) u_load_shift (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (wr_load_shift),
+      .i_d    (wr_merge[SHIFT_W-1:0]),
+      .o_q    (shift_q)
+  );
+
+  ino_tmr_reg #(
+      .WIDTH      (32),
+      .RESET_VALUE('0)
+  ) u_min_count (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (wr_min_count),
+      .i_d    (wr_merge),
+      .o_q    (min_count_q)
+  );
+
+  ino_tmr_reg #(
+      .WIDTH      (AXI_ADDR_W - BASE_LSB),
+      .RESET_VALUE('0)
+  ) u_ring_base (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (wr_ring_base),
+      .i_d    (wr_merge[AXI_ADDR_W-1:BASE_LSB]),
+      .o_q    (base_q)
+  );
+
+  ino_tmr_reg #(
+      .WIDTH      (32),
+      .RESET_VALUE('0)
+  ) u_ring_size (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (wr_ring_size),
+      .i_d    (wr_merge),
+      .o_q    (size_q)
+  );
+
+  ino_tmr_reg #(
+      .WIDTH      (32),
+      .RESET_VALUE('0)
+  ) u_ring_tail (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (wr_ring_tail),
+      .i_d    (wr_merge),
+      .o_q    (tail_q)
+  );
+
+  ino_tmr_reg #(
+      .WIDTH      (IRQ_W),
+      .RESET_VALUE('0)
+  ) u_irq_enable (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (wr_irq_enable),
+      .i_d    (wr_merge[IRQ_W-1:0]),
+      .o_q    (irq_enable_q)
+  );
+
+  assign o_enable     = ctrl_q[0];
+  assign o_host_mode  = ctrl_q[1];
+  assign o_sat_level  = sat_q;
+  assign o_flag_thr   = {flag_hi_q, flag_lo_q};
+  assign o_excl_thr   = {excl_hi_q, excl_lo_q};
+  assign o_load_shift = shift_q;
+  assign o_min_count  = min_count_q;
+  assign o_ring_base  = {base_q, {BASE_LSB{1'b0}}};
+  assign o_ring_size  = size_q;
+  assign o_ring_tail  = tail_q;
+  assign o_irq_enable = irq_enable_q;
+
+  // Bits that a host write clears in IRQ_STATUS
+  assign o_irq_clear  = wr_irq_status ? wr_merge[IRQ_W-1:0] : '0;
+
+  // ==========================================================================
+  // Commands
+  // ==========================================================================
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmd_r <= '0;
+    end else begin
+      cmd_r <= (wr_cmd && w_strb_r[0]) ? w_data_r[CMD_W-1:0] : '0;
+    end
+  end
+
+  assign o_stats_restart  = cmd_r[0];
+  assign o_bandmap_commit = cmd_r[1];
+  assign o_mask_commit    = cmd_r[2];
+  assign o_upload_done    = cmd_r[3];
+  assign o_writer_clear   = cmd_r[4];
+  assign o_log_clear      = cmd_r[5];
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  default clocking cb @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n); a_bvalid_stable :
+  assert property (o_s_axil_bvalid && !i_s_axil_bready |=> o_s_axil_bvalid && $stable(
+      o_s_axil_bresp
+  ));
+  a_no_ready_in_reset :
+  assert property (!i_alive |-> !o_s_axil_awready && !o_s_axil_wready);
+  a_grant_in_decode :
+  assert property (i_win_grant |-> wr_window);
+  a_address_and_data_held :
+  assert property (wr_state_r != WR_IDLE |-> aw_have_r && w_have_r);
+`endif
+
+endmodule

@@ -1,0 +1,78 @@
+// ============================================================================
+// ino_regs_decode.sv : register map address decode
+// ============================================================================
+
+module ino_regs_decode
+  import ino_pkg::*;
+  import ino_regs_pkg::*;
+#(
+    parameter int PIXELS    = 1024,
+    parameter int DET_BANDS = 64,
+    parameter bit WRITE     = 1'b0
+) (
+    input  logic    [AXIL_ADDR_W-1:0] i_addr,
+    output decode_t                   o_decode
+);
+
+  localparam int MASK_WORDS = ceil_div(PIXELS, 32);
+  localparam int TRI = tri_entries(DET_BANDS);
+
+  function automatic logic in_range(input logic [AXIL_ADDR_W-1:0] addr,
+                                    input logic [AXIL_ADDR_W-1:0] base, input int words);
+    return (addr >= base) && ({1'b0, addr} < {1'b0, base} + (AXIL_ADDR_W + 1)'(4 * words));
+  endfunction
+
+  // ==========================================================================
+  // Address decode
+  // ==========================================================================
+  always_comb begin
+    o_decode = '0;
+    if (i_addr >= LOG_BASE && i_addr < LOG_END) begin
+      o_decode.window = ~WRITE;
+      o_decode.select[WIN_LOG] = 1'b1;
+      o_decode.offset = i_addr - LOG_BASE;
+    end else if (i_addr[AXIL_ADDR_W-1:2] == REG_W_EXP[AXIL_ADDR_W-1:2]) begin
+      o_decode.window = 1'b1;
+      o_decode.select[WIN_COEF] = 1'b1;
+      o_decode.offset = '0;
+    end else if (in_range(i_addr, BANDMAP_BASE, DET_BANDS)) begin
+      o_decode.window = 1'b1;
+      o_decode.select[WIN_BANDMAP] = 1'b1;
+      o_decode.offset = i_addr - BANDMAP_BASE;
+    end else if (in_range(i_addr, MASK_BASE, MASK_WORDS)) begin
+      o_decode.window = 1'b1;
+      o_decode.select[WIN_MASK] = 1'b1;
+      o_decode.offset = i_addr - MASK_BASE;
+    end else if (i_addr >= DIAG_BASE && i_addr < DIAG_END) begin
+      o_decode.window = 1'b1;
+      o_decode.select[WIN_DIAG] = 1'b1;
+      o_decode.offset = i_addr - DIAG_BASE;
+    end else if (in_range(i_addr, MU_BASE, DET_BANDS) || in_range(i_addr, W_BASE, TRI)) begin
+      // Write-only upload windows read as zero without a unit access
+      o_decode.window = WRITE;
+      o_decode.write_only = ~WRITE;
+      o_decode.select[WIN_COEF] = 1'b1;
+      o_decode.offset = i_addr;
+    end else if (i_addr < LOG_BASE) begin
+      o_decode.local_reg = 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  // Windows sized by the build must not reach the next window
+  initial begin
+    assert (int'(BANDMAP_BASE) + 4 * DET_BANDS <= int'(MASK_BASE))
+    else $fatal(1, "ino_regs_decode: band map window overlaps the mask window");
+    assert (int'(MASK_BASE) + 4 * MASK_WORDS <= int'(DIAG_BASE))
+    else $fatal(1, "ino_regs_decode: mask window overlaps the diagnostic window");
+    assert (int'(MU_BASE) + 4 * DET_BANDS <= int'(W_BASE))
+    else $fatal(1, "ino_regs_decode: mu window overlaps the W window");
+    assert (int'(W_BASE) + 4 * TRI <= 2 ** AXIL_ADDR_W)
+    else $fatal(1, "ino_regs_decode: W window passes the end of the map");
+  end
+`endif
+
+endmodule

@@ -1,0 +1,416 @@
+// ============================================================================
+// ino_regs_status.sv : register read channel, counters and interrupts
+// ============================================================================
+
+module ino_regs_status
+  import ino_pkg::*;
+  import ino_regs_pkg::*;
+  import ino_factor_pkg::*;
+#(
+    parameter  int PIXELS        = 1024,
+    parameter  int IN_BANDS      = 256,
+    parameter  int DET_BANDS     = 64,
+    parameter  int LANES         = 4,
+    parameter  int BLOCK_LINES   = 8,
+    parameter  int WINDOW_BLOCKS = 8,
+    localparam int OUTCOME_W     = $bits(fact_outcome_e)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_alive,
+
+    // AXI4-Lite read channels
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [AXIL_ADDR_W-1:0] i_s_axil_araddr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                   i_s_axil_arvalid,
+    output logic                   o_s_axil_arready,
+    output logic [AXIL_DATA_W-1:0] o_s_axil_rdata,
+    output logic [            1:0] o_s_axil_rresp,
+    output logic                   o_s_axil_rvalid,
+    input  logic                   i_s_axil_rready,
+
+    // Window engine
+    output logic                   o_win_want,
+    output logic [    WINDOWS-1:0] o_win_select,
+    output logic [AXIL_ADDR_W-1:0] o_win_addr,
+    input  logic                   i_win_grant,
+    input  logic                   i_win_done,
+    input  logic                   i_win_err,
+    input  logic [AXIL_DATA_W-1:0] i_win_rdata,
+
+    // Configuration read-back
+    input logic                  i_enable,
+    input logic                  i_host_mode,
+    input logic [  SAMPLE_W-1:0] i_sat_level,
+    input logic [       D_W-1:0] i_flag_thr,
+    input logic [       D_W-1:0] i_excl_thr,
+    input logic [   SHIFT_W-1:0] i_load_shift,
+    input logic [          31:0] i_min_count,
+    input logic [AXI_ADDR_W-1:0] i_ring_base,
+    input logic [          31:0] i_ring_size,
+    input logic [          31:0] i_ring_tail,
+    input logic [     IRQ_W-1:0] i_irq_enable,
+    input logic [     IRQ_W-1:0] i_irq_clear,
+
+    // Status
+    input logic i_ready,
+    input logic i_bandmap_busy,
+    input logic i_mask_busy,
+    input logic i_bandmap_refused,
+    input logic i_bandmap_refuse,
+    input logic i_table_err,
+    input logic i_writer_err,
+    input logic i_writer_wait,
+    input logic i_active_valid,
+    input logic i_active_host,
+    input logic i_active_bank,
+    input logic i_pending,
+    input logic i_stale,
+    input logic i_upload_open,
+    input logic i_fact_running,
+
+    // Event pulses
+    input logic i_line_acc,
+    input logic i_drop_short,
+    input logic i_drop_long,
+    input logic i_drop_overrun,
+    input logic i_drop_table,
+    input logic i_rec_drop_full,
+    input logic i_rec_drop_uncorr,
+    input logic i_rec_written,
+    input logic i_fact_start,
+    input logic i_line_done,
+    input logic i_log_uncorr,
+
+    // Performance and ring
+    input logic [31:0] i_line_period,
+    input logic [31:0] i_busy_cycles,
+    input logic [31:0] i_ring_head,
+
+    // Factorization run outcome, one cycle
+    input logic [OUTCOME_W-1:0] i_fact_outcome,
+    input logic [  CAUSE_W-1:0] i_fact_cause,
+
+    output logic o_irq
+);
+
+  // ==========================================================================
+  // Build values
+  // ==========================================================================
+  localparam logic [31:0] BUILD0 = {
+    11'd0, 4'(WINDOW_BLOCKS), 5'(BLOCK_LINES), 4'(LANES), 8'(DET_BANDS)
+  };
+  localparam logic [31:0] BUILD1 = {7'd0, 9'(IN_BANDS), 4'd0, 12'(PIXELS)};
+  localparam logic [31:0] SLOT_VALUE = 32'(slot_cycles(DET_BANDS, LANES));
+  localparam logic [31:0] REC_VALUE = 32'(rec_base(DET_BANDS, LANES));
+  localparam logic [31:0] LMIN_VALUE = 32'(line_min(PIXELS, DET_BANDS, LANES));
+
+  // ==========================================================================
+  // Declarations
+  // ==========================================================================
+  rd_state_e                     rd_state_r;
+  rd_state_e                     rd_state_nxt;
+  logic      [  AXIL_ADDR_W-1:0] ar_addr_r;
+  logic      [  AXIL_DATA_W-1:0] rdata_r;
+  logic      [              1:0] rresp_r;
+  decode_t                       rd_decode;
+  logic                          rd_window;
+  logic      [  AXIL_DATA_W-1:0] local_rdata;
+  logic                          local_rvalid;
+
+  logic      [        IRQ_W-1:0] irq_status_r;
+  logic      [        IRQ_W-1:0] irq_status_nxt;
+  logic      [        IRQ_W-1:0] irq_set;
+  logic                          irq_r;
+  logic                          writer_err_r;
+  logic                          table_err_r;
+  logic                          low_count_r;
+  logic                          pivot_event;
+  logic      [    OUTCOME_W-1:0] outcome_r;
+  logic      [      CAUSE_W-1:0] cause_r;
+
+  logic      [             31:0] count_r        [     COUNTERS];
+  logic      [     COUNTERS-1:0] count_inc;
+  logic      [             31:0] fact_count_r   [FACT_COUNTERS];
+  logic      [FACT_COUNTERS-1:0] fact_count_inc;
+  logic      [              3:0] counter_index;
+  logic      [ FACT_INDEX_W-1:0] fact_index;
+  logic      [     STATUS_W-1:0] status;
+
+  // ==========================================================================
+  // Interrupts
+  // ==========================================================================
+  always_comb begin
+    irq_set                 = '0;
+    irq_set[IRQ_LINE_DONE]  = i_line_done;
+    irq_set[IRQ_LINE_DROP]  = i_drop_short | i_drop_long | i_drop_overrun | i_drop_table;
+    irq_set[IRQ_UNCORR]     = i_log_uncorr;
+    irq_set[IRQ_WRITER_ERR] = i_writer_err & ~writer_err_r;
+    irq_set[IRQ_PIVOT]      = pivot_event;
+    irq_set[IRQ_REC_DROP]   = i_rec_drop_full | i_rec_drop_uncorr;
+    irq_set[IRQ_REFUSED]    = i_bandmap_refuse;
+    irq_set[IRQ_TABLE_ERR]  = i_table_err & ~table_err_r;
+    irq_set[IRQ_LOW_COUNT]  = i_fact_outcome == OUTCOME_LOW;
+  end
+
+  // A hardware set wins over a host clear in the same cycle
+  assign irq_status_nxt = (irq_status_r & ~i_irq_clear) | irq_set;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      irq_status_r <= '0;
+      irq_r        <= 1'b0;
+      writer_err_r <= 1'b0;
+      table_err_r  <= 1'b0;
+    end else begin
+      irq_status_r <= irq_status_nxt;
+      irq_r        <= |(irq_status_r & i_irq_enable);
+      writer_err_r <= i_writer_err;
+      table_err_r  <= i_table_err;
+    end
+  end
+
+  assign o_irq = irq_r;
+
+  // ==========================================================================
+  // Factorization outcome
+  // ==========================================================================
+  assign pivot_event = (i_fact_outcome == OUTCOME_PIVOT) || (i_fact_outcome == OUTCOME_RANGE);
+
+  // Set by a run that ends on a low count, cleared when the next run starts
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      low_count_r <= 1'b0;
+    end else if (i_fact_outcome == OUTCOME_LOW) begin
+      low_count_r <= 1'b1;
+    end else if (i_fact_start) begin
+      low_count_r <= 1'b0;
+    end
+  end
+
+  // Last outcome, and the causes when it was a discard
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      outcome_r <= OUTCOME_NONE;
+      cause_r   <= '0;
+    end else if (i_fact_outcome != OUTCOME_NONE) begin
+      outcome_r <= i_fact_outcome;
+      cause_r   <= (i_fact_outcome == OUTCOME_DISCARD) ? i_fact_cause : '0;
+    end
+  end
+
+  // ==========================================================================
+  // Counters
+  // ==========================================================================
+  always_comb begin
+    count_inc                     = '0;
+    count_inc[CNT_LINES_ACCEPTED] = i_line_acc;
+    count_inc[CNT_LINES_SHORT]    = i_drop_short;
+    count_inc[CNT_LINES_LONG]     = i_drop_long;
+    count_inc[CNT_LINES_OVERRUN]  = i_drop_overrun;
+    count_inc[CNT_LINES_TABLE]    = i_drop_table;
+    count_inc[CNT_REC_DROP_FULL]  = i_rec_drop_full;
+    count_inc[CNT_REC_DROP_UNC]   = i_rec_drop_uncorr;
+    count_inc[CNT_RECORDS]        = i_rec_written;
+    count_inc[CNT_PIVOT_FAILS]    = pivot_event;
+  end
+
+  // Factorization counters, read through their own index
+  always_comb begin
+    fact_count_inc                   = '0;
+    fact_count_inc[FCNT_ABORTS]      = i_fact_outcome == OUTCOME_ABORT;
+    fact_count_inc[FCNT_LOW_COUNTS]  = i_fact_outcome == OUTCOME_LOW;
+    fact_count_inc[FCNT_RUNS]        = i_fact_outcome == OUTCOME_GOOD;
+    fact_count_inc[FCNT_RANGE_FAILS] = i_fact_outcome == OUTCOME_RANGE;
+    fact_count_inc[FCNT_DISCARDS]    = i_fact_outcome == OUTCOME_DISCARD;
+    fact_count_inc[FCNT_STOPS]       = i_fact_outcome == OUTCOME_STOP;
+    fact_count_inc[FCNT_ABANDONS]    = i_fact_outcome == OUTCOME_ABANDON;
+    fact_count_inc[FCNT_STARTS]      = i_fact_start;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int k = 0; k < FACT_COUNTERS; k++) begin
+        fact_count_r[k] <= '0;
+      end
+    end else begin
+      for (int k = 0; k < FACT_COUNTERS; k++) begin
+        if (fact_count_inc[k]) begin
+          fact_count_r[k] <= fact_count_r[k] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int k = 0; k < COUNTERS; k++) begin
+        count_r[k] <= '0;
+      end
+    end else begin
+      for (int k = 0; k < COUNTERS; k++) begin
+        if (count_inc[k]) begin
+          count_r[k] <= count_r[k] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Address decode
+  // ==========================================================================
+  ino_regs_decode #(
+      .PIXELS   (PIXELS),
+      .DET_BANDS(DET_BANDS),
+      .WRITE    (1'b0)
+  ) u_decode (
+      .i_addr  (ar_addr_r),
+      .o_decode(rd_decode)
+  );
+
+  // ==========================================================================
+  // Read channel
+  // ==========================================================================
+  assign counter_index = 4'((ar_addr_r - REG_COUNTERS) >> 2);
+  assign fact_index = FACT_INDEX_W'((ar_addr_r - REG_FACT_COUNTERS) >> 2);
+
+  // Counter select over every index, the four past the counters read zero
+  logic [31:0] count_read[16];
+
+  for (genvar k = 0; k < 16; k++) begin : g_count_read
+    if (k < COUNTERS) begin : g_counter
+      assign count_read[k] = count_r[k];
+    end else begin : g_pad
+      assign count_read[k] = '0;
+    end
+  end
+
+  assign status = {
+    low_count_r,
+    i_fact_running,
+    i_upload_open,
+    i_stale,
+    i_pending,
+    i_active_bank,
+    i_active_host,
+    i_active_valid,
+    i_writer_wait,
+    i_writer_err,
+    i_table_err,
+    i_bandmap_refused,
+    i_mask_busy,
+    i_bandmap_busy,
+    i_ready
+  };
+
+  always_comb begin
+    local_rvalid = 1'b1;
+    local_rdata  = '0;
+    if (ar_addr_r >= REG_COUNTERS && ar_addr_r < REG_BUSY_CYCLES) begin
+      local_rdata = count_read[counter_index];
+    end else if (ar_addr_r >= REG_FACT_COUNTERS && ar_addr_r < REG_FACT_STATUS) begin
+      local_rdata = fact_count_r[fact_index];
+    end else begin
+      unique case (ar_addr_r)
+        REG_ID:          local_rdata = ID_VALUE;
+        REG_BUILD0:      local_rdata = BUILD0;
+        REG_BUILD1:      local_rdata = BUILD1;
+        REG_SLOT_CYCLES: local_rdata = SLOT_VALUE;
+        REG_REC_BASE:    local_rdata = REC_VALUE;
+        REG_LINE_MIN:    local_rdata = LMIN_VALUE;
+        REG_CTRL:        local_rdata = 32'({i_host_mode, i_enable});
+        REG_CMD:         local_rdata = '0;
+        REG_STATUS:      local_rdata = 32'(status);
+        REG_SAT_LEVEL:   local_rdata = 32'(i_sat_level);
+        REG_FLAG_THR_LO: local_rdata = i_flag_thr[31:0];
+        REG_FLAG_THR_HI: local_rdata = 32'(i_flag_thr[D_W-1:32]);
+        REG_EXCL_THR_LO: local_rdata = i_excl_thr[31:0];
+        REG_EXCL_THR_HI: local_rdata = 32'(i_excl_thr[D_W-1:32]);
+        REG_LOAD_SHIFT:  local_rdata = 32'(i_load_shift);
+        REG_MIN_COUNT:   local_rdata = i_min_count;
+        REG_RING_BASE:   local_rdata = i_ring_base;
+        REG_RING_SIZE:   local_rdata = i_ring_size;
+        REG_RING_HEAD:   local_rdata = i_ring_head;
+        REG_RING_TAIL:   local_rdata = i_ring_tail;
+        REG_IRQ_STATUS:  local_rdata = 32'(irq_status_r);
+        REG_IRQ_ENABLE:  local_rdata = 32'(i_irq_enable);
+        REG_BUSY_CYCLES: local_rdata = i_busy_cycles;
+        REG_LINE_PERIOD: local_rdata = i_line_period;
+        REG_FACT_STATUS: local_rdata = 32'({cause_r, outcome_r});
+        default:         local_rvalid = 1'b0;
+      endcase
+    end
+  end
+
+  assign o_s_axil_arready = i_alive & (rd_state_r == RD_IDLE);
+  assign o_s_axil_rvalid  = (rd_state_r == RD_RESP);
+  assign o_s_axil_rdata   = rdata_r;
+  assign o_s_axil_rresp   = rresp_r;
+  assign rd_window        = (rd_state_r == RD_DECODE) & rd_decode.window;
+
+  always_comb begin
+    rd_state_nxt = rd_state_r;
+    unique case (rd_state_r)
+      RD_IDLE:   rd_state_nxt = (o_s_axil_arready && i_s_axil_arvalid) ? RD_DECODE : RD_IDLE;
+      RD_DECODE: begin
+        if (!rd_decode.window) begin
+          rd_state_nxt = RD_RESP;
+        end else if (i_win_grant) begin
+          rd_state_nxt = RD_WINDOW;
+        end
+      end
+      RD_WINDOW: rd_state_nxt = i_win_done ? RD_RESP : RD_WINDOW;
+      RD_RESP:   rd_state_nxt = i_s_axil_rready ? RD_IDLE : RD_RESP;
+      default:   rd_state_nxt = RD_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_state_r <= RD_IDLE;
+      rresp_r    <= RESP_OKAY;
+      rdata_r    <= '0;
+    end else begin
+      rd_state_r <= rd_state_nxt;
+      if (rd_state_r == RD_DECODE && !rd_decode.window) begin
+        rdata_r <= (rd_decode.local_reg && local_rvalid) ? local_rdata : '0;
+        rresp_r <= ((rd_decode.local_reg && local_rvalid) || rd_decode.write_only) ? RESP_OKAY : RESP_SLVERR;
+      end else if (rd_state_r == RD_WINDOW && i_win_done) begin
+        rdata_r <= i_win_rdata;
+        rresp_r <= i_win_err ? RESP_SLVERR : RESP_OKAY;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_s_axil_arready && i_s_axil_arvalid) begin
+      ar_addr_r <= {i_s_axil_araddr[AXIL_ADDR_W-1:2], 2'b00};
+    end
+  end
+
+  assign o_win_want   = rd_window;
+  assign o_win_select = rd_decode.select;
+  assign o_win_addr   = rd_decode.offset;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  default clocking cb @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n); a_rvalid_stable :
+  assert property (o_s_axil_rvalid && !i_s_axil_rready |=> o_s_axil_rvalid && $stable(
+      o_s_axil_rdata
+  ) && $stable(
+      o_s_axil_rresp
+  ));
+  a_no_ready_in_reset :
+  assert property (!i_alive |-> !o_s_axil_arready);
+  a_grant_in_decode :
+  assert property (i_win_grant |-> rd_window);
+  a_irq_set_wins :
+  assert property ((|irq_set) |=> ((irq_status_r & $past(irq_set)) == $past(irq_set)));
+`endif
+
+endmodule

@@ -17,6 +17,11 @@ Changes since the previous landing.
 * The interface specification states the lead between a CMD write and the
   first beat at which a table commit or a statistics restart takes effect:
   3 cycles for the mask, DET_BANDS + 5 for the band map, 2 for a restart.
+* The register file is split into a write channel and configuration module,
+  a read channel, counter and interrupt module and an address decoder, with
+  its offsets, counter slots and interrupt bits in a package of its own. Its
+  ports and behaviour are unchanged, and the outcome codes come from the
+  factorization engine's package.
 
 ### Verification
 * Corner tests reach the cover points that no test reached, and two test
