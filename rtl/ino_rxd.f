@@ -35,6 +35,8 @@ factor/ino_factor_mul.sv
 factor/ino_factor_seed.sv
 factor/ino_factor_form.sv
 factor/ino_factor_chol.sv
+factor/ino_factor_inv_slots.sv
+factor/ino_factor_inv_prod.sv
 factor/ino_factor_inv.sv
 factor/ino_factor_out.sv
 factor/ino_factor_engine.sv

@@ -96,6 +96,54 @@ package ino_factor_pkg;
   endfunction
 
   // ==========================================================================
+  // Inversion tokens
+  // ==========================================================================
+  localparam int INV_IDX_W     = $clog2(MAX_DET_BANDS);  // band index
+  // Hole pairs are at least this many slots apart
+  localparam int INV_GROUP_MIN = FMUL_LAT + 6;
+
+  typedef enum logic [2:0] {
+    TOK_NONE = 3'd0,
+    TOK_PROD = 3'd1,
+    TOK_LQ   = 3'd2,
+    TOK_ROOT = 3'd3,
+    TOK_HOLE = 3'd4
+  } inv_tok_kind_e;
+
+  // Work RAM slot, carried to its read data
+  typedef struct packed {
+    inv_tok_kind_e        kind;
+    logic                 first;
+    logic                 last;
+    logic                 entry;
+    logic                 pair;
+    logic                 row_odd;
+    logic [INV_IDX_W-1:0] col;
+    logic [INV_IDX_W-1:0] idx;
+  } inv_token_t;
+
+  // Multiplier slot, carried to the sum and the Wq stages
+  typedef struct packed {
+    logic                 prod;
+    logic                 scale;
+    logic                 first;
+    logic                 last;
+    logic                 entry;
+    logic                 pair;
+    logic                 row_odd;
+    logic                 over;
+    logic [INV_IDX_W-1:0] col;
+  } inv_mul_token_t;
+
+  // Qm of a finished sum, held for a hole pair
+  typedef struct packed {
+    logic                 over;
+    logic                 row_odd;
+    logic [INV_IDX_W-1:0] col;
+    logic [FMUL_W-1:0]    qm;
+  } inv_qm_t;
+
+  // ==========================================================================
   // Step lengths, from i_start to o_done
   // ==========================================================================
   function automatic int fact_pass_cycles(input int det_bands);

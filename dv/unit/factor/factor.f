@@ -15,6 +15,8 @@
 ../../../rtl/factor/ino_factor_seed.sv
 ../../../rtl/factor/ino_factor_form.sv
 ../../../rtl/factor/ino_factor_chol.sv
+../../../rtl/factor/ino_factor_inv_slots.sv
+../../../rtl/factor/ino_factor_inv_prod.sv
 ../../../rtl/factor/ino_factor_inv.sv
 ../../../rtl/factor/ino_factor_out.sv
 ../../../rtl/factor/ino_factor_engine.sv
