@@ -26,6 +26,9 @@ record/ino_fp32_conv.sv
 record/ino_record_former.sv
 stats/ino_scatter_lane.sv
 stats/ino_scatter_accum.sv
+stats/ino_stat_ring_table.sv
+stats/ino_stat_ring_window.sv
+stats/ino_stat_ring_host.sv
 stats/ino_stat_ring.sv
 writer/ino_event_fifo.sv
 writer/ino_event_writer.sv

@@ -15,5 +15,8 @@
 ../../rtl/prim/ino_edac_ram.sv
 ../../rtl/stats/ino_scatter_lane.sv
 ../../rtl/stats/ino_scatter_accum.sv
+../../rtl/stats/ino_stat_ring_table.sv
+../../rtl/stats/ino_stat_ring_window.sv
+../../rtl/stats/ino_stat_ring_host.sv
 ../../rtl/stats/ino_stat_ring.sv
 ../unit/stats/tb_stats.sv

@@ -319,6 +319,26 @@ package ino_pkg;
   } rec_summary_t;
 
   // ==========================================================================
+  // Statistics ring entry
+  // ==========================================================================
+  // Pixels of one block
+  localparam int RING_COUNT_W = $clog2(MAX_BLOCK_LINES * MAX_PIXELS + 1);
+
+  typedef enum logic [1:0] {
+    ENTRY_FREE     = 2'd0,
+    ENTRY_ACCUM    = 2'd1,
+    ENTRY_COMPLETE = 2'd2,
+    ENTRY_DEAD     = 2'd3
+  } ring_state_e;
+
+  typedef struct packed {
+    ring_state_e             state;
+    logic [EPOCH_W-1:0]      epoch;
+    logic [BLOCK_W-1:0]      block;
+    logic [RING_COUNT_W-1:0] count;
+  } ring_entry_t;
+
+  // ==========================================================================
   // Internal register bus from the register file to a unit window
   // ==========================================================================
   typedef struct packed {

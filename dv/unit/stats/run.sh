@@ -39,7 +39,8 @@ while read -r name pixels bands lanes lines window; do
              ino_tmr_reg ino_mul ino_edac_ram; do
       [[ -f "$prim/$f.sv" ]] && echo "$prim/$f.sv"
     done
-    for f in ino_scatter_lane ino_scatter_accum ino_stat_ring; do
+    for f in ino_scatter_lane ino_scatter_accum ino_stat_ring_table ino_stat_ring_window \
+             ino_stat_ring_host ino_stat_ring; do
       echo "$root/rtl/stats/$f.sv"
     done
     echo "$here/tb_stats.sv"

@@ -540,7 +540,7 @@ async def test_ring_copy_upsets(dut):
     bench = Bench(dut)
     await bench.start()
     b = bench.build
-    ring = dut.u_ring
+    ring = dut.u_ring.u_table
     registers = [getattr(ring, name) for name in RING_TMR]
     registers += [ring.g_table[e].u_entry_reg for e in range(b.entries)]
     upsets = CopyUpsets(dut, bench.rng, registers)
