@@ -17,6 +17,11 @@ Changes since the previous landing.
 * The interface specification states the lead between a CMD write and the
   first beat at which a table commit or a statistics restart takes effect:
   3 cycles for the mask, DET_BANDS + 5 for the band map, 2 for a restart.
+* The inversion step of the factorization engine is split into its slot
+  schedule and its product pipeline, and the statistics ring into its entry
+  table, window read-out and host window, so that every file stays under
+  600 lines of logic. Both parents keep their ports and behaviour, which a
+  sequential miter against the previous version proves.
 
 ### Verification
 * Corner tests reach the cover points that no test reached, and two test
