@@ -27,6 +27,9 @@ record/ino_fp32_conv.sv
 record/ino_record_former.sv
 stats/ino_scatter_lane.sv
 stats/ino_scatter_accum.sv
+stats/ino_stat_ring_table.sv
+stats/ino_stat_ring_window.sv
+stats/ino_stat_ring_host.sv
 stats/ino_stat_ring.sv
 writer/ino_event_fifo.sv
 writer/ino_event_writer.sv
@@ -39,6 +42,8 @@ factor/ino_factor_mul.sv
 factor/ino_factor_seed.sv
 factor/ino_factor_form.sv
 factor/ino_factor_chol.sv
+factor/ino_factor_inv_slots.sv
+factor/ino_factor_inv_prod.sv
 factor/ino_factor_inv.sv
 factor/ino_factor_out.sv
 factor/ino_factor_engine.sv

@@ -22,6 +22,11 @@ Changes since the previous landing.
   its offsets, counter slots and interrupt bits in a package of its own. Its
   ports and behaviour are unchanged, and the outcome codes come from the
   factorization engine's package.
+* The inversion step of the factorization engine is split into its slot
+  schedule and its product pipeline, and the statistics ring into its entry
+  table, window read-out and host window, so that every file stays under
+  600 lines of logic. Both parents keep their ports and behaviour, which a
+  sequential miter against the previous version proves.
 
 ### Verification
 * Corner tests reach the cover points that no test reached, and two test
