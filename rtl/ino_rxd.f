@@ -33,6 +33,10 @@ regs/ino_regs_window.sv
 regs/ino_regs.sv
 factor/ino_factor_mul.sv
 factor/ino_factor_seed.sv
+factor/ino_factor_form_ctl.sv
+factor/ino_factor_form_diff.sv
+factor/ino_factor_form_scale.sv
+factor/ino_factor_form_mean.sv
 factor/ino_factor_form.sv
 factor/ino_factor_chol.sv
 factor/ino_factor_inv.sv

@@ -27,6 +27,16 @@ package ino_factor_pkg;
   localparam int F_BIAS      = 21;  // F = gmin + 21
 
   // ==========================================================================
+  // Loaded form
+  // ==========================================================================
+  // Multiplier parts of one entry, in issue order
+  localparam int FORM_PARTS  = 3;
+  localparam int FORM_PART_W = 2;
+  localparam logic [FORM_PART_W-1:0] FORM_PART_LOW  = 2'd0;  // n x S[34:0]
+  localparam logic [FORM_PART_W-1:0] FORM_PART_HIGH = 2'd1;  // n x S[51:35]
+  localparam logic [FORM_PART_W-1:0] FORM_PART_SUMS = 2'd2;  // s_i x s_j
+
+  // ==========================================================================
   // Run outcomes
   // ==========================================================================
   typedef enum logic [3:0] {

@@ -13,6 +13,10 @@
 ../../../rtl/prim/ino_mul.sv
 ../../../rtl/factor/ino_factor_mul.sv
 ../../../rtl/factor/ino_factor_seed.sv
+../../../rtl/factor/ino_factor_form_ctl.sv
+../../../rtl/factor/ino_factor_form_diff.sv
+../../../rtl/factor/ino_factor_form_scale.sv
+../../../rtl/factor/ino_factor_form_mean.sv
 ../../../rtl/factor/ino_factor_form.sv
 ../../../rtl/factor/ino_factor_chol.sv
 ../../../rtl/factor/ino_factor_inv.sv
