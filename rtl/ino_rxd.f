@@ -38,6 +38,9 @@ factor/ino_factor_form_diff.sv
 factor/ino_factor_form_scale.sv
 factor/ino_factor_form_mean.sv
 factor/ino_factor_form.sv
+factor/ino_factor_chol_walk.sv
+factor/ino_factor_chol_sum.sv
+factor/ino_factor_chol_recip.sv
 factor/ino_factor_chol.sv
 factor/ino_factor_inv.sv
 factor/ino_factor_out.sv

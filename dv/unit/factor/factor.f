@@ -18,6 +18,9 @@
 ../../../rtl/factor/ino_factor_form_scale.sv
 ../../../rtl/factor/ino_factor_form_mean.sv
 ../../../rtl/factor/ino_factor_form.sv
+../../../rtl/factor/ino_factor_chol_walk.sv
+../../../rtl/factor/ino_factor_chol_sum.sv
+../../../rtl/factor/ino_factor_chol_recip.sv
 ../../../rtl/factor/ino_factor_chol.sv
 ../../../rtl/factor/ino_factor_inv.sv
 ../../../rtl/factor/ino_factor_out.sv
