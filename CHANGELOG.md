@@ -17,6 +17,12 @@ Changes since the previous landing.
 * The interface specification states the lead between a CMD write and the
   first beat at which a table commit or a statistics restart takes effect:
   3 cycles for the mask, DET_BANDS + 5 for the band map, 2 for a restart.
+* The form and Cholesky units of the factorization engine are split into
+  modules along their steps, so that no file passes 600 lines of logic. The
+  form unit takes its schedule and window checks, exact A, exponent and
+  load, and mean divider from modules of their own, and the Cholesky unit
+  its column walk, exact sums and pivot reciprocal square root. Ports,
+  parameters and cycle timing are unchanged.
 
 ### Verification
 * Corner tests reach the cover points that no test reached, and two test
