@@ -40,7 +40,14 @@ regs/ino_regs_status.sv
 regs/ino_regs.sv
 factor/ino_factor_mul.sv
 factor/ino_factor_seed.sv
+factor/ino_factor_form_ctl.sv
+factor/ino_factor_form_diff.sv
+factor/ino_factor_form_scale.sv
+factor/ino_factor_form_mean.sv
 factor/ino_factor_form.sv
+factor/ino_factor_chol_walk.sv
+factor/ino_factor_chol_sum.sv
+factor/ino_factor_chol_recip.sv
 factor/ino_factor_chol.sv
 factor/ino_factor_inv_slots.sv
 factor/ino_factor_inv_prod.sv

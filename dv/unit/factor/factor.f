@@ -13,7 +13,14 @@
 ../../../rtl/prim/ino_mul.sv
 ../../../rtl/factor/ino_factor_mul.sv
 ../../../rtl/factor/ino_factor_seed.sv
+../../../rtl/factor/ino_factor_form_ctl.sv
+../../../rtl/factor/ino_factor_form_diff.sv
+../../../rtl/factor/ino_factor_form_scale.sv
+../../../rtl/factor/ino_factor_form_mean.sv
 ../../../rtl/factor/ino_factor_form.sv
+../../../rtl/factor/ino_factor_chol_walk.sv
+../../../rtl/factor/ino_factor_chol_sum.sv
+../../../rtl/factor/ino_factor_chol_recip.sv
 ../../../rtl/factor/ino_factor_chol.sv
 ../../../rtl/factor/ino_factor_inv_slots.sv
 ../../../rtl/factor/ino_factor_inv_prod.sv

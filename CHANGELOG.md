@@ -27,6 +27,12 @@ Changes since the previous landing.
   table, window read-out and host window, so that every file stays under
   600 lines of logic. Both parents keep their ports and behaviour, which a
   sequential miter against the previous version proves.
+* The form and Cholesky units of the factorization engine are split into
+  modules along their steps, so that no file passes 600 lines of logic. The
+  form unit takes its schedule and window checks, exact A, exponent and
+  load, and mean divider from modules of their own, and the Cholesky unit
+  its column walk, exact sums and pivot reciprocal square root. Ports,
+  parameters and cycle timing are unchanged.
 
 ### Verification
 * Corner tests reach the cover points that no test reached, and two test
