@@ -249,7 +249,7 @@ bind ino_rxd_top ino_rxd_cover #(
     .i_upload_open    (upload_open),
     .i_bank_pending   (bank_pending),
     .i_fifo_words     (u_writer.u_fifo.ram_words_r),
-    .i_fifo_full      (u_writer.u_fifo.ram_full_r),
+    .i_fifo_full      (u_writer.u_fifo.ram_full),
     .i_fifo_drop      (rec_drop_full),
     .i_ring_wait      (writer_wait),
     .i_awvalid        (o_m_axi_awvalid),

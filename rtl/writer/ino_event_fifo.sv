@@ -29,11 +29,13 @@ module ino_event_fifo
   localparam int OUT_RECORDS = 6;
   localparam int OUT_AW = 3;
   localparam int OUT_CNT_W = 3;
-  localparam int FLIGHT_W = 2;
+  localparam int FLIGHT_W = $clog2(EDAC_RD_LAT + 1);
 
   // ==========================================================================
   // State
   // ==========================================================================
+  // Every flop that decides whether, where or in which order a record moves
+  // is triplicated and refreshed every cycle. Record data stays plain.
   logic                   lo_valid_r;
   logic                   lo_valid_nxt;
   logic [      REC_W-1:0] lo_data_r;
@@ -42,23 +44,26 @@ module ino_event_fifo
   logic [     RAM_AW-1:0] rd_ptr_r;
   logic [    COUNT_W-1:0] ram_words_r;
   logic [    COUNT_W-1:0] ram_words_nxt;
-  logic [   FLIGHT_W-1:0] flight_r;
-  logic [   FLIGHT_W-1:0] flight_nxt;
+  logic [EDAC_RD_LAT-1:0] read_r;
+  logic [EDAC_RD_LAT-1:0] read_nxt;
+  logic [   FLIGHT_W-1:0] flight;
 
   logic [      REC_W-1:0] out_data_r    [OUT_RECORDS];
   logic [OUT_RECORDS-1:0] out_bad_r;
+  logic [OUT_RECORDS-1:0] out_bad_nxt;
   logic [     OUT_AW-1:0] out_wr_r;
+  logic [     OUT_AW-1:0] out_wr_nxt;
   logic [     OUT_AW-1:0] out_rd_r;
   logic [  OUT_CNT_W-1:0] out_count_r;
   logic [  OUT_CNT_W-1:0] out_count_nxt;
+  logic                   out_valid_r;
 
   logic                   pair;
   logic                   ram_full;
   logic                   ram_empty;
-  logic                   ram_full_r;
-  logic                   ram_empty_r;
   logic                   ram_wr;
   logic                   ram_rd;
+  logic                   word_in;
   logic                   bypass;
   logic                   read_room;
   logic                   bypass_room;
@@ -78,16 +83,14 @@ module ino_event_fifo
   // write request drives the wide data select of the RAM and the count must
   // not wait for it.
   assign pair          = i_push & lo_valid_r;
-  assign ram_full      = ram_full_r;
-  assign ram_empty     = ram_empty_r;
   assign ram_wr        = pair & ~ram_full;
   assign o_push_drop   = pair & ram_full;
 
-  assign out_committed = (OUT_CNT_W + 2)'(out_count_r) + (OUT_CNT_W + 2)'({flight_r, 1'b0});
+  assign out_committed = (OUT_CNT_W + 2)'(out_count_r) + (OUT_CNT_W + 2)'({flight, 1'b0});
   assign read_room     = (out_committed <= (OUT_CNT_W + 2)'(OUT_RECORDS - RAM_SPLIT));
   assign bypass_room   = (out_count_r < OUT_CNT_W'(OUT_RECORDS));
 
-  assign bypass        = lo_valid_r & ~i_push & ram_empty & (flight_r == '0) & bypass_room;
+  assign bypass        = lo_valid_r & ~i_push & ram_empty & (read_r == '0) & bypass_room;
   assign ram_rd        = ~ram_wr & ~ram_empty & read_room;
 
   always_comb begin
@@ -98,6 +101,17 @@ module ino_event_fifo
       lo_valid_nxt = 1'b0;
     end
   end
+
+  ino_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_lo_valid_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (lo_valid_nxt),
+      .o_q    (lo_valid_r)
+  );
 
   always_ff @(posedge i_clk) begin
     if (i_push && !lo_valid_r) begin
@@ -132,8 +146,99 @@ module ino_event_fifo
       .o_sweep_dbl(ram_sweep_dbl)
   );
 
+  // ==========================================================================
+  // RAM pointers and count (TMR)
+  // ==========================================================================
+  ino_tmr_reg #(
+      .WIDTH      (RAM_AW),
+      .RESET_VALUE('0)
+  ) u_wr_ptr_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (ram_wr),
+      .i_d    (wr_ptr_r + 1'b1),
+      .o_q    (wr_ptr_r)
+  );
+
+  ino_tmr_reg #(
+      .WIDTH      (RAM_AW),
+      .RESET_VALUE('0)
+  ) u_rd_ptr_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (ram_rd),
+      .i_d    (rd_ptr_r + 1'b1),
+      .o_q    (rd_ptr_r)
+  );
+
   assign ram_words_nxt = ram_words_r + COUNT_W'(ram_wr) - COUNT_W'(ram_rd);
-  assign flight_nxt    = flight_r + FLIGHT_W'(ram_rd) - FLIGHT_W'(ram_rvalid);
+
+  ino_tmr_reg #(
+      .WIDTH      (COUNT_W),
+      .RESET_VALUE('0)
+  ) u_ram_words_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (ram_words_nxt),
+      .o_q    (ram_words_r)
+  );
+
+  typedef struct packed {
+    logic full;
+    logic empty;
+  } ram_flags_t;
+
+  localparam ram_flags_t RAM_FLAGS_RESET = '{full: 1'b0, empty: 1'b1};
+
+  ram_flags_t ram_flags_nxt;
+  ram_flags_t ram_flags_r;
+
+  assign ram_flags_nxt = '{
+          full: ram_words_nxt == COUNT_W'(FIFO_WORDS),
+          empty: ram_words_nxt == '0
+      };
+
+  ino_tmr_reg #(
+      .WIDTH      ($bits(ram_flags_t)),
+      .RESET_VALUE(RAM_FLAGS_RESET)
+  ) u_ram_flags_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (ram_flags_nxt),
+      .o_q    (ram_flags_r)
+  );
+
+  assign ram_full  = ram_flags_r.full;
+  assign ram_empty = ram_flags_r.empty;
+
+  // ==========================================================================
+  // Reads in flight (TMR)
+  // ==========================================================================
+  // Each read is tracked by its own stage, and the queue takes the word in
+  // the cycle its read leaves the last stage. The wrapper's read valid flag
+  // is a plain flop, so it is only checked against the stages.
+  assign read_nxt  = {read_r[EDAC_RD_LAT-2:0], ram_rd};
+  assign word_in   = read_r[EDAC_RD_LAT-1];
+
+  always_comb begin
+    flight = '0;
+    for (int stage = 0; stage < EDAC_RD_LAT; stage++) begin
+      flight += FLIGHT_W'(read_r[stage]);
+    end
+  end
+
+  ino_tmr_reg #(
+      .WIDTH      (EDAC_RD_LAT),
+      .RESET_VALUE('0)
+  ) u_read_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (read_nxt),
+      .o_q    (read_r)
+  );
 
   // ==========================================================================
   // Output queue
@@ -144,15 +249,22 @@ module ino_event_fifo
 
   always_comb begin
     out_count_nxt = out_count_r - OUT_CNT_W'(i_pop);
-    if (ram_rvalid) begin
-      out_count_nxt = out_count_nxt + OUT_CNT_W'(RAM_SPLIT);
+    out_wr_nxt    = out_wr_r;
+    out_bad_nxt   = out_bad_r;
+    if (word_in) begin
+      out_count_nxt                   = out_count_nxt + OUT_CNT_W'(RAM_SPLIT);
+      out_wr_nxt                      = out_next(out_next(out_wr_r));
+      out_bad_nxt[out_wr_r]           = ram_rerr[0];
+      out_bad_nxt[out_next(out_wr_r)] = ram_rerr[1];
     end else if (bypass) begin
-      out_count_nxt = out_count_nxt + 1'b1;
+      out_count_nxt         = out_count_nxt + 1'b1;
+      out_wr_nxt            = out_next(out_wr_r);
+      out_bad_nxt[out_wr_r] = 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (ram_rvalid) begin
+    if (word_in) begin
       out_data_r[out_wr_r]           <= ram_rdata[REC_W-1:0];
       out_data_r[out_next(out_wr_r)] <= ram_rdata[RAM_W-1:REC_W];
     end else if (bypass) begin
@@ -160,6 +272,58 @@ module ino_event_fifo
     end
   end
 
+  // ==========================================================================
+  // Output pointers, count and flags (TMR)
+  // ==========================================================================
+  // The valid flag is the count's zero test taken a cycle ahead, so the vote
+  // stands in for the compare on the pop path.
+  ino_tmr_reg #(
+      .WIDTH      (OUT_AW),
+      .RESET_VALUE('0)
+  ) u_out_wr_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (out_wr_nxt),
+      .o_q    (out_wr_r)
+  );
+
+  ino_tmr_reg #(
+      .WIDTH      (OUT_AW),
+      .RESET_VALUE('0)
+  ) u_out_rd_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (i_pop),
+      .i_d    (out_next(out_rd_r)),
+      .o_q    (out_rd_r)
+  );
+
+  ino_tmr_reg #(
+      .WIDTH      (OUT_CNT_W + 1),
+      .RESET_VALUE('0)
+  ) u_out_count_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    ({out_count_nxt != '0, out_count_nxt}),
+      .o_q    ({out_valid_r, out_count_r})
+  );
+
+  ino_tmr_reg #(
+      .WIDTH      (OUT_RECORDS),
+      .RESET_VALUE('0)
+  ) u_out_bad_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (out_bad_nxt),
+      .o_q    (out_bad_r)
+  );
+
+  // ==========================================================================
+  // Pop side
+  // ==========================================================================
   // Read select over every index, the two past the queue read zero
   logic [REC_W-1:0] out_data_read[1<<OUT_AW];
   logic [(1<<OUT_AW)-1:0] out_bad_read;
@@ -174,52 +338,9 @@ module ino_event_fifo
 
   assign out_bad_read = (1 << OUT_AW)'(out_bad_r);
 
-  assign o_pop_valid = (out_count_r != '0);
-  assign o_pop_data = out_data_read[out_rd_r];
-  assign o_pop_bad = out_bad_read[out_rd_r];
-
-  // ==========================================================================
-  // Control registers
-  // ==========================================================================
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lo_valid_r  <= 1'b0;
-      wr_ptr_r    <= '0;
-      rd_ptr_r    <= '0;
-      ram_words_r <= '0;
-      ram_full_r  <= 1'b0;
-      ram_empty_r <= 1'b1;
-      flight_r    <= '0;
-      out_bad_r   <= '0;
-      out_wr_r    <= '0;
-      out_rd_r    <= '0;
-      out_count_r <= '0;
-    end else begin
-      lo_valid_r  <= lo_valid_nxt;
-      ram_words_r <= ram_words_nxt;
-      ram_full_r  <= (ram_words_nxt == COUNT_W'(FIFO_WORDS));
-      ram_empty_r <= (ram_words_nxt == '0);
-      flight_r    <= flight_nxt;
-      out_count_r <= out_count_nxt;
-      if (ram_wr) begin
-        wr_ptr_r <= wr_ptr_r + 1'b1;
-      end
-      if (ram_rd) begin
-        rd_ptr_r <= rd_ptr_r + 1'b1;
-      end
-      if (ram_rvalid) begin
-        out_bad_r[out_wr_r]           <= ram_rerr[0];
-        out_bad_r[out_next(out_wr_r)] <= ram_rerr[1];
-        out_wr_r                      <= out_next(out_next(out_wr_r));
-      end else if (bypass) begin
-        out_bad_r[out_wr_r] <= 1'b0;
-        out_wr_r            <= out_next(out_wr_r);
-      end
-      if (i_pop) begin
-        out_rd_r <= out_next(out_rd_r);
-      end
-    end
-  end
+  assign o_pop_valid  = out_valid_r;
+  assign o_pop_data   = out_data_read[out_rd_r];
+  assign o_pop_bad    = out_bad_read[out_rd_r];
 
   // ==========================================================================
   // Assertions
@@ -228,6 +349,8 @@ module ino_event_fifo
   initial begin
     assert ((FIFO_WORDS & (FIFO_WORDS - 1)) == 0 && FIFO_WORDS >= 2)
     else $error("FIFO_WORDS must be a power of two");
+    assert (EDAC_RD_LAT >= 2)
+    else $error("the read stages take EDAC_RD_LAT of 2 or more");
   end
 
   default clocking cb @(posedge i_clk);
@@ -250,9 +373,20 @@ module ino_event_fifo
   a_read_latency :
   assert property (ram_rd |-> ##EDAC_RD_LAT ram_rvalid);
   a_no_bypass_and_read :
-  assert property (!(bypass && ram_rvalid));
+  assert property (!(bypass && word_in));
   a_no_sweep :
   assert property (!ram_sweep_dbl);
+
+  // The voted pointers, counts and flags agree with each other, which an
+  // unprotected upset of any one of them would break until reset
+  a_read_stages :
+  assert property (word_in == ram_rvalid);
+  a_ram_pointers :
+  assert property (wr_ptr_r == rd_ptr_r + RAM_AW'(ram_words_r));
+  a_out_pointers :
+  assert property (int'(out_wr_r) == (int'(out_rd_r) + int'(out_count_r)) % OUT_RECORDS);
+  a_out_valid :
+  assert property (o_pop_valid == (out_count_r != '0));
 
   // Record count and scoreboard
   localparam int RECORDS_W = COUNT_W + 3;
@@ -263,7 +397,7 @@ module ino_event_fifo
   logic [    REC_W-1:0] a_head;
 
   assign a_records = RECORDS_W'(lo_valid_r) + RECORDS_W'(ram_words_r) * RECORDS_W'(RAM_SPLIT)
-                     + RECORDS_W'(flight_r) * RECORDS_W'(RAM_SPLIT) + RECORDS_W'(out_count_r);
+                     + RECORDS_W'(flight) * RECORDS_W'(RAM_SPLIT) + RECORDS_W'(out_count_r);
   assign a_kept    = i_push && !o_push_drop;
 
   always @(posedge i_clk) begin
