@@ -43,7 +43,8 @@ module tb_ino_event_writer
     output logic                    err,
     output logic                    wait_space,
     output logic [             1:0] evt_valid,
-    output logic [             1:0] evt_dbl
+    output logic [             1:0] evt_dbl,
+    input  logic                    checks_off
 );
 
   edac_evt_t [1:0] evt;
@@ -91,5 +92,16 @@ module tb_ino_event_writer
 
   assign evt_valid = {evt[1].valid, evt[0].valid};
   assign evt_dbl   = {evt[1].dbl, evt[0].dbl};
+
+  // Design assertions
+  // The negative control upsets every copy of a register on purpose, so the
+  // writer's own assertions are held off until the reset after it.
+  always @(checks_off) begin
+    if (checks_off === 1'b1) begin
+      $assertoff(0, u_writer);
+    end else begin
+      $asserton(0, u_writer);
+    end
+  end
 
 endmodule

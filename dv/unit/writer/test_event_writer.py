@@ -2,11 +2,13 @@
 # test_event_writer.py : event writer unit tests
 # ============================================================================
 
+import itertools
 import random
+from collections import Counter
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 from cocotbext.axi import AxiRamWrite, AxiWriteBus
 
 REC_BYTES = 16
@@ -69,6 +71,7 @@ class Env:
         dut.rec_data.value = 0
         dut.clear_err.value = 0
         dut.sum_taken.value = 0
+        dut.checks_off.value = 0
         self.set_ring(base, size, tail)
         await ClockCycles(dut.clk, 5)
         dut.rst_n.value = 1
@@ -339,3 +342,322 @@ async def test_size_zero_idle(dut):
     await ClockCycles(dut.clk, 100)
     assert env.head() == len(records)
     assert [env.slot(i) for i in range(len(records))] == records
+
+
+# ============================================================================
+# Upsets in the FIFO's triplicated registers
+# ============================================================================
+FIFO_TMR = ("u_lo_valid_reg", "u_wr_ptr_reg", "u_rd_ptr_reg", "u_ram_words_reg", "u_ram_flags_reg",
+            "u_read_reg", "u_out_wr_reg", "u_out_rd_reg", "u_out_count_reg", "u_out_bad_reg")
+REPLAY_BASE = 0x6000
+REPLAY_RING = 48
+TRAFFIC_CYCLES = 5000
+DRAIN_CYCLES = 1500
+PORTS = ("m_axi_awvalid", "m_axi_awready", "m_axi_wvalid", "m_axi_wready", "m_axi_bvalid",
+         "m_axi_bready", "ring_head", "drop_full", "drop_uncorr", "rec_written", "dropped_since",
+         "err", "wait_space", "evt_valid", "evt_dbl")
+
+# Payload ports, traced in the cycles of their valid only, because their
+# flops keep the last run's values over a reset
+PAYLOADS = (("m_axi_awvalid", ("m_axi_awaddr", "m_axi_awlen")),
+            ("m_axi_wvalid", ("m_axi_wdata", "m_axi_wlast")))
+
+
+class Traffic:
+    """Pushes, host reads and memory stalls of one run, drawn once and replayed.
+
+    With the host away and records back to back the ring fills, then the FIFO,
+    and pushes are dropped. A quick host with lone records keeps the FIFO near
+    empty and sends records through the bypass. Mixed stretches lie between.
+    The first stretch fills, so every RAM word is written early.
+    """
+
+    KINDS = {
+        "fill":    {"length": (150, 300), "host": None,    "stall": 0.5, "push": 0.9},
+        "trickle": {"length": (300, 700), "host": (1, 4),  "stall": 0.1, "push": 0.04},
+        "mixed":   {"length": (300, 700), "host": (5, 40), "stall": 0.4, "push": None},
+    }
+
+    def __init__(self, rng, cycles=TRAFFIC_CYCLES, drain=DRAIN_CYCLES):
+        self.cycles = cycles + drain
+        self.push = [None] * self.cycles
+        self.read = [False] * self.cycles
+        self.pause = {channel: [False] * self.cycles for channel in ("aw", "w", "b")}
+        self.records = []
+        cycle = 0
+        kind = "fill"
+        while cycle < cycles:
+            plan = dict(self.KINDS[kind])
+            end = min(cycles, cycle + rng.randint(*plan.pop("length")))
+            self.stretch(rng, cycle, end, **plan)
+            cycle = end
+            kind = rng.choice(sorted(self.KINDS))
+        self.stretch(rng, cycles, self.cycles, host=(2, 6), stall=0.2, push=0.0)
+
+    def stretch(self, rng, start, end, host, stall, push):
+        next_read = start
+        burst = 0
+        for cycle in range(start, end):
+            for channel in self.pause.values():
+                channel[cycle] = rng.random() < stall
+            if host is not None and cycle >= next_read:
+                self.read[cycle] = True
+                next_read = cycle + rng.randint(*host)
+            if push is None:
+                if burst == 0 and rng.random() < 0.08:
+                    burst = rng.randint(1, 12)
+                take = burst > 0
+                burst -= int(take)
+            else:
+                take = rng.random() < push
+            if take:
+                seq = len(self.records)
+                self.push[cycle] = (1 << 126) | ((seq & 0xFFFF) << 96) | rng.getrandbits(96)
+                self.records.append(self.push[cycle])
+
+
+class Trace:
+    """Every port in every cycle, the W beats and the records the host read."""
+
+    def __init__(self):
+        self.ports = []
+        self.beats = []
+        self.received = []
+        self.drop_full = 0
+        self.drop_uncorr = 0
+
+
+def first_difference(reference, run):
+    index = next((i for i, (a, b) in enumerate(zip(reference, run)) if a != b),
+                 min(len(reference), len(run)))
+    return f"first at {index} of {len(reference)} and {len(run)}"
+
+
+def differences(reference, run):
+    """What a run changed against the reference run, by kind, empty when nothing."""
+    found = {}
+    if run.beats != reference.beats:
+        found["beats"] = f"W beats differ, {first_difference(reference.beats, run.beats)}"
+    if run.received != reference.received:
+        found["records"] = (f"records read by the host differ, "
+                            f"{first_difference(reference.received, run.received)}")
+    if (run.drop_full, run.drop_uncorr) != (reference.drop_full, reference.drop_uncorr):
+        found["drops"] = (f"drops {run.drop_full} full and {run.drop_uncorr} uncorrectable, "
+                          f"{reference.drop_full} and {reference.drop_uncorr} without upsets")
+    if run.ports != reference.ports:
+        found["ports"] = f"ports differ, cycle {first_difference(reference.ports, run.ports)}"
+    return found
+
+
+class ReplayBench:
+    """Replays one traffic plan from reset and traces the ports of every cycle."""
+
+    def __init__(self, dut, traffic):
+        self.dut = dut
+        self.traffic = traffic
+        self.ports = [getattr(dut, name) for name in PORTS]
+        self.payloads = [(getattr(dut, valid), [getattr(dut, name) for name in payload])
+                         for valid, payload in PAYLOADS]
+        self.env = Env(dut)
+        self.hold_reset()
+        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+
+    def hold_reset(self, checks_off=False):
+        dut = self.dut
+        dut.rst_n.value = 0
+        dut.rec_valid.value = 0
+        dut.rec_data.value = 0
+        dut.clear_err.value = 0
+        dut.sum_taken.value = 0
+        dut.checks_off.value = int(checks_off)
+        self.env.set_ring(REPLAY_BASE, REPLAY_RING, 0)
+
+    async def reset(self, checks_off=False):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        self.hold_reset(checks_off)
+        await ClockCycles(dut.clk, 5)
+        ram = self.env.ram
+        for channel, name in ((ram.aw_channel, "aw"), (ram.w_channel, "w"), (ram.b_channel, "b")):
+            channel.set_pause_generator(itertools.chain(self.traffic.pause[name],
+                                                        itertools.repeat(False)))
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+
+    async def run(self, upsets=None, checks_off=False):
+        """One run of the whole plan from reset, with upsets if given."""
+        dut = self.dut
+        env = self.env
+        traffic = self.traffic
+        trace = Trace()
+        env.received = trace.received
+        await self.reset(checks_off)
+        if upsets is not None:
+            cocotb.start_soon(upsets.run(traffic.cycles))
+        for cycle in range(traffic.cycles):
+            record = traffic.push[cycle]
+            dut.rec_valid.value = int(record is not None)
+            if record is not None:
+                dut.rec_data.value = record
+            if traffic.read[cycle]:
+                env.consume()
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            sample = [str(port.value) for port in self.ports]
+            for valid, payload in self.payloads:
+                if int(valid.value):
+                    sample += [str(port.value) for port in payload]
+            trace.ports.append(tuple(sample))
+            if int(dut.m_axi_wvalid.value) and int(dut.m_axi_wready.value):
+                trace.beats.append(int(dut.m_axi_wdata.value))
+            trace.drop_full += int(dut.drop_full.value)
+            trace.drop_uncorr += int(dut.drop_uncorr.value)
+            await FallingEdge(dut.clk)
+        env.consume()
+        return trace
+
+
+def copy_storage(fifo, name, copy):
+    return getattr(getattr(fifo, name), f"u_copy_{copy}").q_r
+
+
+class CopyUpsets:
+    """Flips one bit of one copy at a time at random cycles, every bit of every copy in turn.
+
+    A copy is refreshed one cycle after its upset, and the TMR register's own
+    assertions check that, so flips are at least two cycles apart. The FIFO's
+    fill at each flip is counted, to show that flips land while the RAM is
+    full, while the FIFO is empty and in between.
+    """
+
+    def __init__(self, dut, rng):
+        self.dut = dut
+        self.rng = rng
+        self.fifo = dut.u_writer.u_fifo
+        self.targets = []
+        for name in FIFO_TMR:
+            width = len(getattr(self.fifo, name).o_q)
+            for copy in range(3):
+                for bit in range(width):
+                    self.targets.append((name, copy, bit))
+        rng.shuffle(self.targets)
+        self.flips = Counter()
+        self.fill = Counter()
+
+    def fill_state(self):
+        fifo = self.fifo
+        held = (int(fifo.lo_valid_r.value) + 2 * int(fifo.ram_words_r.value)
+                + 2 * int(fifo.flight.value) + int(fifo.out_count_r.value))
+        if int(fifo.ram_full.value):
+            return "ram full"
+        if held == 0:
+            return "empty"
+        return "near empty" if held <= 2 else "between"
+
+    async def run(self, cycles):
+        clk = self.dut.clk
+        cycle = 0
+        while True:
+            gap = self.rng.randint(2, 9)
+            cycle += gap
+            if cycle >= cycles:
+                break
+            await ClockCycles(clk, gap, rising=False)
+            target = self.targets[sum(self.flips.values()) % len(self.targets)]
+            name, copy, bit = target
+            self.fill[self.fill_state()] += 1
+            storage = copy_storage(self.fifo, name, copy)
+            storage.value = int(storage.value) ^ (1 << bit)
+            self.flips[target] += 1
+
+
+class TripleUpset:
+    """Flips one bit in all three copies of a register once, in the first cycle from
+    a given one where the pick finds a bit whose flip must show."""
+
+    def __init__(self, dut, name, pick, start):
+        self.dut = dut
+        self.fifo = dut.u_writer.u_fifo
+        self.name = name
+        self.pick = pick
+        self.start = start
+        self.done = None
+
+    async def run(self, cycles):
+        fifo = self.fifo
+        await ClockCycles(self.dut.clk, self.start, rising=False)
+        for cycle in range(self.start, cycles):
+            bit = self.pick(fifo)
+            if bit is not None:
+                for copy in range(3):
+                    storage = copy_storage(fifo, self.name, copy)
+                    storage.value = int(storage.value) ^ (1 << bit)
+                self.done = (cycle, bit)
+                return
+            await FallingEdge(self.dut.clk)
+
+
+def value(signal):
+    return int(signal.value)
+
+
+# Register, and the bit to flip in a cycle where the flip of all three
+# copies must lose, repeat or reorder a record (None to wait)
+NEGATIVE_PICKS = (
+    ("u_lo_valid_reg", lambda f: 0 if value(f.lo_valid_r) else None),
+    ("u_wr_ptr_reg", lambda f: 0 if value(f.ram_words_r) >= 1 else None),
+    ("u_rd_ptr_reg", lambda f: 0 if value(f.ram_words_r) >= 2 else None),
+    ("u_ram_words_reg", lambda f: 0 if value(f.ram_words_r) >= 1 else None),
+    ("u_ram_flags_reg",
+     lambda f: 0 if value(f.ram_empty) and value(f.read_room) and not value(f.pair) else None),
+    ("u_read_reg", lambda f: 1 if value(f.read_r) == 0 else None),
+    ("u_out_wr_reg", lambda f: 0 if value(f.out_count_r) >= 1 else None),
+    ("u_out_rd_reg", lambda f: 0 if value(f.out_count_r) >= 2 else None),
+    ("u_out_count_reg", lambda f: 0 if value(f.out_count_r) >= 1 else None),
+    ("u_out_bad_reg", lambda f: value(f.out_rd_r) if value(f.out_count_r) >= 1 else None),
+)
+
+
+@cocotb.test()
+async def test_fifo_copy_upsets(dut):
+    """Single copy upsets in the FIFO's control change no port in any cycle."""
+    rng = random.Random(random.getrandbits(32))
+    bench = ReplayBench(dut, Traffic(rng))
+    reference = await bench.run()
+    records = bench.traffic.records
+    assert reference.drop_uncorr == 0
+    assert reference.drop_full > 0, "the FIFO never filled"
+    assert len(reference.received) + reference.drop_full == len(records), "records left over"
+    kept = iter(records)
+    assert all(record in kept for record in reference.received), "records out of push order"
+
+    upsets = CopyUpsets(dut, rng)
+    run = await bench.run(upsets)
+    flips = sum(upsets.flips.values())
+    dut._log.info("%d records, %d dropped, %d flips over %d bits of the copies, each bit "
+                  "%d to %d times, fill at the flips %s", len(records), reference.drop_full, flips,
+                  len(upsets.targets), min(upsets.flips.values()), max(upsets.flips.values()),
+                  dict(upsets.fill))
+    assert not differences(reference, run), differences(reference, run)
+    assert len(upsets.flips) == len(upsets.targets), "some copy bits never flipped"
+    assert min(upsets.flips.values()) >= 5
+    assert all(upsets.fill[state] >= 20 for state in ("ram full", "empty", "near empty",
+                                                       "between")), dict(upsets.fill)
+
+
+@cocotb.test()
+async def test_fifo_triple_upsets_seen(dut):
+    """Negative control: one bit flipped in all three copies is seen by the same check."""
+    rng = random.Random(random.getrandbits(32))
+    bench = ReplayBench(dut, Traffic(rng))
+    reference = await bench.run()
+    for name, pick in NEGATIVE_PICKS:
+        upset = TripleUpset(dut, name, pick, start=rng.randint(1500, TRAFFIC_CYCLES - 500))
+        run = await bench.run(upset, checks_off=True)
+        assert upset.done is not None, f"{name}: no cycle to flip"
+        found = differences(reference, run)
+        dut._log.info("%s bit %d in all copies at cycle %d: %s", name, upset.done[1],
+                      upset.done[0], "; ".join(found.values()))
+        assert {"beats", "records", "drops"} & set(found), \
+            f"{name}: the record stream and drops did not change"
+    await bench.reset()
