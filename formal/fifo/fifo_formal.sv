@@ -5,19 +5,29 @@
 module fifo_formal
   import ino_pkg::*;
 #(
-    parameter int FIFO_WORDS = 4,
-    parameter int OFFER      = 0,
-    parameter int DRAIN      = 0,
-    parameter int STALL      = 5
+    parameter  int FIFO_WORDS  = 4,
+    parameter  int OFFER       = 0,
+    parameter  int DRAIN       = 0,
+    parameter  int STALL       = 5,
+    parameter  int UPSET       = 0,
+    localparam int RAM_AW      = $clog2(FIFO_WORDS),
+    localparam int COUNT_W     = RAM_AW + 1,
+    localparam int OUT_RECORDS = 6,
+    localparam int OUT_AW      = 3,
+    localparam int OUT_CNT_W   = 3,
+    localparam int COPY_W      = 1 + 2 * RAM_AW + COUNT_W + 2 + EDAC_RD_LAT + 2 * OUT_AW
+                                 + OUT_CNT_W + 1 + OUT_RECORDS,
+    localparam int FLIP_W      = 3 * COPY_W
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
-    input logic i_push,
-    input logic i_pop,
-    input logic i_pick
+    input logic              i_clk,
+    input logic              i_rst_n,
+    input logic              i_push,
+    input logic              i_pop,
+    input logic              i_pick,
+    input logic [FLIP_W-1:0] i_flip
 );
 
-  localparam int CAPACITY = 2 * FIFO_WORDS + 1 + 6;
+  localparam int CAPACITY = 2 * FIFO_WORDS + 1 + OUT_RECORDS;
   localparam int OCC_W = $clog2(CAPACITY + 1) + 1;
   localparam int WAIT_W = 8;
 
@@ -70,6 +80,51 @@ module fifo_formal
   end
 
   // ==========================================================================
+  // Upset
+  // ==========================================================================
+  // With UPSET set, the script cuts the D input of every copy of the FIFO's
+  // triplicated registers. Each copy takes its register's load, except that
+  // in one cycle chosen by the solver one bit of one copy is flipped, and
+  // never again after. The flip is laid out copy by copy, each copy with its
+  // registers in the order of FIFO_TMR_BITS.
+`define FIFO_TMR_BITS(SIGNAL) { \
+    u_fifo.u_lo_valid_reg.SIGNAL, u_fifo.u_wr_ptr_reg.SIGNAL, u_fifo.u_rd_ptr_reg.SIGNAL, \
+    u_fifo.u_ram_words_reg.SIGNAL, u_fifo.u_ram_flags_reg.SIGNAL, u_fifo.u_read_reg.SIGNAL, \
+    u_fifo.u_out_wr_reg.SIGNAL, u_fifo.u_out_rd_reg.SIGNAL, u_fifo.u_out_count_reg.SIGNAL, \
+    u_fifo.u_out_bad_reg.SIGNAL}
+
+  logic [COPY_W-1:0] tmr_load;
+  logic [COPY_W-1:0] tmr_vote;
+  logic [COPY_W-1:0] copy_d       [3];
+  logic [COPY_W-1:0] copy_q       [3];
+  logic              upset_done_r = 1'b0;
+  logic [FLIP_W-1:0] flip_r = '0;
+  logic              flip_waiting_r = 1'b0;
+
+  assign tmr_load  = `FIFO_TMR_BITS(load);
+  assign tmr_vote  = `FIFO_TMR_BITS(vote);
+  assign copy_d[0] = `FIFO_TMR_BITS(u_copy_0.i_d);
+  assign copy_d[1] = `FIFO_TMR_BITS(u_copy_1.i_d);
+  assign copy_d[2] = `FIFO_TMR_BITS(u_copy_2.i_d);
+  assign copy_q[0] = `FIFO_TMR_BITS(u_copy_0.q_r);
+  assign copy_q[1] = `FIFO_TMR_BITS(u_copy_1.q_r);
+  assign copy_q[2] = `FIFO_TMR_BITS(u_copy_2.q_r);
+
+  always_ff @(posedge i_clk) begin
+    upset_done_r <= upset_done_r || (i_flip != '0);
+    flip_r       <= i_rst_n ? i_flip : '0;
+  end
+
+  always_comb begin
+    assume ((i_flip & (i_flip - 1'b1)) == '0);
+    assume (UPSET != 0 || i_flip == '0);
+    assume (!upset_done_r || i_flip == '0);
+    for (int copy = 0; copy < 3; copy++) begin
+      assume (copy_d[copy] == (tmr_load ^ i_flip[copy*COPY_W+:COPY_W]));
+    end
+  end
+
+  // ==========================================================================
   // Tagged record
   // ==========================================================================
   // One push picked by the solver carries a tag in its lowest and highest
@@ -94,6 +149,7 @@ module fifo_formal
   assign tag_slot  = i_pop && tag_state_r == REC_WAIT && ahead_r == '0;
 
   always_ff @(posedge i_clk) begin
+    flip_waiting_r <= flip_waiting_r || (flip_r != '0 && tag_state_r == REC_WAIT);
     if (i_rst_n) begin
       occ_r   <= occ_r + OCC_W'(kept) - OCC_W'(i_pop);
       stall_r <= (occ_r != '0 && !i_pop) ? stall_r + 1'b1 : '0;
@@ -155,8 +211,6 @@ module fifo_formal
   // stored word carries a valid code, and exactly the record at position
   // ahead_r carries the tag while the tagged record waits.
   localparam int PART_CHECK_W = ino_secded_pkg::secded_check_w(REC_W);
-  localparam int OUT_RECORDS = 6;
-  localparam int RAM_AW = $clog2(FIFO_WORDS);
 
   function automatic logic [1:0] rec_tag(input logic [REC_W-1:0] data);
     return {data[REC_W-1], data[0]};
@@ -196,7 +250,7 @@ module fifo_formal
   logic [OCC_W-1:0] base_lo;
 
   assign out_count = OCC_W'(u_fifo.out_count_r);
-  assign flight    = OCC_W'(u_fifo.flight_r);
+  assign flight    = OCC_W'(u_fifo.flight);
   assign ram_words = OCC_W'(u_fifo.ram_words_r);
   assign base_wb   = out_count;
   assign base_rd   = out_count + (u_fifo.u_edac_ram.rvalid_r ? OCC_W'(2) : '0);
@@ -206,15 +260,21 @@ module fifo_formal
   always_comb begin
     if (!first_r && i_rst_n) begin
       assert (occ_r == base_lo + OCC_W'(u_fifo.lo_valid_r));
-      assert (flight == OCC_W'(u_fifo.u_edac_ram.owner_read_r) + OCC_W'(u_fifo.u_edac_ram.rvalid_r));
+      assert (u_fifo.read_r == {u_fifo.u_edac_ram.rvalid_r, u_fifo.u_edac_ram.owner_read_r});
       assert (u_fifo.wr_ptr_r == u_fifo.rd_ptr_r + RAM_AW'(u_fifo.ram_words_r));
       assert (u_fifo.out_wr_r == 3'((int'(u_fifo.out_rd_r) + int'(u_fifo.out_count_r)) % OUT_RECORDS));
       assert (u_fifo.out_rd_r < OUT_RECORDS && u_fifo.out_wr_r < OUT_RECORDS);
       assert (u_fifo.ram_words_r <= FIFO_WORDS);
-      assert (u_fifo.ram_full_r == (u_fifo.ram_words_r == FIFO_WORDS));
-      assert (u_fifo.ram_empty_r == (u_fifo.ram_words_r == 0));
+      assert (u_fifo.ram_full == (u_fifo.ram_words_r == FIFO_WORDS));
+      assert (u_fifo.ram_empty == (u_fifo.ram_words_r == 0));
+      assert (u_fifo.out_valid_r == (u_fifo.out_count_r != 0));
       assert (u_fifo.out_committed <= OUT_RECORDS);
       assert (!u_fifo.u_edac_ram.walk_read_r && !u_fifo.u_edac_ram.hold_valid_r);
+
+      // A copy differs from its vote only by the flip of the last cycle
+      for (int copy = 0; copy < 3; copy++) begin
+        assert (copy_q[copy] == (tmr_vote ^ flip_r[copy*COPY_W+:COPY_W]));
+      end
 
       // Output queue
       for (int k = 0; k < OUT_RECORDS; k++) begin
@@ -271,6 +331,10 @@ module fifo_formal
     if (!first_r) begin
       cover (tag_state_r == REC_DONE);
       cover (tag_state_r == REC_DROPPED);
+      if (UPSET != 0) begin
+        cover (flip_r != '0 && tag_state_r == REC_WAIT && u_fifo.ram_full);
+        cover (flip_waiting_r && tag_state_r == REC_DONE);
+      end
     end
   end
 
