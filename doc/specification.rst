@@ -525,6 +525,9 @@ Row accumulator       valid flag, bin end flag, bank, RAM select and address of 
                       with its transposer bank and address, from the read to the write
 Transposer            bank requests, write enables and addresses
 Coefficient banks     write enables, write addresses, accepted host write and its index
+Record FIFO           staging flag, write and read pointers, word count, full and empty
+                      flags, read stages, output queue pointers, count, valid flag and
+                      error flags
 ===================== ==================================================================
 
 The commit check, the host read tags and the status flags of a table and
@@ -534,14 +537,22 @@ the host wrote, or change one host response. The window sums of the ring,
 the scatter's lane registers, lane entry indices, lane sums and read data, and
 the row accumulator's samples and first-band flag stay plain like the rest
 of the datapath, so an upset there changes the result of one run, one
-block's statistics or one pixel's sum.
+block's statistics or one pixel's sum. The record FIFO's staged and queued
+records stay plain as well, so an upset there changes bits of one record
+but never its place in the stream.
 
-Three write paths still have plain steering registers. The record FIFO's
-pointers, counts and staging flag can lose or repeat records. The
-factorization engine's RAM requests and the address tags that lead to them
-can write a wrong work RAM word, so a run can end with a wrong W. The RAM
-wrapper's read flags, read address and write-back holding register can
-write a corrected word back over another word.
+The record FIFO takes each word read from its RAM in the cycle given by its
+own triplicated read stages, not by the RAM wrapper's read valid flag. Two
+flops of the wrapper still reach the records. An upset of the read flag in
+the cycle of a FIFO read leaves the previous two records in the read data
+register in place of the two read, and an upset of a read error flag voids
+one good record, which is then counted as dropped.
+
+Two write paths still have plain steering registers. The factorization
+engine's RAM requests and the address tags that lead to them can write a
+wrong work RAM word, so a run can end with a wrong W. The RAM wrapper's read
+flags, read address and write-back holding register can write a corrected
+word back over another word.
 
 8 Host-Loaded Mode
 ==================

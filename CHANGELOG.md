@@ -14,6 +14,11 @@ Changes since the previous landing.
   statistics ring, the scatter accumulator, the coefficient banks, the
   transposer and the row accumulator. The specification, section 7, lists
   them and the paths left plain.
+* The record FIFO's staging flag, pointers, word count, full and empty
+  flags, output queue pointers, count, valid and error flags are
+  triplicated. The FIFO takes a word read from its RAM in the cycle given
+  by its own triplicated read stages, which replace the in-flight count,
+  instead of the RAM wrapper's read valid flag.
 * The interface specification states the lead between a CMD write and the
   first beat at which a table commit or a statistics restart takes effect:
   3 cycles for the mask, DET_BANDS + 5 for the band map, 2 for a restart.
@@ -28,6 +33,12 @@ Changes since the previous landing.
 * SECDED single and double flips with free data are proved by BDDs at every
   data width of the default build. The sequencer latency proof closes at the
   default, odd, min and max builds as well.
+* The writer unit bench replays random record traffic with memory stalls
+  once without and once with single copy upsets in the FIFO's triplicated
+  registers, and compares every port in every cycle. A negative control
+  flips one bit in all three copies of each register and must change the
+  record stream. The FIFO proofs are repeated with one copy upset in a
+  cycle of the solver's choice. M43 left the mutant table with its line.
 * Mutant survivors are proved equivalent by a sequential miter and abc's
   dprove, each proof with a planted fault it must find. M38 and M55 are
   proved. Three scatter rows left the table with their lines, and three

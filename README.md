@@ -60,7 +60,9 @@ and sequencer state are triplicated.
   holds up to four such words at once.
 * The registers that steer writes into the tables, the statistics ring, the
   scatter accumulator and the coefficient banks are triplicated, so that
-  an upset cannot put a valid codeword at a wrong address.
+  an upset cannot put a valid codeword at a wrong address. The record
+  FIFO's pointers, counts and flags are triplicated too, so that an upset
+  cannot lose, repeat or reorder a record.
 * AXI4-Lite register file, C header in `sw/ino_rxd_regs.h`.
 
 ## Record timing
@@ -176,6 +178,7 @@ which reach every end of the parameter ranges with on-board statistics.
 | Single-bit upsets in every memory kind, the work RAM included | no output bit or cycle changed | invisible | `make test` |
 | Double-bit upsets in every memory kind | handled as the error table states | as specified | `make test` |
 | Upsets in one copy of the triplicated steering registers of the tables, ring, scatter accumulator, coefficient banks, transposer and row accumulator | no misdirected or lost write in the unit testbenches, every bit of every copy flipped | invisible | `make test` |
+| Upsets in one copy of the record FIFO's triplicated registers | 1,187 flips at random cycles, each of the 102 copy bits 11 or 12 times, with the RAM full at 125 of them and the FIFO empty at 539: every port equal in every cycle to the run without upsets, 1,936 records with 532 dropped; the same bit flipped in all three copies of each of the 10 registers changes the record stream | invisible | `make test` |
 | Constrained-random soak, three builds, seeds 1 to 3 | 297 accepted lines in 18 stretches between resets, 3,335 records as the model predicts on the tap and in memory, 86 double-bit and 5,294 single-bit upsets, the stale bit compared on every record but 152 (known issue 9) | every record as predicted | `make test` |
 | Table commits | a commit takes effect at a first beat 3 cycles (mask) or DET_BANDS + 5 cycles (band map) after the CMD write and one line later at one cycle less, at D = 8 and 12 | as specified | `make test` |
 | Run outcomes | every counter and FACT_STATUS as the interface specification, section 4.6, states for good, low count, pivot, range, abort, three discard causes and stop | as specified | `make test` |
@@ -183,13 +186,13 @@ which reach every end of the parameter ranges with on-board statistics.
 | Walker sweep | every swept word read within the period of the specification, section 6.1, on five builds | every word | `make test` |
 | SECDED, widths 10 to 256 | every single flip corrected, every double flip detected (exhaustive simulation) | all | `make test` |
 | SECDED proofs | single and double flips with free data at 10, 32, 69, 76, 96, 128 and 192 bits by BDDs; five planted codec faults each give a counterexample | full width, free data | `make formal` |
-| Record FIFO | order, no loss or duplicate, overflow flagged, progress within 5 cycles: unbounded proofs | pass | `make formal` |
+| Record FIFO | order, no loss or duplicate, overflow flagged, progress within 5 cycles, each also with one bit of one copy of a triplicated register flipped in a cycle of the solver's choice: unbounded proofs | pass | `make formal` |
 | Event writer progress | a W beat within 8 cycles while a record is held, bounded proof to depth 30 | pass | `make formal` |
 | SECDED RAM wrapper, TMR register, sequencer latency | one access per cycle, write-back cancelled by an owner write, corrected read, a bad word reported exactly when it is not held, single upset never seen, fixed start latency at the small, default, odd, min and max builds: unbounded proofs | pass | `make formal` |
-| Formal run | every task passes: 48 proofs and the planted codec faults, each rejected | pass | `make formal` |
+| Formal run | every task passes: 52 proofs and the planted codec faults, each rejected | pass | `make formal` |
 | Line and branch coverage | 98.4 % lines, 98.3 % branches over 150 runs, the engine at D = 8, 12 and 36 and the range build range_bl16 included; lowest unit rtl/prim at 91.8 % lines | 90 % | `make coverage` |
 | Cover points | 71 points: 69 hit, 2 unreachable by construction (known issue 5) | every point | `make coverage` |
-| Mutants | 62 rows in every unit: 51 killed, 9 proved equivalent by a sequential miter, each proof also finding a planted fault (known issue 3), 2 waived (M08, M10) | all accounted for | `make mutants` |
+| Mutants | 61 rows in every unit: 50 killed, 9 proved equivalent by a sequential miter, each proof also finding a planted fault (known issue 3), 2 waived (M08, M10) | all accounted for | `make mutants` |
 | Synthesis, default build, slow corner | 495,037 cells, 117,944 registers, 339,801 µm² with SRAM macros | | `make synth-check` |
 | Timing at 1,875 ps, static timing of the synthesized netlist, data pins | worst slack +23.7 ps (statistics ring window adder), total negative slack 0 | 0 or more | `make synth-check` |
 | Triplicated registers kept by synthesis | 2,018 bits in each of three copies | every copy | `make synth-check` |
@@ -261,14 +264,15 @@ Each item is a missing feature, a missed target or a known weakness.
    holding word of a ring entry RAM, or the ring's window adder) has only a
    few tens of picoseconds. Synthesis meets the clock with buffer trees on
    nets of 16 or more register pins and a 5 % derate in its layout estimate.
-8. The record FIFO's pointers, counts and staging flag, the factorization
-   engine's work RAM requests and their address tags, the engine's writes
-   into the inactive coefficient bank, and the RAM wrappers' read flags,
-   read address and write-back holding register are plain flops. One upset
-   there can lose or repeat records, write a wrong work RAM word, or write a
-   corrected word back over another word, and SECDED cannot see it
-   (specification, section 7). The ring's window sums and their read
-   enables are plain datapath, so an upset there changes one run's W.
+8. The factorization engine's work RAM requests and their address tags,
+   the engine's writes into the inactive coefficient bank, and the RAM
+   wrappers' read flags, read address and write-back holding register are
+   plain flops. One upset there can write a wrong work RAM word or write a
+   corrected word back over another word, and SECDED cannot see it. In the
+   record FIFO's RAM, an upset of the read flag can repeat two records and
+   one of a read error flag can void a good record (specification,
+   section 7). The ring's window sums and their read enables are plain
+   datapath, so an upset there changes one run's W.
 9. The soak leaves the stale bit uncompared on 152 records of unscored lines
    over the CI seeds, because the specification does not say whether an
    invalid bank carries the stale mark (the design sets it). The soak flips
