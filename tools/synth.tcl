@@ -240,15 +240,31 @@ if {[llength $opt(units)]} {
 # ============================================================================
 # TMR copies
 # ============================================================================
-# Count the register bits of every voted copy by fate. The three copies of
-# each register must all be kept, so any merged or removed bit fails the run.
-proc count_tmr_copies {record report} {
+# Count the register bits of every voted copy by fate, for the design and for
+# each unit of units= (matched on the source name, with the kept hierarchy's
+# separator read as a dot). The three copies of each register must all be
+# kept, so any merged or removed bit fails the run.
+proc count_tmr_copies {record report units unit_report} {
   set channel [open $record r]
   set lines [split [read $channel] "\n"]
   close $channel
 
-  array set kept {0 0 1 0 2 0}
-  array set lost {0 0 1 0 2 0}
+  set names {}
+  set patterns {}
+  foreach unit $units {
+    set split [string first = $unit]
+    lappend names [string range $unit 0 [expr {$split - 1}]]
+    lappend patterns [string range $unit [expr {$split + 1}] end]
+  }
+  array set kept {}
+  array set lost {}
+  foreach name [concat design $names] {
+    foreach copy {0 1 2} {
+      set kept($name,$copy) 0
+      set lost($name,$copy) 0
+    }
+  }
+
   set lost_names {}
   foreach line $lines {
     if {[string match "#*" $line] || $line eq ""} {
@@ -260,33 +276,54 @@ proc count_tmr_copies {record report} {
     if {![regexp {u_copy_([012])[./]q_r} $source -> copy]} {
       continue
     }
-    if {$fate eq "kept"} {
-      incr kept($copy)
-    } else {
-      incr lost($copy)
-      if {[llength $lost_names] < 20} {
-        lappend lost_names "$source $fate"
+    set flat [string map {/ .} $source]
+    set owners {design}
+    foreach name $names pattern $patterns {
+      if {[string match $pattern $flat]} {
+        lappend owners $name
       }
+    }
+    foreach name $owners {
+      if {$fate eq "kept"} {
+        incr kept($name,$copy)
+      } else {
+        incr lost($name,$copy)
+      }
+    }
+    if {$fate ne "kept" && [llength $lost_names] < 20} {
+      lappend lost_names "$source $fate"
     }
   }
 
   set channel [open $report w]
   puts $channel [format "%-8s %10s %10s" copy kept "not kept"]
   foreach copy {0 1 2} {
-    puts $channel [format "%-8s %10d %10d" u_copy_$copy $kept($copy) $lost($copy)]
+    puts $channel [format "%-8s %10d %10d" u_copy_$copy $kept(design,$copy) $lost(design,$copy)]
   }
   foreach name $lost_names {
     puts $channel "not kept: $name"
   }
   close $channel
 
-  set total [expr {$kept(0) + $kept(1) + $kept(2)}]
-  set missing [expr {$lost(0) + $lost(1) + $lost(2)}]
-  puts "TMR copies: $kept(0) + $kept(1) + $kept(2) = $total bits kept, $missing not kept"
-  return [expr {$total > 0 && $missing == 0 && $kept(0) == $kept(1) && $kept(1) == $kept(2)}]
+  # Units may overlap, so their rows need not add up to the design row
+  set channel [open $unit_report w]
+  puts $channel [format "%-16s %10s %10s %10s %10s" unit copy_0 copy_1 copy_2 not_kept]
+  foreach name [concat $names design] {
+    set missing [expr {$lost($name,0) + $lost($name,1) + $lost($name,2)}]
+    puts $channel [format "%-16s %10d %10d %10d %10d" $name \
+                     $kept($name,0) $kept($name,1) $kept($name,2) $missing]
+  }
+  close $channel
+
+  set total [expr {$kept(design,0) + $kept(design,1) + $kept(design,2)}]
+  set missing [expr {$lost(design,0) + $lost(design,1) + $lost(design,2)}]
+  puts "TMR copies: $kept(design,0) + $kept(design,1) + $kept(design,2) = $total bits kept,\
+        $missing not kept"
+  return [expr {$total > 0 && $missing == 0 && $kept(design,0) == $kept(design,1)
+                && $kept(design,1) == $kept(design,2)}]
 }
 
-set tmr_ok [count_tmr_copies $out/registers.tsv $out/tmr.rpt]
+set tmr_ok [count_tmr_copies $out/registers.tsv $out/tmr.rpt $opt(units) $out/tmr_units.rpt]
 
 # ============================================================================
 # Summary
