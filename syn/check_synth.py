@@ -115,11 +115,34 @@ def main():
     if area and "design" not in area:
         errors.append(f"{area_path}: no design row")
 
+    # Triplicated bits kept in each copy, by unit: every copy of every unit
+    # kept whole, and the same count in all three
+    tmr_path = os.path.join(args.build, "tmr_units.rpt")
+    tmr = check_rows(
+        tmr_path,
+        ["unit", "copy_0", "copy_1", "copy_2", "not_kept"],
+        r"(\w+)\s+(\d+)\s+(\d+)\s+(\d+)\s+(\d+)",
+        units,
+        errors,
+    )
+    if tmr and "design" not in tmr:
+        errors.append(f"{tmr_path}: no design row")
+    for name, match in tmr.items():
+        copies = [int(match.group(k)) for k in (2, 3, 4)]
+        if len(set(copies)) != 1 or int(match.group(5)) != 0:
+            errors.append(f"{tmr_path}: {name} copies kept {copies}, {match.group(5)} bits not kept")
+    if "design" in tmr and int(tmr["design"].group(2)) == 0:
+        errors.append(f"{tmr_path}: no triplicated bit in the design")
+
     if summary is not None and not errors:
         print(
             f"synth-check: pass, worst setup slack {summary['worst_setup_slack']} ps, "
-            f"{len(units)} units timed, TMR copies kept"
+            f"total negative slack {summary['total_negative']} ps, {len(units)} units timed, "
+            f"TMR copies kept"
         )
+        print("synth-check: triplicated bits kept in each copy")
+        for name in units + ["design"]:
+            print(f"  {name:<16} {int(tmr[name].group(2)):>8}")
         return 0
     for error in errors:
         print(f"synth-check: {error}", file=sys.stderr)

@@ -75,10 +75,10 @@ $(SYN_TARGETS): synth-%:
 # ============================================================================
 # Check
 # ============================================================================
-# The default build must meet timing with every TMR copy kept and leave
-# complete reports. Reports of an earlier run are removed first, so that a
+# The default build must meet timing with every TMR copy kept, in every unit
+# alike, and leave complete reports. Reports of an earlier run are removed first, so that a
 # run that stops early fails here.
-SYN_CHECK_REPORTS := summary.txt units.rpt units_area.rpt
+SYN_CHECK_REPORTS := summary.txt units.rpt units_area.rpt tmr_units.rpt
 
 .PHONY: synth-check
 
