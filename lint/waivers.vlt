@@ -37,6 +37,10 @@ lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/ino_rxd_top.sv" -match "*'win_block
 // count as a use of the package parameter
 lint_off -rule UNUSEDPARAM -file "*/rtl/prim/ino_ram_pkg.sv" -match "*'RAM_FLOP_MAX_BITS'*"
 
+// The reset reaches only the triplicated read selects of a macro tiling,
+// and a RAM kept in flops has none
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/prim/ino_ram_sp.sv" -match "*'i_rst_n'*"
+
 // Check bits of a read are kept only for the write-back, which RAMs built
 // without it leave out
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/prim/ino_edac_ram.sv" -match "*'read_check'*"

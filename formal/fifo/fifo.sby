@@ -27,10 +27,10 @@ progress: smtbmc yices
 cover: smtbmc yices
 
 [script]
-order: read_slang -D SYNTHESIS -G FIFO_WORDS=4 ino_pkg.sv ino_secded_pkg.sv ino_secded_enc.sv ino_secded_dec.sv ino_ram_pkg.sv ino_ram_sp.sv ino_scrub_walker.sv ino_edac_ram.sv ino_event_fifo.sv fifo_formal.sv --top fifo_formal
-offer: read_slang -D SYNTHESIS -G FIFO_WORDS=4 -G OFFER=1 ino_pkg.sv ino_secded_pkg.sv ino_secded_enc.sv ino_secded_dec.sv ino_ram_pkg.sv ino_ram_sp.sv ino_scrub_walker.sv ino_edac_ram.sv ino_event_fifo.sv fifo_formal.sv --top fifo_formal
-cover: read_slang -D SYNTHESIS -G FIFO_WORDS=4 ino_pkg.sv ino_secded_pkg.sv ino_secded_enc.sv ino_secded_dec.sv ino_ram_pkg.sv ino_ram_sp.sv ino_scrub_walker.sv ino_edac_ram.sv ino_event_fifo.sv fifo_formal.sv --top fifo_formal
-progress: read_slang -D SYNTHESIS -G FIFO_WORDS=4 -G DRAIN=1 -G STALL=5 ino_pkg.sv ino_secded_pkg.sv ino_secded_enc.sv ino_secded_dec.sv ino_ram_pkg.sv ino_ram_sp.sv ino_scrub_walker.sv ino_edac_ram.sv ino_event_fifo.sv fifo_formal.sv --top fifo_formal
+order: read_slang -D SYNTHESIS -G FIFO_WORDS=4 ino_pkg.sv ino_secded_pkg.sv ino_secded_enc.sv ino_secded_dec.sv ino_ram_pkg.sv ino_ram_sp.sv ino_scrub_walker.sv ino_tmr_copy.sv ino_tmr_reg.sv ino_edac_ram.sv ino_event_fifo.sv fifo_formal.sv --top fifo_formal
+offer: read_slang -D SYNTHESIS -G FIFO_WORDS=4 -G OFFER=1 ino_pkg.sv ino_secded_pkg.sv ino_secded_enc.sv ino_secded_dec.sv ino_ram_pkg.sv ino_ram_sp.sv ino_scrub_walker.sv ino_tmr_copy.sv ino_tmr_reg.sv ino_edac_ram.sv ino_event_fifo.sv fifo_formal.sv --top fifo_formal
+cover: read_slang -D SYNTHESIS -G FIFO_WORDS=4 ino_pkg.sv ino_secded_pkg.sv ino_secded_enc.sv ino_secded_dec.sv ino_ram_pkg.sv ino_ram_sp.sv ino_scrub_walker.sv ino_tmr_copy.sv ino_tmr_reg.sv ino_edac_ram.sv ino_event_fifo.sv fifo_formal.sv --top fifo_formal
+progress: read_slang -D SYNTHESIS -G FIFO_WORDS=4 -G DRAIN=1 -G STALL=5 ino_pkg.sv ino_secded_pkg.sv ino_secded_enc.sv ino_secded_dec.sv ino_ram_pkg.sv ino_ram_sp.sv ino_scrub_walker.sv ino_tmr_copy.sv ino_tmr_reg.sv ino_edac_ram.sv ino_event_fifo.sv fifo_formal.sv --top fifo_formal
 prep -top fifo_formal
 
 [files]
@@ -41,6 +41,8 @@ prep -top fifo_formal
 ../../rtl/prim/ino_ram_pkg.sv
 ../../rtl/prim/ino_ram_sp.sv
 ../../rtl/prim/ino_scrub_walker.sv
+../../rtl/prim/ino_tmr_copy.sv
+../../rtl/prim/ino_tmr_reg.sv
 ../../rtl/prim/ino_edac_ram.sv
 ../../rtl/writer/ino_event_fifo.sv
 fifo_formal.sv

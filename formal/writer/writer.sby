@@ -18,7 +18,7 @@ cover: depth 30
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -G FIFO_WORDS=2 ino_pkg.sv ino_secded_pkg.sv ino_secded_enc.sv ino_secded_dec.sv ino_ram_pkg.sv ino_ram_sp.sv ino_scrub_walker.sv ino_edac_ram.sv ino_event_fifo.sv ino_event_writer.sv writer_formal.sv --top writer_formal
+read_slang -D SYNTHESIS -G FIFO_WORDS=2 ino_pkg.sv ino_secded_pkg.sv ino_secded_enc.sv ino_secded_dec.sv ino_ram_pkg.sv ino_ram_sp.sv ino_scrub_walker.sv ino_tmr_copy.sv ino_tmr_reg.sv ino_edac_ram.sv ino_event_fifo.sv ino_event_writer.sv writer_formal.sv --top writer_formal
 prep -top writer_formal
 
 [files]
@@ -29,6 +29,8 @@ prep -top writer_formal
 ../../rtl/prim/ino_ram_pkg.sv
 ../../rtl/prim/ino_ram_sp.sv
 ../../rtl/prim/ino_scrub_walker.sv
+../../rtl/prim/ino_tmr_copy.sv
+../../rtl/prim/ino_tmr_reg.sv
 ../../rtl/prim/ino_edac_ram.sv
 ../../rtl/writer/ino_event_fifo.sv
 ../../rtl/writer/ino_event_writer.sv

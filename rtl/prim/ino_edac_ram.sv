@@ -58,6 +58,7 @@ module ino_edac_ram
   logic      [       RAM_W-1:0] ram_wdata;
   logic      [       RAM_W-1:0] ram_rdata;
 
+  logic                         owner_read_nxt;
   logic                         owner_read_r;
   logic                         walk_read_r;
   logic      [      ADDR_W-1:0] read_addr_r;
@@ -141,6 +142,7 @@ module ino_edac_ram
       .ADDR_W(ADDR_W)
   ) u_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_en   (ram_en),
       .i_we   (ram_we),
       .i_addr (ram_addr),
@@ -151,19 +153,20 @@ module ino_edac_ram
   // ==========================================================================
   // Read in flight
   // ==========================================================================
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      owner_read_r <= 1'b0;
-      walk_read_r  <= 1'b0;
-    end else begin
-      owner_read_r <= i_req && !i_we;
-      walk_read_r  <= walk_go;
-    end
-  end
+  // The flags and address of a read decide whether and where its correction
+  // is written back, so they are triplicated
+  assign owner_read_nxt = i_req && !i_we;
 
-  always_ff @(posedge i_clk) begin
-    read_addr_r <= ram_addr;
-  end
+  ino_tmr_reg #(
+      .WIDTH      (ADDR_W + 2),
+      .RESET_VALUE('0)
+  ) u_read_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    ({owner_read_nxt, walk_go, ram_addr}),
+      .o_q    ({owner_read_r, walk_read_r, read_addr_r})
+  );
 
   // ==========================================================================
   // Decode
@@ -205,31 +208,58 @@ module ino_edac_ram
   // decode flags. This keeps the flags off the load enable of the whole
   // codeword, the longest path of the wrapper. A read of the held address
   // leaves the word as it is, because it can only correct to the same
-  // codeword.
+  // codeword. The enable takes voted flags only, since a stray load would
+  // put another word under the held address.
   assign hold_load = read_valid && (!hold_valid_r || writeback_go);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      hold_valid_r <= 1'b0;
-    end else if (capture) begin
-      hold_valid_r <= 1'b1;
-    end else if (writeback_go || (owner_write && (i_addr == hold_addr_r))) begin
-      hold_valid_r <= 1'b0;
-    end
-  end
-
+  // The flag and address of the held word steer the write-back and are
+  // triplicated. A flip of the held codeword is left to the code, because the
+  // write-back stores it with one bit wrong and the next read corrects it.
   // Without write-back nothing is captured, so the holding word is tied off
-  // rather than left as flops that nothing loads
+  // rather than left as flops that nothing loads.
   if (WRITE_BACK != 0) begin : g_hold
+    logic hold_valid_nxt;
+
+    always_comb begin
+      hold_valid_nxt = hold_valid_r;
+      if (capture) begin
+        hold_valid_nxt = 1'b1;
+      end else if (writeback_go || (owner_write && (i_addr == hold_addr_r))) begin
+        hold_valid_nxt = 1'b0;
+      end
+    end
+
+    ino_tmr_reg #(
+        .WIDTH      (1),
+        .RESET_VALUE(1'b0)
+    ) u_hold_valid_reg (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (1'b1),
+        .i_d    (hold_valid_nxt),
+        .o_q    (hold_valid_r)
+    );
+
+    ino_tmr_reg #(
+        .WIDTH      (ADDR_W),
+        .RESET_VALUE('0)
+    ) u_hold_addr_reg (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (hold_load),
+        .i_d    (read_addr_r),
+        .o_q    (hold_addr_r)
+    );
+
     always_ff @(posedge i_clk) begin
       if (hold_load) begin
-        hold_addr_r <= read_addr_r;
         hold_code_r <= {read_check, read_data};
       end
     end
   end else begin : g_hold_tie
-    assign hold_addr_r = '0;
-    assign hold_code_r = '0;
+    assign hold_valid_r = 1'b0;
+    assign hold_addr_r  = '0;
+    assign hold_code_r  = '0;
   end
 
   // ==========================================================================
@@ -434,6 +464,21 @@ module ino_edac_ram
   a_capture_without_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    capture && !hold_load |-> hold_valid_r && (hold_addr_r == read_addr_r));
+
+  // A capture holds the word and address of its read, and both stay until
+  // the next load, so a write-back stores the word at the address it was
+  // read from
+  if (WRITE_BACK != 0) begin : g_hold_checks
+    a_capture_holds_read :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     capture && hold_load
+                     |=> hold_valid_r && (hold_addr_r == $past(read_addr_r))
+                         && (hold_code_r == $past({read_check, read_data})));
+
+    a_held_word_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     hold_valid_r && !hold_load |=> $stable(hold_addr_r) && $stable(hold_code_r));
+  end
 
   // Every held address is held once, and a reported bad word takes one
   // entry unless it was rewritten or every entry is in use

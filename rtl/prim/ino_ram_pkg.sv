@@ -10,6 +10,9 @@ package ino_ram_pkg;
   // Arrays up to this many bits stay in flops
   localparam int RAM_FLOP_MAX_BITS = 4096;
 
+  // Output bits behind one set of triplicated read selects of a macro tiling
+  localparam int SELECT_SLICE_W = 32;
+
   // ==========================================================================
   // Macro table
   // ==========================================================================

@@ -10,6 +10,7 @@ module ino_ram_sp
     parameter int ADDR_W = (WORDS > 1) ? $clog2(WORDS) : 1
 ) (
     input  logic              i_clk,
+    input  logic              i_rst_n,
     input  logic              i_en,
     input  logic              i_we,
     input  logic [ADDR_W-1:0] i_addr,
@@ -88,6 +89,8 @@ module ino_ram_sp
     localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
     localparam int TILED_W = COLUMNS * MACRO_WIDTH;
     localparam int FULL_ADDR_W = MACRO_ADDR_W + ROW_W;
+    localparam int SLICES = ram_ceil_div(WIDTH, SELECT_SLICE_W);
+    localparam int SELECT_W = ROWS + 1;
 
     logic [FULL_ADDR_W-1:0] addr;
     logic [      ROW_W-1:0] row;
@@ -95,9 +98,9 @@ module ino_ram_sp
     logic [       ROWS-1:0] row_ce;
     logic [       ROWS-1:0] row_we;
     logic [    TILED_W-1:0] wdata;
-    logic [    TILED_W-1:0] row_rdata    [ROWS];
-    logic [       ROWS-1:0] read_row_r;
-    logic                   read_r;
+    logic [    TILED_W-1:0] row_rdata  [  ROWS];
+    logic [   SELECT_W-1:0] select_nxt;
+    logic [   SELECT_W-1:0] select_r   [SLICES];
     logic [      WIDTH-1:0] read_data;
     logic [      WIDTH-1:0] hold_r;
 
@@ -134,21 +137,43 @@ module ino_ram_sp
     // The macro output is undefined after a write or an idle cycle, so the
     // last read word is held in flops to keep the behaviour of the model.
     // The row is selected by a registered one-hot AND-OR behind the macro
-    // outputs.
+    // outputs, and the held word joins the OR while no row is read.
+    //
+    // The selects are triplicated, because a wrong select hands the wrapper
+    // another word or none, and its write-back would then store that word
+    // at the address it read. Each slice of SELECT_SLICE_W output bits has
+    // selects of its own, so that a vote drives a small net rather than a
+    // buffer tree over the whole word, and the selects still reach the
+    // AND-OR ahead of the macro data.
+    assign select_nxt = {row_ce & ~row_we, i_en && !i_we};
+
+    for (genvar s = 0; s < SLICES; s++) begin : g_slice
+      ino_tmr_reg #(
+          .WIDTH      (SELECT_W),
+          .RESET_VALUE('0)
+      ) u_select_reg (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_en   (1'b1),
+          .i_d    (select_nxt),
+          .o_q    (select_r[s])
+      );
+    end
+
     always_ff @(posedge i_clk) begin
-      read_row_r <= row_ce & ~row_we;
-      read_r     <= i_en && !i_we;
-      hold_r     <= o_rdata;
+      hold_r <= o_rdata;
     end
 
     always_comb begin
-      read_data = '0;
-      for (int r = 0; r < ROWS; r++) begin
-        read_data |= row_rdata[r][WIDTH-1:0] & {WIDTH{read_row_r[r]}};
+      for (int i = 0; i < WIDTH; i++) begin
+        read_data[i] = hold_r[i] && !select_r[i/SELECT_SLICE_W][0];
+        for (int r = 0; r < ROWS; r++) begin
+          read_data[i] |= row_rdata[r][i] && select_r[i/SELECT_SLICE_W][r+1];
+        end
       end
     end
 
-    assign o_rdata = read_r ? read_data : hold_r;
+    assign o_rdata = read_data;
 
   end
 

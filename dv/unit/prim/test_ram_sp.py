@@ -17,7 +17,12 @@ async def random_access_and_hold(dut):
     cocotb.start_soon(Clock(dut.i_clk, 2, "ns").start())
     model = {}
     last_read = None
-    await FallingEdge(dut.i_clk)
+    dut.i_rst_n.value = 0
+    dut.i_en.value = 0
+    dut.i_we.value = 0
+    for _ in range(2):
+        await FallingEdge(dut.i_clk)
+    dut.i_rst_n.value = 1
     for cycle in range(3000):
         kind = rng.choice(["read", "read", "write", "idle"])
         addr = rng.randrange(words)
