@@ -24,8 +24,13 @@ run edac_split ino_edac_ram edac_ram.f test_edac_ram \
   -G WORDS=32 -G DATA_W=256 -G WRITE_BACK=1 -G SWEEP=1 -G SPLIT=2
 run edac_ring_word ino_edac_ram edac_ram.f test_edac_ram \
   -G WORDS=40 -G DATA_W=192 -G WRITE_BACK=1 -G SWEEP=1
-run edac_macros ino_edac_ram edac_ram_macros.f test_edac_ram \
-  -D SYNTHESIS -G WORDS=536 -G DATA_W=192 -G SWEEP=0 -e clean_latency
+run edac_macros ino_edac_ram edac_ram_macros.f test_edac_ram,test_edac_copy_control \
+  -D SYNTHESIS -G WORDS=536 -G DATA_W=192 -G SWEEP=0 -e 'clean_latency|copy_upsets'
+
+# Upsets in all three copies must be seen. The TMR register's assertions
+# stop a run at such an upset, so this run and the macro run leave them out.
+run edac_copy_control ino_edac_ram edac_ram.f test_edac_copy_control \
+  -D SYNTHESIS -G WORDS=64 -G DATA_W=32 -G WRITE_BACK=1 -G SWEEP=1 -G INST=5
 
 # RAM wrapper, model and macro tiling
 for shape in "536 201" "256 84" "4160 39" "64 39"; do

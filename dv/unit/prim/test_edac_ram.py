@@ -455,3 +455,275 @@ async def held_table_full_reports_every_read(dut):
     # the rewritten word goes bad again with the table full
     await ram.flip(freed, ram.data_bit(0, 2), ram.data_bit(0, 5))
     assert await reads([freed, freed]) == [freed, freed]
+
+
+# ============================================================================
+# Upsets in the triplicated registers
+# ============================================================================
+# Cycles of traffic for each copy bit, so that every bit finds cycles in
+# which its register is in use
+TRAFFIC_PER_BIT = 30
+HOT_WORDS = 8
+
+
+class Storage:
+    """Stored codewords, in the flop array or in the macros of the tiling."""
+
+    def __init__(self, dut, ram_w):
+        self.ram_w = ram_w
+        try:
+            tiling = dut.u_ram.g_macros
+        except AttributeError:
+            self.mem = dut.u_ram.mem
+            self.rows = None
+            return
+        self.macro_words = int(tiling.MACRO_WORDS.value)
+        self.macro_width = int(tiling.MACRO_WIDTH.value)
+        rows = int(tiling.ROWS.value)
+        columns = int(tiling.COLUMNS.value)
+        self.rows = [[tiling.g_row[r].g_column[c].u_macro.g_macro.u_macro.mem
+                      for c in range(columns)] for r in range(rows)]
+
+    def read(self, addr):
+        if self.rows is None:
+            return int(self.mem[addr].value)
+        row, offset = divmod(addr, self.macro_words)
+        word = 0
+        for column, mem in enumerate(self.rows[row]):
+            word |= int(mem[offset].value) << (column * self.macro_width)
+        return word & ((1 << self.ram_w) - 1)
+
+    def write(self, addr, word):
+        if self.rows is None:
+            self.mem[addr].value = word
+            return
+        row, offset = divmod(addr, self.macro_words)
+        mask = (1 << self.macro_width) - 1
+        for column, mem in enumerate(self.rows[row]):
+            mem[offset].value = (word >> (column * self.macro_width)) & mask
+
+
+def triplicated(dut):
+    """Triplicated registers of the wrapper and of its macro tiling, each
+    with the signal of the cycles in which it is in use and the signal of
+    those in which a flip of all its copies must show: a correction on its
+    way, a held correction or a write-back, a read from the macros."""
+    if not int(dut.WRITE_BACK.value):
+        registers = [(dut.u_read_reg, dut.read_valid, dut.read_valid)]
+    else:
+        registers = [(dut.u_read_reg, dut.want_writeback, dut.want_writeback),
+                     (dut.g_hold.u_hold_valid_reg, dut.hold_valid_r, dut.writeback_go),
+                     (dut.g_hold.u_hold_addr_reg, dut.hold_valid_r, dut.writeback_go)]
+    try:
+        tiling = dut.u_ram.g_macros
+    except AttributeError:
+        return registers
+    slices = int(tiling.SLICES.value)
+    return registers + [(tiling.g_slice[s].u_select_reg, dut.read_valid, dut.read_valid)
+                        for s in range(slices)]
+
+
+def draw_traffic(ram, rng, cycles):
+    """Owner stretches and free stretches, rewrites of words just read, and
+    single-bit RAM upsets, mostly in a few hot words that the owner reads"""
+    hot = rng.sample(range(ram.words), min(HOT_WORDS, ram.words))
+    ram_w = ram.data_w + ram.split * ram.code.check_w
+    steps = []
+    reads = []
+    busy, left, sweep_en = False, 0, 1
+    for _ in range(cycles):
+        if left == 0:
+            busy = rng.random() < 0.55
+            left = rng.randint(1, 10)
+            sweep_en = int(rng.random() < 0.9)
+        left -= 1
+        step = {"req": 0, "we": 0, "addr": 0, "wdata": 0, "free": 0, "sweep_en": sweep_en,
+                "upset": None}
+        if busy:
+            kind = rng.random()
+            addr = rng.choice(hot) if rng.random() < 0.5 else rng.randrange(ram.words)
+            if kind < 0.15 and reads:
+                step.update(req=1, we=1, addr=rng.choice(reads[-2:]))
+            elif kind < 0.4:
+                step.update(req=1, we=1, addr=addr)
+            else:
+                step.update(req=1, addr=addr)
+                reads.append(addr)
+            if step["we"]:
+                step["wdata"] = rng.getrandbits(ram.data_w)
+        else:
+            step["free"] = 1
+        if rng.random() < 0.1:
+            addr = rng.choice(hot) if rng.random() < 0.7 else rng.randrange(ram.words)
+            step["upset"] = (addr, rng.randrange(ram_w))
+        steps.append(step)
+    return steps
+
+
+def port_outputs(dut):
+    """Outputs of a cycle, read data only with its valid"""
+    rvalid = int(dut.o_rvalid.value)
+    return (rvalid, resolved(dut.o_rdata.value) if rvalid else None, resolved(dut.o_rerr.value),
+            resolved(dut.o_evt.value), resolved(dut.o_sweep_dbl.value))
+
+
+async def replay(ram, storage, fill, traffic, flips=(), watch=(), cycles=None):
+    """Reset, fill and run the traffic, or its first cycles, flipping copy
+    bits at the falling edge that opens their cycle. A RAM upset lands only
+    on a word that holds its codeword, so no word takes two. Returns the
+    output of every cycle, every RAM write, the stored words at the end and
+    the cycles in which each watched signal was set."""
+    dut = ram.dut
+    flips_at = {}
+    for cycle, storage_bits, mask in flips:
+        flips_at.setdefault(cycle, []).append((storage_bits, mask))
+
+    ram.idle_inputs()
+    dut.i_rst_n.value = 0
+    for _ in range(3):
+        await FallingEdge(dut.i_clk)
+    dut.i_rst_n.value = 1
+    ram.model = {}
+    for addr, data in enumerate(fill):
+        await ram.tick(req=1, we=1, addr=addr, wdata=data)
+
+    outputs, writes = [], []
+    busy = [[] for _ in watch]
+    port = dut.u_ram
+    for cycle, step in enumerate(traffic[:cycles]):
+        if step["upset"] is not None:
+            addr, bit = step["upset"]
+            word = storage.read(addr)
+            if word == ram.encode(ram.model[addr]):
+                storage.write(addr, word ^ (1 << bit))
+        for storage_bits, mask in flips_at.get(cycle, ()):
+            storage_bits.value = int(storage_bits.value) ^ mask
+        dut.i_req.value = step["req"]
+        dut.i_we.value = step["we"]
+        dut.i_addr.value = step["addr"]
+        dut.i_wdata.value = step["wdata"]
+        dut.i_free.value = step["free"]
+        dut.i_sweep_en.value = step["sweep_en"]
+        if step["req"] and step["we"]:
+            ram.model[step["addr"]] = step["wdata"]
+        await Timer(1, "ps")
+        if int(port.i_en.value) and int(port.i_we.value):
+            writes.append((cycle, resolved(port.i_addr.value), resolved(port.i_wdata.value)))
+        for index, signal in enumerate(watch):
+            if resolved(signal.value):
+                busy[index].append(cycle)
+        await FallingEdge(dut.i_clk)
+        outputs.append(port_outputs(dut))
+    ram.idle_inputs(free=1)
+    for _ in range(LATENCY_TICKS + 1):
+        await FallingEdge(dut.i_clk)
+        outputs.append(port_outputs(dut))
+    words = [storage.read(addr) for addr in range(ram.words)]
+    return {"outputs": outputs, "writes": writes, "words": words, "busy": busy,
+            "model": dict(ram.model)}
+
+
+def check_reference(ram, run, fill_words, traffic):
+    """Owner reads return the written data, and every word holds its codeword
+    with at most one flip in each part"""
+    model = dict(enumerate(fill_words))
+    pending = {}
+    for cycle, step in enumerate(traffic):
+        if step["req"] and not step["we"]:
+            pending[cycle + LATENCY_TICKS] = model[step["addr"]]
+        if step["req"] and step["we"]:
+            model[step["addr"]] = step["wdata"]
+    for cycle, out in enumerate(run["outputs"]):
+        due = pending.pop(cycle, None)
+        assert out[0] == int(due is not None), f"cycle {cycle}: rvalid {out[0]}"
+        if due is not None:
+            assert out[1] == due and out[2] == 0, f"cycle {cycle}: read {out[1]} != {due:x}"
+    assert model == run["model"]
+    part_masks = []
+    for p in range(ram.split):
+        data_mask = ((1 << ram.part_w) - 1) << (p * ram.part_w)
+        check_mask = ((1 << ram.code.check_w) - 1) << (ram.data_w + p * ram.code.check_w)
+        part_masks.append(data_mask | check_mask)
+    for addr, word in enumerate(run["words"]):
+        diff = word ^ ram.encode(model[addr])
+        for mask in part_masks:
+            assert bin(diff & mask).count("1") <= 1, f"word {addr}: {word:x}, model {model[addr]:x}"
+
+
+def first_difference(reference, run):
+    """Where a run leaves the reference, or None. A run of the first cycles
+    of the traffic is compared over its own length, without its words."""
+    whole = len(run["outputs"]) == len(reference["outputs"])
+    last = len(run["outputs"]) if whole else len(run["outputs"]) - LATENCY_TICKS - 1
+    for cycle, (want, got) in enumerate(zip(reference["outputs"], run["outputs"][:last])):
+        if want != got:
+            return f"outputs of cycle {cycle}: {got} for {want}"
+    writes = [write for write in reference["writes"] if whole or write[0] < last]
+    for want, got in zip(writes, run["writes"]):
+        if want != got:
+            return f"RAM write {got} for {want}"
+    if len(writes) != len(run["writes"]):
+        return f"{len(run['writes'])} RAM writes for {len(writes)}"
+    if not whole:
+        return None
+    for addr, (want, got) in enumerate(zip(reference["words"], run["words"])):
+        if want != got:
+            return f"word {addr}: {got:x} for {want:x}"
+    return None
+
+
+async def reference_run(dut):
+    """The wrapper after reset, its traffic and the run without upsets"""
+    ram = EdacRam(dut)
+    await ram.start()
+    storage = Storage(dut, ram.data_w + ram.split * ram.code.check_w)
+    fill = [ram.rng.getrandbits(ram.data_w) for _ in range(ram.words)]
+    registers = triplicated(dut)
+    bits = sum(3 * len(tmr.o_q) for tmr, _, _ in registers)
+    traffic = draw_traffic(ram, ram.rng, TRAFFIC_PER_BIT * bits)
+    watch = [in_use for _, in_use, _ in registers] + [shown for _, _, shown in registers]
+    reference = await replay(ram, storage, fill, traffic, watch=watch)
+    check_reference(ram, reference, fill, traffic)
+    return ram, storage, fill, traffic, registers, reference
+
+
+@cocotb.test()
+async def copy_upsets_invisible(dut):
+    """Every bit of every copy flipped alone changes no port, RAM write or word."""
+    ram, storage, fill, traffic, registers, reference = await reference_run(dut)
+    rng = ram.rng
+
+    # Each copy bit once at a random cycle and once in a cycle where its
+    # register is in use. One flip per cycle, and none in the cycle next to
+    # another flip of the same register, because a copy is refreshed one
+    # cycle after its upset and the TMR register's assertions check that.
+    taken = set()
+    flips = []
+    for index, (tmr, _, _) in enumerate(registers):
+        busy = reference["busy"][index]
+        assert busy, f"{tmr._path} never in use"
+        own = set()
+
+        def free(cycle):
+            return cycle not in taken and cycle - 1 not in own and cycle + 1 not in own
+
+        for copy in range(3):
+            storage_bits = getattr(tmr, f"u_copy_{copy}").q_r
+            for bit in range(len(tmr.o_q)):
+                for cycles in (range(len(traffic)), busy):
+                    choices = [c for c in cycles if free(c)]
+                    assert choices, f"{tmr._path}: no cycle left for a flip"
+                    cycle = rng.choice(choices)
+                    taken.add(cycle)
+                    own.add(cycle)
+                    flips.append((cycle, storage_bits, 1 << bit))
+    run = await replay(ram, storage, fill, traffic, flips)
+    difference = first_difference(reference, run)
+    assert difference is None, difference
+    check_reference(ram, run, fill, traffic)
+    writebacks = sum(1 for cycle, _, _ in reference["writes"] if not traffic[cycle]["req"])
+    assert writebacks or not ram.write_back, "no write-back in the traffic"
+    dut._log.info("%d flips over %d copy bits of %d registers, half of them in a cycle of use, "
+                  "%d RAM writes compared, %d of them write-backs", len(flips),
+                  sum(3 * len(tmr.o_q) for tmr, _, _ in registers), len(registers),
+                  len(reference["writes"]), writebacks)
