@@ -23,7 +23,11 @@ module edac_formal
     input logic [      7:0]  i_flip_bit,
     input logic              i_flip,
     input logic [      7:0]  i_flip_bit2,
-    input logic              i_flip2
+    input logic              i_flip2,
+    input logic              i_upset,
+    input logic [      1:0]  i_upset_reg,
+    input logic [      1:0]  i_upset_copy,
+    input logic [      7:0]  i_upset_bit
 );
 
   localparam int PART_W = DATA_W / SPLIT;
@@ -95,6 +99,77 @@ module edac_formal
     assume (!i_flip2);
 `endif
     assume (u_edac.u_ram.i_wdata == (u_edac.ram_wdata ^ flip_mask));
+  end
+
+  // ==========================================================================
+  // Upsets in the triplicated registers
+  // ==========================================================================
+  // With UPSET defined the script cuts the D input of every copy of the
+  // wrapper's read, held flag and held address registers. Each copy takes
+  // the load of its register, except that in a cycle picked by the solver
+  // one bit of one copy of one register is flipped. The solver may pick any
+  // cycle, and any number of cycles with one flip each, so a single upset at
+  // any time is one of the cases. Without UPSET nothing is flipped.
+  localparam int READ_W = ADDR_W + 2;
+  localparam logic [1:0] UPSET_READ = 2'd0;
+  localparam logic [1:0] UPSET_HOLD_VALID = 2'd1;
+  localparam logic [1:0] UPSET_HOLD_ADDR = 2'd2;
+
+  logic [READ_W-1:0] upset_mask;
+  logic [       2:0] upset_read;
+  logic [       2:0] upset_hold_valid;
+  logic [       2:0] upset_hold_addr;
+  logic              upset_r = 1'b0;
+  logic [       1:0] upset_reg_r;
+  logic [       1:0] upset_copy_r;
+
+  assign upset_mask = READ_W'(1) << i_upset_bit;
+
+  always_comb begin
+    for (int c = 0; c < 3; c++) begin
+      upset_read[c]       = i_upset && i_upset_reg == UPSET_READ && i_upset_copy == 2'(c);
+      upset_hold_valid[c] = i_upset && i_upset_reg == UPSET_HOLD_VALID && i_upset_copy == 2'(c);
+      upset_hold_addr[c]  = i_upset && i_upset_reg == UPSET_HOLD_ADDR && i_upset_copy == 2'(c);
+    end
+  end
+
+  always_comb begin
+`ifdef UPSET
+    assume (!i_upset || i_upset_copy < 2'd3);
+    assume (!i_upset || (i_upset_reg == UPSET_READ && int'(i_upset_bit) < READ_W)
+            || (i_upset_reg == UPSET_HOLD_VALID && i_upset_bit == '0)
+            || (i_upset_reg == UPSET_HOLD_ADDR && int'(i_upset_bit) < ADDR_W));
+    assume (u_edac.u_read_reg.u_copy_0.i_d
+            == (u_edac.u_read_reg.load ^ (upset_read[0] ? upset_mask : '0)));
+    assume (u_edac.u_read_reg.u_copy_1.i_d
+            == (u_edac.u_read_reg.load ^ (upset_read[1] ? upset_mask : '0)));
+    assume (u_edac.u_read_reg.u_copy_2.i_d
+            == (u_edac.u_read_reg.load ^ (upset_read[2] ? upset_mask : '0)));
+    assume (u_edac.g_hold.u_hold_valid_reg.u_copy_0.i_d
+            == (u_edac.g_hold.u_hold_valid_reg.load ^ upset_hold_valid[0]));
+    assume (u_edac.g_hold.u_hold_valid_reg.u_copy_1.i_d
+            == (u_edac.g_hold.u_hold_valid_reg.load ^ upset_hold_valid[1]));
+    assume (u_edac.g_hold.u_hold_valid_reg.u_copy_2.i_d
+            == (u_edac.g_hold.u_hold_valid_reg.load ^ upset_hold_valid[2]));
+    assume (u_edac.g_hold.u_hold_addr_reg.u_copy_0.i_d
+            == (u_edac.g_hold.u_hold_addr_reg.load
+                ^ (upset_hold_addr[0] ? upset_mask[ADDR_W-1:0] : '0)));
+    assume (u_edac.g_hold.u_hold_addr_reg.u_copy_1.i_d
+            == (u_edac.g_hold.u_hold_addr_reg.load
+                ^ (upset_hold_addr[1] ? upset_mask[ADDR_W-1:0] : '0)));
+    assume (u_edac.g_hold.u_hold_addr_reg.u_copy_2.i_d
+            == (u_edac.g_hold.u_hold_addr_reg.load
+                ^ (upset_hold_addr[2] ? upset_mask[ADDR_W-1:0] : '0)));
+`else
+    assume (!i_upset);
+`endif
+  end
+
+  // A flip in the reset cycle is overwritten by the reset
+  always_ff @(posedge i_clk) begin
+    upset_r      <= i_rst_n && i_upset;
+    upset_reg_r  <= i_upset_reg;
+    upset_copy_r <= i_upset_copy;
   end
 
   // ==========================================================================
@@ -198,11 +273,50 @@ module edac_formal
     end
   end
 
-  // Flips are corrected and written back
+`ifdef UPSET
+  // Strengthening for induction: every copy holds the voted value, but for
+  // the copy flipped in the cycle before
+  logic [2:0] read_upset_r;
+  logic [2:0] hold_valid_upset_r;
+  logic [2:0] hold_addr_upset_r;
+  logic [2:0] read_agree;
+  logic [2:0] hold_valid_agree;
+  logic [2:0] hold_addr_agree;
+
+  always_comb begin
+    for (int c = 0; c < 3; c++) begin
+      read_upset_r[c]       = upset_r && upset_reg_r == UPSET_READ && upset_copy_r == 2'(c);
+      hold_valid_upset_r[c] = upset_r && upset_reg_r == UPSET_HOLD_VALID && upset_copy_r == 2'(c);
+      hold_addr_upset_r[c]  = upset_r && upset_reg_r == UPSET_HOLD_ADDR && upset_copy_r == 2'(c);
+    end
+    read_agree[0] = u_edac.u_read_reg.u_copy_0.q_r == u_edac.u_read_reg.vote;
+    read_agree[1] = u_edac.u_read_reg.u_copy_1.q_r == u_edac.u_read_reg.vote;
+    read_agree[2] = u_edac.u_read_reg.u_copy_2.q_r == u_edac.u_read_reg.vote;
+    hold_valid_agree[0] = u_edac.g_hold.u_hold_valid_reg.u_copy_0.q_r == u_edac.hold_valid_r;
+    hold_valid_agree[1] = u_edac.g_hold.u_hold_valid_reg.u_copy_1.q_r == u_edac.hold_valid_r;
+    hold_valid_agree[2] = u_edac.g_hold.u_hold_valid_reg.u_copy_2.q_r == u_edac.hold_valid_r;
+    hold_addr_agree[0] = u_edac.g_hold.u_hold_addr_reg.u_copy_0.q_r == u_edac.hold_addr_r;
+    hold_addr_agree[1] = u_edac.g_hold.u_hold_addr_reg.u_copy_1.q_r == u_edac.hold_addr_r;
+    hold_addr_agree[2] = u_edac.g_hold.u_hold_addr_reg.u_copy_2.q_r == u_edac.hold_addr_r;
+    if (!first_r) begin
+      assert ((read_agree | read_upset_r) == 3'b111);
+      assert ((hold_valid_agree | hold_valid_upset_r) == 3'b111);
+      assert ((hold_addr_agree | hold_addr_upset_r) == 3'b111);
+    end
+  end
+`endif
+
+  // Flips are corrected and written back, and upsets reach the copies
+  // while a correction is on its way or held
   always_comb begin
     if (!first_r && i_rst_n) begin
       cover (exp_valid_r[1] && evt[0].valid && !evt[0].dbl);
       cover (ram_wb && u_edac.hold_addr_r == watch_addr_r);
+`ifdef UPSET
+      cover (u_edac.capture && read_agree != 3'b111);
+      cover (ram_wb && u_edac.hold_addr_r == watch_addr_r && hold_addr_agree != 3'b111);
+      cover (ram_wb && hold_valid_agree != 3'b111);
+`endif
     end
   end
 `else
