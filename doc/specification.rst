@@ -525,7 +525,40 @@ Row accumulator       valid flag, bin end flag, bank, RAM select and address of 
                       with its transposer bank and address, from the read to the write
 Transposer            bank requests, write enables and addresses
 Coefficient banks     write enables, write addresses, accepted host write and its index
+Every SECDED RAM      read flags and read address, flag and address of the held
+                      correction, row and read selects of a macro tiling
 ===================== ==================================================================
+
+In the RAM wrapper these registers decide whether a correction is written
+back and where, and the selects decide which word reaches the decoder, so
+one upset there can neither store a valid codeword at a wrong address nor
+an older word over a newer one. A macro tiling has one set of selects for
+every 32 bits of its output word, so that each vote drives a small net.
+
+The wrapper's other registers stay plain. The table lists the effect of one
+upset in each of them.
+
+============================== ============================================================
+Register                       Effect of one upset
+============================== ============================================================
+Held codeword                  the write-back stores the word with one bad bit, which the
+                               next read corrects
+Read data                      the owner gets one word with one bad bit and no error
+Read valid                     the owner misses one read result or gets one extra
+Uncorrectable flag of a read   one read is flagged uncorrectable in error, or one
+                               uncorrectable read is not
+Event register                 one event is added, dropped or changed, so one count or log
+                               entry is wrong
+Walker uncorrectable pulse     the owner acts once on a bad word that is not there (an entry
+                               dies, a bank turns invalid), or misses one until the next
+                               sweep
+Walker address                 the sweep jumps once, so some words wait one more period,
+                               and a correction still goes back to the word that was read
+Held bad-word table            one bad word is reported once more, or one address is kept
+                               quiet until the owner rewrites it
+Last read word of a tiling     none, because the wrapper reads the RAM output only after a
+                               read
+============================== ============================================================
 
 The commit check, the host read tags and the status flags of a table and
 the ring's diagnostic window stay plain. An upset there can refuse a valid
@@ -536,12 +569,10 @@ the row accumulator's samples and first-band flag stay plain like the rest
 of the datapath, so an upset there changes the result of one run, one
 block's statistics or one pixel's sum.
 
-Three write paths still have plain steering registers. The record FIFO's
+Two write paths still have plain steering registers. The record FIFO's
 pointers, counts and staging flag can lose or repeat records. The
 factorization engine's RAM requests and the address tags that lead to them
-can write a wrong work RAM word, so a run can end with a wrong W. The RAM
-wrapper's read flags, read address and write-back holding register can
-write a corrected word back over another word.
+can write a wrong work RAM word, so a run can end with a wrong W.
 
 8 Host-Loaded Mode
 ==================
