@@ -528,7 +528,40 @@ Coefficient banks     write enables, write addresses, accepted host write and it
 Record FIFO           staging flag, write and read pointers, word count, full and empty
                       flags, read stages, output queue pointers, count, valid flag and
                       error flags
+Every SECDED RAM      read flags and read address, flag and address of the held
+                      correction, row and read selects of a macro tiling
 ===================== ==================================================================
+
+In the RAM wrapper these registers decide whether a correction is written
+back and where, and the selects decide which word reaches the decoder, so
+one upset there can neither store a valid codeword at a wrong address nor
+an older word over a newer one. A macro tiling has one set of selects for
+every 32 bits of its output word, so that each vote drives a small net.
+
+The wrapper's other registers stay plain. The table lists the effect of one
+upset in each of them.
+
+============================== ============================================================
+Register                       Effect of one upset
+============================== ============================================================
+Held codeword                  the write-back stores the word with one bad bit, which the
+                               next read corrects
+Read data                      the owner gets one word with one bad bit and no error
+Read valid                     the owner misses one read result or gets one extra
+Uncorrectable flag of a read   one read is flagged uncorrectable in error, or one
+                               uncorrectable read is not
+Event register                 one event is added, dropped or changed, so one count or log
+                               entry is wrong
+Walker uncorrectable pulse     the owner acts once on a bad word that is not there (an entry
+                               dies, a bank turns invalid), or misses one until the next
+                               sweep
+Walker address                 the sweep jumps once, so some words wait one more period,
+                               and a correction still goes back to the word that was read
+Held bad-word table            one bad word is reported once more, or one address is kept
+                               quiet until the owner rewrites it
+Last read word of a tiling     none, because the wrapper reads the RAM output only after a
+                               read
+============================== ============================================================
 
 The commit check, the host read tags and the status flags of a table and
 the ring's diagnostic window stay plain. An upset there can refuse a valid
@@ -542,17 +575,14 @@ records stay plain as well, so an upset there changes bits of one record
 but never its place in the stream.
 
 The record FIFO takes each word read from its RAM in the cycle given by its
-own triplicated read stages, not by the RAM wrapper's read valid flag. Two
-flops of the wrapper still reach the records. An upset of the read flag in
-the cycle of a FIFO read leaves the previous two records in the read data
-register in place of the two read, and an upset of a read error flag voids
-one good record, which is then counted as dropped.
+own triplicated read stages, not by the RAM wrapper's read valid flag. An
+upset of the wrapper's uncorrectable flag of a FIFO read voids one good
+record, which is then counted as dropped, and an upset of its read data
+register changes bits of one record.
 
-Two write paths still have plain steering registers. The factorization
+One write path still has plain steering registers. The factorization
 engine's RAM requests and the address tags that lead to them can write a
-wrong work RAM word, so a run can end with a wrong W. The RAM wrapper's read
-flags, read address and write-back holding register can write a corrected
-word back over another word.
+wrong work RAM word, so a run can end with a wrong W.
 
 8 Host-Loaded Mode
 ==================

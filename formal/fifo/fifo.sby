@@ -61,8 +61,8 @@ prep -top fifo_formal
 ../../rtl/prim/ino_ram_pkg.sv
 ../../rtl/prim/ino_ram_sp.sv
 ../../rtl/prim/ino_scrub_walker.sv
-../../rtl/prim/ino_edac_ram.sv
 ../../rtl/prim/ino_tmr_copy.sv
 ../../rtl/prim/ino_tmr_reg.sv
+../../rtl/prim/ino_edac_ram.sv
 ../../rtl/writer/ino_event_fifo.sv
 fifo_formal.sv
