@@ -47,10 +47,10 @@ order_upset: read_slang -D SYNTHESIS -G FIFO_WORDS=4 -G UPSET=1 ino_pkg.sv ino_s
 offer_upset: read_slang -D SYNTHESIS -G FIFO_WORDS=4 -G OFFER=1 -G UPSET=1 ino_pkg.sv ino_secded_pkg.sv ino_secded_enc.sv ino_secded_dec.sv ino_ram_pkg.sv ino_ram_sp.sv ino_scrub_walker.sv ino_edac_ram.sv ino_tmr_copy.sv ino_tmr_reg.sv ino_event_fifo.sv fifo_formal.sv --top fifo_formal
 progress_upset: read_slang -D SYNTHESIS -G FIFO_WORDS=4 -G DRAIN=1 -G STALL=5 -G UPSET=1 ino_pkg.sv ino_secded_pkg.sv ino_secded_enc.sv ino_secded_dec.sv ino_ram_pkg.sv ino_ram_sp.sv ino_scrub_walker.sv ino_edac_ram.sv ino_tmr_copy.sv ino_tmr_reg.sv ino_event_fifo.sv fifo_formal.sv --top fifo_formal
 cover_upset: read_slang -D SYNTHESIS -G FIFO_WORDS=4 -G UPSET=1 ino_pkg.sv ino_secded_pkg.sv ino_secded_enc.sv ino_secded_dec.sv ino_ram_pkg.sv ino_ram_sp.sv ino_scrub_walker.sv ino_edac_ram.sv ino_tmr_copy.sv ino_tmr_reg.sv ino_event_fifo.sv fifo_formal.sv --top fifo_formal
-order_upset: cutpoint w:u_fifo.u_*_reg.u_copy_?.i_d
-offer_upset: cutpoint w:u_fifo.u_*_reg.u_copy_?.i_d
-progress_upset: cutpoint w:u_fifo.u_*_reg.u_copy_?.i_d
-cover_upset: cutpoint w:u_fifo.u_*_reg.u_copy_?.i_d
+order_upset: cutpoint w:u_fifo.u_lo_valid_reg.u_copy_?.i_d w:u_fifo.u_wr_ptr_reg.u_copy_?.i_d w:u_fifo.u_rd_ptr_reg.u_copy_?.i_d w:u_fifo.u_ram_words_reg.u_copy_?.i_d w:u_fifo.u_ram_flags_reg.u_copy_?.i_d w:u_fifo.u_read_reg.u_copy_?.i_d w:u_fifo.u_out_wr_reg.u_copy_?.i_d w:u_fifo.u_out_rd_reg.u_copy_?.i_d w:u_fifo.u_out_count_reg.u_copy_?.i_d w:u_fifo.u_out_bad_reg.u_copy_?.i_d
+offer_upset: cutpoint w:u_fifo.u_lo_valid_reg.u_copy_?.i_d w:u_fifo.u_wr_ptr_reg.u_copy_?.i_d w:u_fifo.u_rd_ptr_reg.u_copy_?.i_d w:u_fifo.u_ram_words_reg.u_copy_?.i_d w:u_fifo.u_ram_flags_reg.u_copy_?.i_d w:u_fifo.u_read_reg.u_copy_?.i_d w:u_fifo.u_out_wr_reg.u_copy_?.i_d w:u_fifo.u_out_rd_reg.u_copy_?.i_d w:u_fifo.u_out_count_reg.u_copy_?.i_d w:u_fifo.u_out_bad_reg.u_copy_?.i_d
+progress_upset: cutpoint w:u_fifo.u_lo_valid_reg.u_copy_?.i_d w:u_fifo.u_wr_ptr_reg.u_copy_?.i_d w:u_fifo.u_rd_ptr_reg.u_copy_?.i_d w:u_fifo.u_ram_words_reg.u_copy_?.i_d w:u_fifo.u_ram_flags_reg.u_copy_?.i_d w:u_fifo.u_read_reg.u_copy_?.i_d w:u_fifo.u_out_wr_reg.u_copy_?.i_d w:u_fifo.u_out_rd_reg.u_copy_?.i_d w:u_fifo.u_out_count_reg.u_copy_?.i_d w:u_fifo.u_out_bad_reg.u_copy_?.i_d
+cover_upset: cutpoint w:u_fifo.u_lo_valid_reg.u_copy_?.i_d w:u_fifo.u_wr_ptr_reg.u_copy_?.i_d w:u_fifo.u_rd_ptr_reg.u_copy_?.i_d w:u_fifo.u_ram_words_reg.u_copy_?.i_d w:u_fifo.u_ram_flags_reg.u_copy_?.i_d w:u_fifo.u_read_reg.u_copy_?.i_d w:u_fifo.u_out_wr_reg.u_copy_?.i_d w:u_fifo.u_out_rd_reg.u_copy_?.i_d w:u_fifo.u_out_count_reg.u_copy_?.i_d w:u_fifo.u_out_bad_reg.u_copy_?.i_d
 prep -top fifo_formal
 
 [files]
