@@ -67,20 +67,20 @@ Type      Record
 A pixel record is written for every flagged pixel. Its fields are given
 below.
 
-========= ========== ===========================================================
+========= ========== ======================================================================
 Bits      Field      Content
-========= ========== ===========================================================
+========= ========== ======================================================================
 127:126   type       1
 125:112   line       line number, bits 13:0
 111       sat        a sample of the pixel was saturated
 110       uncorr     an uncorrectable memory word touched the pixel's data
 109       no_stats   scored without valid coefficients, d = 0
-108       stale      scored with a bank that was active when a run failed
+108       stale      stale flag of the active bank when the line is scored, valid or not
 107       host       scored with valid coefficients from the host
 106:96    pixel      pixel index
 95:64     score      d as IEEE-754 binary32
 63:0      time       time tag of the line
-========= ========== ===========================================================
+========= ========== ======================================================================
 
 3.2 Line summary
 ----------------
@@ -88,13 +88,13 @@ Bits      Field      Content
 Every accepted line gives one summary after its last pixel record. Its
 fields are given below.
 
-========= ========== ===========================================================
+========= ========== ======================================================================
 Bits      Field      Content
-========= ========== ===========================================================
+========= ========== ======================================================================
 127:126   type       2
 125:119   line       line number, bits 6:0
 118       no_stats   a pixel of the line was scored without statistics
-117       stale      the active coefficients are stale
+117       stale      stale flag of the active bank when the line is scored, valid or not
 116       host       a pixel of the line carries the host bit
 115:108   dropped    records dropped since the previous summary, saturating at 255
 107:100   window     live blocks of the run that made the active bank, 0 for host
@@ -102,7 +102,7 @@ Bits      Field      Content
 87:76     excluded   pixels left out of the statistics
 75:64     flagged    flagged pixels of the line
 63:0      time       time tag of the line
-========= ========== ===========================================================
+========= ========== ======================================================================
 
 Line numbers count accepted lines from 0 after reset. A statistics restart
 restarts block numbering only.

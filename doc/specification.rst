@@ -280,17 +280,8 @@ RAM. The read of a word comes three cycles before its write and a band is at
 least four beats long, so the next band never reads a word whose sum is still
 in the pipeline. No RAM ever sees two accesses in one cycle.
 
-The last band of a bin writes a transposer word. The word layout is given
-below.
-
-========= ============================================================
-Bits      Field
-========= ============================================================
-63:0      four binned samples, pixel 4j + n in bits 16n + 15 to 16n
-67:64     saturated, one bit per pixel
-71:68     uncorrectable row-accumulator read, one bit per pixel
-75:72     masked, one bit per pixel
-========= ============================================================
+The last band of a bin writes a transposer word. The layouts of the row
+accumulator and transposer words are given in section 6.2.
 
 5.2 Transposer
 --------------
@@ -354,7 +345,10 @@ and a mu RAM (D words of 32 bits), and an exponent, a window mask, a source
 (on-board or host), a valid flag, a pending flag and a stale flag in
 triplicated registers. The active bank is read only by the score engine and the feed.
 The banks swap at cycle 0 of the first line of a block when the inactive bank
-is pending, and the swap clears the flag.
+is pending, and the swap clears the flag. The stale flag is kept apart from
+the valid flag, so a bank that turns invalid keeps its stale flag, and the
+records carry the active bank's flag whether or not that bank is valid
+(section 10.9).
 
 5.7 Event writer
 ----------------
@@ -443,6 +437,46 @@ cycles, and runs start a block apart, so the reads of at most one run fall
 within a period. Runs also start in host-loaded mode. The restart of steps 1
 and 2 after a ring error adds up to RING_WORDS + D cycles once more.
 
+6.2 Row accumulator and transposer words
+----------------------------------------
+
+Word j of a band holds pixels 4j to 4j + 3, and n runs from 0 to 3 in the
+tables below. Band b of a line is held in transposer words b x PIXELS/4 to
+b x PIXELS/4 + PIXELS/4 - 1 of its bank, in pixel order. A stored word holds
+the data in its low bits and the check bits of the Hsiao code above them.
+
+The row accumulator word gives each pixel a lane of 17 bits, laid out as
+follows.
+
+============== ============================================================
+Bits           Field
+============== ============================================================
+17n + 15:17n   partial sum of pixel 4j + n
+17n + 16       saturated, pixel 4j + n
+68             uncorrectable read in an earlier band of the bin
+76:69          check bits
+============== ============================================================
+
+The transposer word is laid out as follows.
+
+============== ============================================================
+Bits           Field
+============== ============================================================
+16n + 15:16n   binned sample of pixel 4j + n
+64 + n         saturated, pixel 4j + n
+68 + n         uncorrectable row accumulator read, pixel 4j + n
+72 + n         masked, pixel 4j + n
+83:76          check bits
+============== ============================================================
+
+A word read with an uncorrectable error is used as read, without
+correction. Its partial sums or samples, saturated bits and masked bits are
+passed on as they were read, like those of a word without error, whichever
+stored bits were flipped, and the read marks all four pixels uncorrectable.
+Those pixels carry the uncorrectable bit in their records and are left out of
+the statistics, and the flag of each one follows FLAG_THRESHOLD and its masked
+bit as read (section 4.3).
+
 7 Errors
 ========
 
@@ -453,7 +487,7 @@ the other events are listed below.
 ================================================ ==============================================================
 Event                                            Action
 ================================================ ==============================================================
-Uncorrectable row accumulator or transposer word the word's pixels are marked uncorrectable and excluded
+Uncorrectable row accumulator or transposer word used as read, its pixels marked uncorrectable and excluded
 Uncorrectable W or mu word in the active bank    bank invalid for the rest of the block, pixels scored without statistics
 Uncorrectable W or mu word in the inactive bank  bank invalid and not pending, so it is not swapped in
 Uncorrectable word in a complete ring entry      entry dead, dropped from every window with its count
@@ -799,13 +833,16 @@ check of a pass that has seen a ring error is left to the repeated pass.
 A run that ends in a pivot failure, a range failure or an abort leaves the
 inactive bank invalid, so the active bank stays in force. When HOST_MODE is
 clear in its last cycle, such a run also marks the active bank stale,
-whether that bank came from a run or from the host. While HOST_MODE is set
-the host owns the banks, so neither a failed run nor a run discarded or
-ended in step 5 changes a stale flag. A bank written by a run or an upload
-is not stale. Records scored with a stale bank carry the stale
-bit, so the bit stays until the next swap, which installs the result of the
-next good run. A
-window whose every pixel is equal gives A = 0, a zero pivot in column 0 and a
+whether that bank came from a run or from the host and whether or not it is
+valid. While HOST_MODE is set the host owns the banks, so neither a failed
+run nor a run discarded or ended in step 5 changes a stale flag. A bank
+written by a run or an upload is not stale. Nothing else sets or clears a
+stale flag, and a bank that turns invalid after an uncorrectable word or a
+statistics restart keeps its flag. The stale bit of a record and of a line
+summary is the stale flag of the active bank when the line is scored,
+whether or not that bank is valid, so the bit stays until the next swap.
+
+A window whose every pixel is equal gives A = 0, a zero pivot in column 0 and a
 pivot failure at every run. A singular covariance that is not zero is made
 positive definite by the loading whenever load is at least D, since the scaling
 changes each entry by less than one.
