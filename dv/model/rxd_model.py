@@ -49,6 +49,26 @@ SAT_RESET     = 0x3FFF
 LOAD_SHIFT_RESET = 8
 MIN_COUNT_RESET  = 0
 
+# Row accumulator and transposer words, data bits of the stored word. A row
+# accumulator pixel takes a lane of its sum and saturated bit.
+SUM_BITS      = 16
+ROW_LANE_BITS = 17
+ROW_SAT_BIT   = 16
+ROW_UNC_BIT   = 68
+ROW_DATA_BITS = 69
+TP_SAT_LSB    = 64
+TP_UNC_LSB    = 68
+TP_MASK_LSB   = 72
+TP_DATA_BITS  = 76
+
+# Step lengths P, C, I and O of the factorization run, by DET_BANDS
+STEP_LENGTHS = {
+    8:  (170, 654, 377, 49),
+    12: (298, 1188, 714, 95),
+    36: (2140, 11336, 9495, 707),
+    64: (6473, 51810, 48359, 2149),
+}
+
 # Entry states of the ring diagnostic table
 ENTRY_FREE         = 0
 ENTRY_ACCUMULATING = 1
@@ -202,17 +222,84 @@ def sample_saturated(raw, sat_level):
     return (raw >= sat_level) | ((raw >> SAMPLE_BITS) != 0)
 
 
-def bin_line(raw, bandmap, sat_level):
-    """raw is IN_BANDS x PIXELS; returns x (PIXELS x D) and saturated pixels"""
+def bin_bands(raw, bandmap, sat_level):
+    """x (PIXELS x D) and the saturated bit of every bin (PIXELS x D)"""
     raw = np.asarray(raw, dtype=np.int64)
     pixels = raw.shape[1]
     x = np.zeros((pixels, len(bandmap)), dtype=np.int64)
-    sat = np.zeros(pixels, dtype=bool)
+    sat = np.zeros((pixels, len(bandmap)), dtype=bool)
     for b, (first, width) in enumerate(bandmap):
         rows = raw[first:first + width]
         x[:, b] = rows.sum(axis=0) & X_MASK
-        sat |= sample_saturated(rows, sat_level).any(axis=0)
+        sat[:, b] = sample_saturated(rows, sat_level).any(axis=0)
     return x, sat
+
+
+def bin_line(raw, bandmap, sat_level):
+    """raw is IN_BANDS x PIXELS; returns x (PIXELS x D) and saturated pixels"""
+    x, sat = bin_bands(raw, bandmap, sat_level)
+    return x, sat.any(axis=1)
+
+
+# ============================================================================
+# Row accumulator and transposer words
+# ============================================================================
+def row_sat_bit(n):
+    return ROW_LANE_BITS * n + ROW_SAT_BIT
+
+
+def row_word(sums, sat, uncorr=False):
+    """data bits of a row accumulator word from four partial sums and marks"""
+    value = int(bool(uncorr)) << ROW_UNC_BIT
+    for n in range(4):
+        value |= (int(sums[n]) & X_MASK) << (ROW_LANE_BITS * n)
+        value |= int(bool(sat[n])) << row_sat_bit(n)
+    return value
+
+
+def row_fields(value):
+    """(sums, sat) of the four pixels of a row accumulator word"""
+    sums = [(value >> (ROW_LANE_BITS * n)) & X_MASK for n in range(4)]
+    sat = [bool((value >> row_sat_bit(n)) & 1) for n in range(4)]
+    return sums, sat
+
+
+def transposer_word(x, sat, uncorr, masked):
+    """data bits of a transposer word from four pixels' fields"""
+    value = 0
+    for n in range(4):
+        value |= (int(x[n]) & X_MASK) << (SUM_BITS * n)
+        value |= int(bool(sat[n])) << (TP_SAT_LSB + n)
+        value |= int(bool(uncorr[n])) << (TP_UNC_LSB + n)
+        value |= int(bool(masked[n])) << (TP_MASK_LSB + n)
+    return value
+
+
+def transposer_fields(value):
+    """(samples, sat, masked) of the four pixels of a transposer word"""
+    sums = [(value >> (SUM_BITS * n)) & X_MASK for n in range(4)]
+    sat = [bool((value >> (TP_SAT_LSB + n)) & 1) for n in range(4)]
+    masked = [bool((value >> (TP_MASK_LSB + n)) & 1) for n in range(4)]
+    return sums, sat, masked
+
+
+def read_row_word(raw, bandmap, band, word, after, flips, sat_level):
+    """x and saturated bits of a bin whose row accumulator word was read
+    uncorrectable after its first `after` input bands; flips are the data
+    bits inverted in the stored word"""
+    first, width = bandmap[band]
+    assert 1 <= after < width, f"bin {band} of width {width} has no read after {after} bands"
+    pixels = range(4 * word, 4 * word + 4)
+    raw = np.asarray(raw, dtype=np.int64)
+    head = raw[first:first + after, 4 * word:4 * word + 4]
+    tail = raw[first + after:first + width, 4 * word:4 * word + 4]
+    stored = row_word(head.sum(axis=0) & X_MASK,
+                      sample_saturated(head, sat_level).any(axis=0))
+    sums, sat = row_fields(stored ^ flips)
+    tail_sat = sample_saturated(tail, sat_level).any(axis=0)
+    x = [(sums[n] + int(tail[:, n].sum())) & X_MASK for n in range(4)]
+    sat = [sat[n] or bool(tail_sat[n]) for n in range(4)]
+    return list(pixels), x, sat
 
 
 # ============================================================================
@@ -391,6 +478,7 @@ class Bank:
     valid: bool = False
     host: bool = False
     pending: bool = False
+    stale: bool = False
     window: int = 0
     ew: int = 0
     wm: list = None
@@ -431,7 +519,18 @@ class LineResult:
     uncorr: np.ndarray = None
     stale: bool = False
     bank_run: "FactorRun" = None
-    stale_may_rise: bool = False
+    stale_from: int = None
+
+    @property
+    def stale_may_rise(self):
+        """a run of this line failed while records of the line may follow"""
+        return self.stale_from is not None and any(
+            cycle >= self.stale_from for cycle, _ in self.records)
+
+    def stale_open(self, cycle):
+        """the record on the tap at cycle may show a stale flag set by the
+        failed run of this line"""
+        return self.stale_from is not None and cycle >= self.stale_from
 
 
 # ============================================================================
@@ -507,13 +606,13 @@ class RxdModel:
         self.fact_status = 0
         self.load_shift = LOAD_SHIFT_RESET
         self.min_count = MIN_COUNT_RESET
-        self.stale = False
         self.run = None
         self.runs = []
         self.irq_events = set()
         self.low_count_status = False
         self.table_bad = set()
         self.uncorr_next = set()
+        self.word_upsets = []
         self.dead_blocks = set()
         self.blocks = {}
         self.tap = []
@@ -521,6 +620,15 @@ class RxdModel:
         self.in_line = False
         self.line_beats = []
         self.line_ctx = None
+
+    @property
+    def stale(self):
+        """the stale flag of the active bank, valid or not"""
+        return self.banks[self.active].stale
+
+    @stale.setter
+    def stale(self, value):
+        self.banks[self.active].stale = bool(value)
 
     # ------------------------------------------------------------------
     # Register side
@@ -606,6 +714,7 @@ class RxdModel:
         bank.valid = True
         bank.host = True
         bank.pending = True
+        bank.stale = False
         bank.window = 0
         bank.run = None
         self.upload_open = False
@@ -716,7 +825,6 @@ class RxdModel:
         if first_in_block and self.banks[1 - self.active].pending:
             self.active = 1 - self.active
             self.banks[self.active].pending = False
-            self.stale = False
         bank = self.banks[self.active]
 
         # Run start, in the cycle of the swap
@@ -724,13 +832,38 @@ class RxdModel:
         if first_in_block and block >= b.window_blocks:
             run = self._start_run(block, last_cycle + INGEST_LAT)
 
-        # Scores and flags
-        x, sat = bin_line(raw, ctx["bandmap"], ctx["sat_level"])
-        masked = ctx["mask"]
+        # Binned words as the feed reads them
+        x, sat_bins = bin_bands(raw, ctx["bandmap"], ctx["sat_level"])
+        mask_bins = np.repeat(np.asarray(ctx["mask"], dtype=bool)[:, None],
+                              b.det_bands, axis=1)
         uncorr = np.zeros(b.pixels, dtype=bool)
         for p in self.uncorr_next:
             uncorr[p] = True
         self.uncorr_next = set()
+        upsets = sorted(self.word_upsets, key=lambda u: u[0] != "row accumulator")
+        self.word_upsets = []
+        for kind, band, word, after, flips in upsets:
+            pixels = range(4 * word, 4 * word + 4)
+            if kind == "row accumulator":
+                _, sums, bits = read_row_word(raw, ctx["bandmap"], band, word, after, flips,
+                                              ctx["sat_level"])
+                for n, p in enumerate(pixels):
+                    x[p, band] = sums[n]
+                    sat_bins[p, band] = bits[n]
+            else:
+                stored = transposer_word([x[p, band] for p in pixels],
+                                         [sat_bins[p, band] for p in pixels],
+                                         [False] * 4, [mask_bins[p, band] for p in pixels])
+                sums, bits, marks = transposer_fields(stored ^ flips)
+                for n, p in enumerate(pixels):
+                    x[p, band] = sums[n]
+                    sat_bins[p, band] = bits[n]
+                    mask_bins[p, band] = marks[n]
+            uncorr[list(pixels)] = True
+        sat = sat_bins.any(axis=1)
+        masked = mask_bins.any(axis=1)
+
+        # Scores and flags
         no_stats = not bank.valid
         if no_stats:
             scores = [0] * b.pixels
@@ -790,6 +923,16 @@ class RxdModel:
         self.counters["fact_starts"] += 1
         self.runs.append(run)
         return run
+
+    def _earliest_failure(self, run):
+        """first tap cycle that a failed run can reach, the start of step 3
+
+        A pivot or range failure needs step 3, and an abort needs the
+        repeated pass or a work RAM read, neither of which comes earlier.
+        The start of the run bounds it where the step lengths are not known.
+        """
+        lengths = STEP_LENGTHS.get(self.build.det_bands)
+        return run.start + (3 + lengths[0] if lengths else 0)
 
     def tick(self, cycle):
         """settle the run once its budget has passed"""
@@ -872,9 +1015,9 @@ class RxdModel:
                 self.counters["range_fails"] += 1
             # the host owns the banks while HOST_MODE is set
             if not self.host_mode:
-                self.stale = True
-                if run.line is not None:
-                    run.line.stale_may_rise = not run.line.stale
+                self.banks[self.active].stale = True
+                if run.line is not None and not run.line.stale:
+                    run.line.stale_from = self._earliest_failure(run)
         elif run.outcome == "stop":
             self.counters["fact_stops"] += 1
             inactive.valid = False
@@ -892,6 +1035,7 @@ class RxdModel:
             inactive.valid = True
             inactive.pending = True
             inactive.host = False
+            inactive.stale = False
             inactive.window = run.mask
             inactive.run = run
             self.counters["fact_runs"] += 1
@@ -940,6 +1084,21 @@ class RxdModel:
     def mark_uncorrectable(self, pixels):
         """pixels of the next accepted line hit by an uncorrectable word"""
         self.uncorr_next |= set(pixels)
+
+    def transposer_upset(self, band, word, flips):
+        """an uncorrectable transposer word of the next accepted line
+
+        flips holds the inverted data bits of the stored word (check bits
+        dropped). The word is used as read.
+        """
+        flips &= (1 << TP_DATA_BITS) - 1
+        self.word_upsets.append(("transposer", band, word, 0, flips))
+
+    def row_accumulator_upset(self, band, word, after, flips):
+        """an uncorrectable row accumulator word of the next accepted line,
+        read by input band `after` of the bin of detection band `band`"""
+        flips &= (1 << ROW_DATA_BITS) - 1
+        self.word_upsets.append(("row accumulator", band, word, after, flips))
 
     def record_lost(self, count=1):
         """records lost after the tap, reported by the next summary"""

@@ -491,3 +491,133 @@ def test_lost_record_in_next_summary():
     assert rm.decode_record(res.records[-1][1])["dropped"] == 2
     res, _ = feed(model, scene.beats(0), model.prev_last + SMALL.line_min + 5, 0x6300)
     assert rm.decode_record(res.records[-1][1])["dropped"] == 0
+
+
+# ============================================================================
+# Uncorrectable row accumulator and transposer words
+# ============================================================================
+def test_word_layouts():
+    row = rm.row_word([1, 2, 3, 0xFFFF], [True, False, False, True], uncorr=True)
+    assert row == (1 | 1 << 16 | 2 << 17 | 3 << 34 | 0xFFFF << 51 | 1 << 67 | 1 << 68)
+    assert row < 1 << rm.ROW_DATA_BITS
+    assert rm.row_fields(row) == ([1, 2, 3, 0xFFFF], [True, False, False, True])
+    word = rm.transposer_word([5, 6, 7, 8], [False, True, False, False],
+                              [False, False, True, False], [True, False, False, True])
+    assert word == (5 | 6 << 16 | 7 << 32 | 8 << 48 | 1 << 65 | 1 << 70 | 1 << 72 | 1 << 75)
+    assert word < 1 << rm.TP_DATA_BITS
+    assert rm.transposer_fields(word) == ([5, 6, 7, 8], [False, True, False, False],
+                                          [True, False, False, True])
+
+
+def line_after(model, scene, line, tag):
+    res, _ = feed(model, scene.beats(line), model.prev_last + SMALL.line_min + 5, tag)
+    assert res is not None
+    return res
+
+
+def test_transposer_word_used_as_read():
+    model, scene = host_run(SMALL, 3)
+    model.set_flag_threshold(0)
+    bank = model.banks[model.active]
+    raw = scene.raw(2)
+    x, sat_bins = rm.bin_bands(raw, scene.bandmap, rm.SAT_RESET)
+    assert sat_bins[5, 1] and not sat_bins[5, [0] + list(range(2, SMALL.det_bands))].any()
+
+    # Band 1, word 1: sample bit 3 of pixel 4, the saturated bit of pixel 5
+    # (set, cleared by the flip), the mask bit of pixel 6, the uncorrectable
+    # bit of pixel 7 and one check bit
+    flips = (1 << 3) | (1 << (rm.TP_SAT_LSB + 1)) | (1 << (rm.TP_MASK_LSB + 2)) \
+        | (1 << (rm.TP_UNC_LSB + 3)) | (1 << (rm.TP_DATA_BITS + 5))
+    model.transposer_upset(1, 1, flips)
+    # Band 0, word 2: the mask bit of the bad column 11 cleared in one band only
+    model.transposer_upset(0, 2, 1 << (rm.TP_MASK_LSB + 3))
+    res = line_after(model, scene, 2, 0x7000)
+
+    x[4, 1] ^= 1 << 3
+    want = rm.score_vectors(x, bank.wm, bank.ew, bank.mu)
+    assert res.scores == want
+    assert list(np.flatnonzero(res.uncorr)) == [4, 5, 6, 7, 8, 9, 10, 11]
+    assert not res.sat[5] and res.masked[6] and res.masked[11]
+    fields = {f["pixel"]: f for f in (rm.decode_record(r) for _, r in res.records[:-1])}
+    assert 6 not in fields and 11 not in fields
+    assert fields[4]["score"] == f"{rm.d_to_binary32(want[4]):08x}"
+    assert all(fields[p]["uncorr"] for p in (4, 5, 7, 8, 9, 10))
+    assert fields[5]["sat"] == 0
+    summary = rm.decode_record(res.records[-1][1])
+    assert summary["flagged"] == SMALL.pixels - 2
+    assert summary["saturated"] == int(res.sat.sum())
+    assert summary["excluded"] >= 8
+
+
+def test_row_accumulator_word_used_as_read():
+    model, scene = host_run(SMALL, 3)
+    model.set_flag_threshold(0)
+    bank = model.banks[model.active]
+    band = next(b for b, (_, width) in enumerate(scene.bandmap) if width >= 2)
+    first, width = scene.bandmap[band]
+    raw = scene.raw(2)
+    x, sat_bins = rm.bin_bands(raw, scene.bandmap, rm.SAT_RESET)
+
+    # Word 0 read by the bin's second band: sum bit 15 of pixel 1, the
+    # saturated bit of pixel 2, the uncorrectable flag and a check bit
+    flips = (1 << (rm.ROW_LANE_BITS + 15)) | (1 << rm.row_sat_bit(2)) \
+        | (1 << rm.ROW_UNC_BIT) | (1 << (rm.ROW_DATA_BITS + 1))
+    model.row_accumulator_upset(band, 0, 1, flips)
+    res = line_after(model, scene, 2, 0x7100)
+
+    head = int(raw[first, 1]) ^ (1 << 15)
+    x[1, band] = (head + int(raw[first + 1:first + width, 1].sum())) & rm.X_MASK
+    assert res.scores == rm.score_vectors(x, bank.wm, bank.ew, bank.mu)
+    assert list(np.flatnonzero(res.uncorr)) == [0, 1, 2, 3]
+    assert res.sat[2]
+    assert list(np.flatnonzero(res.sat)) == sorted(set(np.flatnonzero(sat_bins.any(axis=1)))
+                                                   | {2})
+
+
+# ============================================================================
+# Stale flag of each bank
+# ============================================================================
+def test_stale_flag_of_an_invalid_bank():
+    b = SMALL
+    model = rm.RxdModel(b)
+    model.set_ctrl(True, False)
+    model.set_flag_threshold(0)
+    beats = [0x0800080008000800] * b.beats_per_line
+    cycle = 100
+
+    def line():
+        nonlocal cycle
+        res, last = feed(model, beats, cycle, cycle)
+        cycle = last + b.line_min + 3
+        return res
+
+    # A uniform window fails its pivot while the active bank is invalid
+    for _ in range(b.block_lines * b.window_blocks + 1):
+        res = line()
+        assert res.no_stats and not res.stale
+    assert model.runs[-1].outcome is None
+    res = line()
+    assert model.runs[-1].outcome == "pivot"
+    assert res.no_stats and res.stale and model.stale
+    assert all(rm.decode_record(r)["stale"] == 1 for _, r in res.records)
+
+    # An invalid bank keeps the flag through a restart and an upset
+    model.stats_restart()
+    res = line()
+    assert res.no_stats and res.stale and res.epoch == 1
+    model.invalidate_active_bank()
+    assert line().stale
+
+    # A failed run while HOST_MODE is set changes no flag, and an upload
+    # swapped in clears it
+    model.set_ctrl(True, True)
+    model.stale = False
+    for _ in range(b.block_lines * b.window_blocks + 2):
+        line()
+    assert model.runs[-1].outcome == "pivot" and not model.stale
+    model.stale = True
+    wm = [1 << 20 if i == j else 0 for i, j in rm.tri_pairs(b.det_bands)]
+    assert model.host_upload(wm, -20, [0] * b.det_bands)
+    while not model.lines[-1].host:
+        res = line()
+    assert not res.stale and not model.stale and model.banks[1 - model.active].stale
