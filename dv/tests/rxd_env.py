@@ -635,7 +635,8 @@ class RxdEnv:
         self.dut._log.info("%s: %d records at their scheduled cycles", label, len(seen))
 
     async def check_memory(self, count=None, timeout=50_000, mask_for=None, lost=()):
-        records = [0 if r in lost else r for _, r in sorted(self.model.tap)]
+        tap = sorted(self.model.tap)
+        records = [0 if r in lost else r for _, r in tap]
         rising = rising_stale_records(self.model)
         count = len(records) if count is None else count
         start = self.cycle
@@ -650,7 +651,7 @@ class RxdEnv:
         for k in range(count):
             got = self.ram.record(k % self.ring_size)
             ignore = mask_for(records[k]) if mask_for else 0
-            if records[k] in rising:
+            if tap[k] in rising:
                 ignore |= stale_bit(records[k])
             if (got & ~ignore) != (records[k] & ~ignore):
                 bad.append(f"ring record {k}: expected {rm.decode_record(records[k])}, "
@@ -736,7 +737,7 @@ def compare_records(expected, seen, model, mask=0, mask_for=None):
         got = seen[k] if k < len(seen) else None
         ignore = mask | (mask_for(want[1]) if want and mask_for else 0)
         res = line_of.get(want[0]) if want else None
-        if res is not None and res.stale_may_rise:
+        if res is not None and res.stale_open(want[0]):
             ignore |= stale_bit(want[1])
         if want and got and want[0] == got[0] and (want[1] & ~ignore) == (got[1] & ~ignore):
             continue
@@ -759,15 +760,17 @@ def stale_bit(record):
 
 
 def rising_stale_records(model):
-    return {record for res in model.lines if res.stale_may_rise
-            for _, record in res.records}
+    """(cycle, record) of every record whose stale bit a run of its own line
+    may have set"""
+    return {(cycle, record) for res in model.lines
+            for cycle, record in res.records if res.stale_open(cycle)}
 
 
 def stale_rise_problems(seen, model):
     """a run that fails during its own line may set the stale bit part way
 
-    The records of that line must show the bit clear and then set, never set
-    and then clear again.
+    The records of that line from the earliest cycle of the failure on must
+    show the bit clear and then set, never set and then clear again.
     """
     problems = []
     for res in model.lines:
@@ -775,7 +778,7 @@ def stale_rise_problems(seen, model):
             continue
         last = res.last_cycle + model.build.summary_cycle
         bits = [(cycle, int(bool(record & stale_bit(record)))) for cycle, record in seen
-                if res.last_cycle < cycle <= last and stale_bit(record)]
+                if res.stale_from <= cycle <= last and stale_bit(record)]
         values = [v for _, v in bits]
         if values != sorted(values):
             problems.append(f"line {res.line}: stale bit falls within the line {bits}")

@@ -16,7 +16,6 @@ from rxd_env import bring_up, finish, fit_host_coefficients, send_scene, small_b
 
 TIMEOUT_MS = 40
 
-SCORE_FIELD = 0xFFFFFFFF << 64
 RECORD_MASK = (1 << 128) - 1
 FIFO_OFFSETS = (0, 9, 128, 137, 146)
 
@@ -39,14 +38,9 @@ def wide_bandmap(build):
     return bandmap
 
 
-def sums_layout(value, samples):
-    """(stride, offset) of four partial sums in a row accumulator word, or None"""
-    if value is None:
-        return None
-    for stride, offset in ((16, 0), (17, 0), (17, 1)):
-        if all((value >> (stride * n + offset)) & 0xFFFF == samples[n] for n in range(4)):
-            return stride, offset
-    return None
+def holds_row_word(value, expected):
+    """the stored word holds the expected data bits of a row accumulator word"""
+    return value is not None and value & ((1 << rm.ROW_DATA_BITS) - 1) == expected
 
 
 def upset_every_word(top, paths, rng):
@@ -72,12 +66,13 @@ async def check_uncorrectable(env, kind):
 
 
 async def catch_partial_sum(env, beats, band, word, flip):
-    """send a line and call flip(path, addr, layout) once the row accumulator
-    holds the partial sums of the given band and word, before the next band
+    """send a line and call flip(path, addr) once the row accumulator holds
+    the partial sums of the given input band and word, before the next band
     reads them; returns whether the word was seen"""
     dut, b = env.dut, env.build
     raw = rm.beats_to_raw(beats, b)
     samples = [int(raw[band, 4 * word + n]) & 0xFFFF for n in range(4)]
+    want = rm.row_word(samples, rm.sample_saturated(samples, env.model.sat_level))
     top, rams = ram_table(dut)
     places = [(p, a) for p in rams["row accumulator"] for a in range(ram_words(top, p))]
     before = {place: read_word(top, *place) for place in places}
@@ -89,13 +84,12 @@ async def catch_partial_sum(env, beats, band, word, flip):
         await FallingEdge(dut.clk)
         for place in places:
             value = read_word(top, *place)
-            if (sums_layout(value, samples) is not None
-                    and sums_layout(before[place], samples) is None):
+            if holds_row_word(value, want) and not holds_row_word(before[place], want):
                 found = place
                 break
             before[place] = value
     if found is not None and len(env.model.lines) == lines:
-        flip(found[0], found[1], sums_layout(read_word(top, *found), samples))
+        flip(found[0], found[1])
     else:
         found = None
     await task
@@ -144,8 +138,8 @@ async def test_row_accumulator_upsets(dut):
     word = unique_word(beats, b, band)
     hits = []
 
-    def single(path, addr, layout):
-        flip_bits(top, path, addr, [layout[1] + 3])
+    def single(path, addr):
+        flip_bits(top, path, addr, [3])
         hits.append((path, addr, env.cycle))
 
     assert await catch_partial_sum(env, beats, band, word, single), \
@@ -155,30 +149,24 @@ async def test_row_accumulator_upsets(dut):
     dut._log.info("single-bit upset %s, counts %s", hits, counts)
     assert counts["corrected"] >= 1 and counts["uncorrectable"] == 0, counts
 
-    # A double-bit upset marks the word's pixels, whose scores are left open
+    # A double-bit upset marks the word's pixels, whose partial sums and
+    # saturated bits are used as read: sum bit 9 of the first pixel and the
+    # saturated bit of the third
     beats = scene.beats(3)
     word = unique_word(beats, b, band)
-    pixels = set(range(4 * word, 4 * word + 4))
-    env.model.mark_uncorrectable(pixels)
+    bits = [9, rm.row_sat_bit(2)]
 
-    def double(path, addr, layout):
-        flip_bits(top, path, addr, [layout[1] + 2, layout[1] + 9])
+    def double(path, addr):
+        flip_bits(top, path, addr, bits)
+        env.model.row_accumulator_upset(1, word, 1, sum(1 << bit for bit in bits))
         hits.append((path, addr, env.cycle))
 
     assert await catch_partial_sum(env, beats, band, word, double), \
         f"partial sums of band {band} word {word} never seen"
-    line = env.model.lines[-1].line
     await send_scene(env, scene, 4, 1)
     await env.drain()
-
-    def score_of_hit(record):
-        fields = rm.decode_record(record)
-        if fields["type"] == "pixel" and fields["line_low"] == line and fields["pixel"] in pixels:
-            return SCORE_FIELD
-        return 0
-
-    env.check_tap(mask_for=score_of_hit)
-    await env.check_memory(mask_for=score_of_hit)
+    env.check_tap()
+    await env.check_memory()
     await env.check_counters()
     await check_uncorrectable(env, "row accumulator")
     await env.check_window()

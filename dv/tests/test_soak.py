@@ -32,15 +32,29 @@ TIMEOUT_MS   = 1000
 # seeds of 22 slots take 7 to 11 minutes per build.
 SLOTS_DEFAULT = 22
 
-SCORE_FIELD  = 0xFFFFFFFF << 64
-RECORD_MASK  = (1 << 128) - 1
+RECORD_BITS  = 128
+RECORD_MASK  = (1 << RECORD_BITS) - 1
 FIFO_OFFSETS = (0, 9, 128, 137, 146)
 SCENE_LINES  = 96
 
-# The status bits of a transposer word (saturated, uncorrectable, masked).
-# The specification does not say whether an uncorrectable word's status
-# bits reach the record, so double-bit upsets there leave them alone.
-TP_STATUS_BITS = range(64, 76)
+# Stored words of the row accumulator and the transposer: data, then check
+# bits. Every double-bit upset of these words takes its first bit from one
+# field class, so that each event covers every class.
+ROW_CHECK_BITS = 8
+TP_CHECK_BITS  = 8
+ROW_FIELDS = {
+    "sum":           [rm.ROW_LANE_BITS * n + k for n in range(4) for k in range(rm.SUM_BITS)],
+    "saturated":     [rm.row_sat_bit(n) for n in range(4)],
+    "uncorrectable": [rm.ROW_UNC_BIT],
+    "check":         list(range(rm.ROW_DATA_BITS, rm.ROW_DATA_BITS + ROW_CHECK_BITS)),
+}
+TP_FIELDS = {
+    "sample":        list(range(4 * rm.SUM_BITS)),
+    "saturated":     list(range(rm.TP_SAT_LSB, rm.TP_SAT_LSB + 4)),
+    "uncorrectable": list(range(rm.TP_UNC_LSB, rm.TP_UNC_LSB + 4)),
+    "masked":        list(range(rm.TP_MASK_LSB, rm.TP_MASK_LSB + 4)),
+    "check":         list(range(rm.TP_DATA_BITS, rm.TP_DATA_BITS + TP_CHECK_BITS)),
+}
 
 # Relative weights of the random events
 WEIGHTS = {
@@ -117,18 +131,9 @@ def invalid_bandmap(rng, bandmap, build):
     return bad
 
 
-def sums_layout(value, samples):
-    """(stride, offset) of four partial sums in a row accumulator word, or None"""
-    if value is None:
-        return None
-    for stride, offset in ((16, 0), (17, 0), (17, 1)):
-        if all((value >> (stride * n + offset)) & 0xFFFF == samples[n] for n in range(4)):
-            return stride, offset
-    return None
-
-
-def holds_sums(value, samples):
-    return sums_layout(value, samples) is not None
+def holds_row_word(value, expected):
+    """the stored word holds the expected data bits of a row accumulator word"""
+    return value is not None and value & ((1 << rm.ROW_DATA_BITS) - 1) == expected
 
 
 def pack_w_word(wm, word):
@@ -160,11 +165,9 @@ class Soak:
         self.upsets = collections.Counter()
         self.double_totals = collections.Counter()
         self.upset_skips = 0
-        self.stale_open = 0
-        self.stale_compared = 0
-        self.stale_compared_set = 0
-        self.stale_faults = []
-        self.stale_open_seen = collections.Counter()
+        self.compared = collections.Counter()
+        self.fields = collections.Counter()
+        self.line_at = {}
         self.failures = []
         self.hit = {}
         self.upsets_on = False
@@ -204,7 +207,6 @@ class Soak:
         self.segments += 1
         env.seen = []
         env.beats = []
-        self.score_unknown = {}
         self.lost = set()
         self.doubles = collections.Counter()
         self.fifo_lost = 0
@@ -485,14 +487,16 @@ class Soak:
         self.log("events %s", done)
         self.log("events never placed: %s", missed or "none")
         self.log("double-bit upsets per kind %s", dict(self.double_totals))
+        self.log("row accumulator and transposer upsets per first-bit field %s",
+                 {f"{kind} {name}": count for (kind, name), count in sorted(self.fields.items())})
         self.log("single-bit upsets per kind %s, %d draws skipped", dict(self.upsets),
                  self.upset_skips)
-        self.log("stale bit compared on %d records of host or unscored lines (%d of them "
-                 "expected set), %d left open (unscored, after a failed run or a restart), "
-                 "%d stale faults", self.stale_compared, self.stale_compared_set,
-                 self.stale_open, len(self.stale_faults))
-        self.log("open stale bits on the tap: design sets %d, clears %d",
-                 self.stale_open_seen["set"], self.stale_open_seen["clear"])
+        c = self.compared
+        self.log("compared: %d records and %d bits on the tap, %d records and %d bits in "
+                 "memory; %d stale bits open after a failed run of their own line (%d set); "
+                 "%d records of unscored lines, %d of them stale", c["tap records"],
+                 c["tap bits"], c["memory records"], c["memory bits"], c["rise open"],
+                 c["rise set"], c["unscored records"], c["unscored stale"])
         self.log("%d accepted lines in %d segments, %d cycles", self.accepted, self.segments,
                  self.env.cycle)
         return missed
@@ -769,88 +773,145 @@ class Soak:
     # ------------------------------------------------------------------
     # Double-bit upsets
     # ------------------------------------------------------------------
+    def stored_width(self, kind, data_bits, check_bits):
+        """width of the stored words of a memory kind, checked against the
+        layout of the specification"""
+        widths = {len(storage(self.top, p)[0]) for p in self.rams[kind]}
+        self.expect(widths == {data_bits + check_bits},
+                    f"{kind} stores words of {sorted(widths)} bits, the layout has "
+                    f"{data_bits} data and {check_bits} check bits")
+        return max(widths)
+
+    def field_bits(self, classes, width):
+        """one pair of stored bits for each field class, in random order: the
+        first bit from the class, the second from the rest of the word"""
+        names = list(classes)
+        self.rng.shuffle(names)
+        pairs = []
+        for name in names:
+            first = self.rng.choice(classes[name])
+            second = self.rng.choice([bit for bit in range(width) if bit != first])
+            pairs.append((name, tuple(sorted((first, second)))))
+        return pairs
+
     async def ev_dbl_transposer(self):
         env, b, m = self.env, self.build, self.model
         if not self.plain_line_ahead():
             return False
         words = b.pixels // 4
-        choices = [w for w in range(words) if (4 * w) // b.lanes >= 2]
-        word = self.rng.choice(choices)
-        band = self.rng.randrange(b.det_bands)
-        addr = band * words + word
         paths = self.rams["transposer"]
-        if any(self.upset((p, addr)) for p in paths):
+        places = [(band, word) for band in range(b.det_bands) for word in range(words)
+                  if (4 * word) // b.lanes >= 2
+                  and not any(self.upset((p, band * words + word)) for p in paths)]
+        width = self.stored_width("transposer", rm.TP_DATA_BITS, TP_CHECK_BITS)
+        pairs = self.field_bits(TP_FIELDS, width)[:len(places)]
+        if not pairs:
             return False
-        pixels = set(range(4 * word, 4 * word + 4))
+
+        # One word for each field class, any two stored bits, the same in both banks
+        upsets = []
+        for (band, word), (name, bits) in zip(self.rng.sample(places, len(pairs)), pairs):
+            flips = sum(1 << bit for bit in bits)
+            m.transposer_upset(band, word, flips)
+            upsets.append((band, word, name, bits))
         await env.set_thresholds(0, self.excl)
-        m.mark_uncorrectable(pixels)
         self.upsets_on = False
-        task = await env.line_in_background(self.next_beats())
+        beats = self.next_beats()
+        task = await env.line_in_background(beats)
         await env.wait_cycle(m.prev_last + rm.INGEST_LAT + b.slot_cycles)
-        for path in paths:
-            self.double("transposer", path, addr, self.two_bits(path, TP_STATUS_BITS))
-        self.score_unknown[m.lines[-1].line & 0x3FFF] = pixels
+
+        # The words of the scored line, by the layout of the specification
+        ctx = m.line_ctx
+        x, sat = rm.bin_bands(rm.beats_to_raw(beats, b), ctx["bandmap"], ctx["sat_level"])
+        for band, word, name, bits in upsets:
+            addr = band * words + word
+            pixels = range(4 * word, 4 * word + 4)
+            want = rm.transposer_word([x[p, band] for p in pixels],
+                                      [sat[p, band] for p in pixels],
+                                      [False] * 4, [ctx["mask"][p] for p in pixels])
+            stored = [read_word(self.top, p, addr) for p in paths]
+            self.expect(any(v is not None and v & ((1 << rm.TP_DATA_BITS) - 1) == want
+                            for v in stored),
+                        f"transposer address {addr} (band {band}, word {word}) holds "
+                        f"{[None if v is None else hex(v) for v in stored]}, expected data "
+                        f"0x{want:x} in a bank")
+            for path in paths:
+                self.double("transposer", path, addr, bits)
+            self.doubles["transposer"] += 1
+            self.fields[("transposer", name)] += 1
+            self.log("transposer band %d word %d: %s bits %s", band, word, name, bits)
         await task
         self.line_sent()
         self.upsets_on = True
         await env.set_thresholds(self.flag, self.excl)
-        self.doubles["transposer"] += 1
         return True
 
     async def ev_dbl_row_accumulator(self):
         env, b, m = self.env, self.build, self.model
         if not self.plain_line_ahead() or self.mask_pending:
             return False
-        bins = [(first, width) for first, width in m.bandmap_active
+        bins = [(band, first) for band, (first, width) in enumerate(m.bandmap_active)
                 if width >= 2 and first + width < b.in_bands]
         if not bins:
             return False
-        first, _ = self.rng.choice(bins)
+        band, first = self.rng.choice(bins)
         beats = self.peek_beats()
         raw = rm.beats_to_raw(beats, b)
         words = [tuple(int(raw[first, 4 * w + n]) & 0xFFFF for n in range(4))
                  for w in range(b.pixels // 4)]
         unique = [w for w in range(len(words)) if words.count(words[w]) == 1]
-        if not unique:
+        width = self.stored_width("row accumulator", rm.ROW_DATA_BITS, ROW_CHECK_BITS)
+        pairs = self.field_bits(ROW_FIELDS, width)[:len(unique)]
+        if not pairs:
             return False
-        word = self.rng.choice(unique)
-        samples = list(words[word])
-        beats = self.next_beats()
+
+        # The partial sums of the bin's first band, by the layout of the
+        # specification, one word for each field class
+        targets = {}
+        for word, (name, bits) in zip(self.rng.sample(unique, len(pairs)), pairs):
+            samples = list(words[word])
+            want = rm.row_word(samples, rm.sample_saturated(samples, m.sat_level))
+            targets[word] = (want, name, bits)
         paths = self.rams["row accumulator"]
         places = [(p, a) for p in paths for a in range(len(storage(self.top, p)))]
         before = {place: read_word(self.top, *place) for place in places}
+        if any(holds_row_word(value, want) for value in before.values()
+               for want, _, _ in targets.values()):
+            return False
+        beats = self.next_beats()
         await env.set_thresholds(0, self.excl)
         self.upsets_on = False
         await env.space_for(len(beats))
         lines = len(m.lines)
         task = cocotb.start_soon(env.send_line(beats, spacing=False))
-        found = None
-        while found is None and not task.done() and len(m.lines) == lines:
+        waiting = dict(targets)
+        while waiting and not task.done() and len(m.lines) == lines:
             await FallingEdge(self.dut.clk)
             for place in places:
                 value = read_word(self.top, *place)
-                if (value is not None and holds_sums(value, samples)
-                        and not holds_sums(before[place], samples)
-                        and not self.upset(place)):
-                    found = place
-                    break
+                for word, (want, name, bits) in list(waiting.items()):
+                    if holds_row_word(value, want) and not holds_row_word(before[place], want):
+                        # The word was just written, so no older upset remains in it
+                        self.hit.pop(place, None)
+                        self.double("row accumulator", place[0], place[1], bits)
+                        m.row_accumulator_upset(band, word, 1, sum(1 << bit for bit in bits))
+                        self.doubles["row accumulator"] += 1
+                        self.fields[("row accumulator", name)] += 1
+                        self.log("row accumulator band %d word %d: %s bits %s", band, word,
+                                 name, bits)
+                        del waiting[word]
+                        value = read_word(self.top, *place)
+                        break
                 before[place] = value
-        if found is not None and len(m.lines) == lines:
-            layout = sums_layout(read_word(self.top, *found), samples)
-            bits = tuple(sorted(self.rng.sample(range(layout[1], layout[1] + 16), 2)))
-            self.double("row accumulator", found[0], found[1], bits)
-            pixels = set(range(4 * word, 4 * word + 4))
-            m.mark_uncorrectable(pixels)
-            self.doubles["row accumulator"] += 1
-        else:
-            self.log("row accumulator: partial sums of band %d word %d never seen", first, word)
+        for word, (want, _, _) in waiting.items():
+            self.expect(False, f"row accumulator: data 0x{want:x} (partial sums "
+                               f"{list(words[word])} of input band {first}, word {word}) "
+                               f"never seen in the layout of the specification")
         await task
         self.line_sent()
-        if found is not None:
-            self.score_unknown[m.lines[-1].line & 0x3FFF] = set(range(4 * word, 4 * word + 4))
         self.upsets_on = True
         await env.set_thresholds(self.flag, self.excl)
-        return found is not None
+        return len(waiting) < len(targets)
 
     async def ev_dbl_ring_run(self):
         env, b, m = self.env, self.build, self.model
@@ -1029,9 +1090,13 @@ class Soak:
         paths = self.rams[table]
         words = b.det_bands if table == "band map" else (b.pixels + 31) // 32
         addr = self.rng.randrange(words)
-        if any(self.upset((p, addr)) for p in paths):
-            return False
+
+        # A mask of one or two words is hit by single-bit upsets so often
+        # that the event waits for the last of them to be gone
         self.upsets_on = False
+        last = max(self.hit.get((p, addr), -2 * b.line_min) for p in paths)
+        if env.cycle - last < 2 * b.line_min:
+            await env.cycles(last + 2 * b.line_min - env.cycle + 1)
         bits = self.two_bits(paths[0])
         for path in paths:
             self.double(table, path, addr, bits)
@@ -1060,92 +1125,51 @@ class Soak:
     # ------------------------------------------------------------------
     # Checks
     # ------------------------------------------------------------------
-    def mask_for(self, record):
-        """fields the specification leaves open for this record
+    def open_bits(self, cycle, record):
+        """the stale bit of a record that the failed run of its own line may
+        have set before the record left the tap, else nothing"""
+        res = self.line_at.get(cycle)
+        return stale_bit(record) if res is not None and res.stale_open(cycle) else 0
 
-        The stale bit follows the specification, section 10.9: a failed run
-        with HOST_MODE clear marks the active bank stale, host-loaded or
-        not, and the next swap clears the mark. The bit of a line scored
-        without valid coefficients is open where the model sets it (a
-        failed run while the active bank is invalid, or a stale bank
-        invalidated by a restart or an uncorrectable word), because the
-        specification does not say whether an invalid bank carries the mark.
-        """
-        fields = rm.decode_record(record)
-        ignore = 0
-        if fields.get("no_stats") and fields.get("stale"):
-            ignore |= stale_bit(record)
-        if (fields["type"] == "pixel"
-                and fields["pixel"] in self.score_unknown.get(fields["line_low"], ())):
-            ignore |= SCORE_FIELD
-        return ignore
-
-    def mask_without_stale(self, record):
-        """mask_for, with the stale bit of every host or unscored record left out"""
-        fields = rm.decode_record(record)
-        ignore = self.mask_for(record)
-        if fields.get("no_stats") or fields.get("host"):
-            ignore |= stale_bit(record)
-        return ignore
-
-    def stale_fault(self, where, texts):
-        """stale bits of host or unscored records that differ from section 10.9
-
-        They are gathered and fail the test at its end, after every other
-        check of the soak has run.
-        """
-        for text in texts:
-            self.stale_faults.append(f"segment {self.segments} {where}: {text}")
-        for text in texts[:4]:
-            self.dut._log.error("soak %d stale bit on the %s: %s", self.seed, where, text)
+    def count_compared(self, where, records):
+        """records: (expected, seen, ignored bits)"""
+        for want, got, ignore in records:
+            self.compared[f"{where} records"] += 1
+            self.compared[f"{where} bits"] += RECORD_BITS - bin(ignore & RECORD_MASK).count("1")
+            if where == "tap" and ignore:
+                self.compared["rise open"] += 1
+                self.compared["rise set"] += bool(got & ignore)
 
     def check_tap(self):
         env = self.env
+        self.line_at = {cycle: res for res in self.model.lines for cycle, _ in res.records}
         expected = sorted(self.model.tap)
         seen = sorted(env.seen)
-        problems = compare_records(expected, seen, self.model,
-                                   mask_for=self.mask_without_stale)
+        problems = compare_records(expected, seen, self.model)
         problems += stale_rise_problems(seen, self.model)
         for text in problems[:12]:
             self.dut._log.error("soak %d tap: %s", self.seed, text)
         assert not problems, f"seed {self.seed}: {len(problems)} record mismatches on the tap"
-        self.stale_fault("tap", compare_records(expected, seen, self.model,
-                                                mask_for=self.mask_for))
-
-        # What the design shows where the bit is open
-        at = dict(seen)
-        for cycle, record in expected:
-            if self.mask_for(record) & stale_bit(record) and cycle in at:
-                shown = bool(at[cycle] & stale_bit(at[cycle]))
-                self.stale_open_seen["set" if shown else "clear"] += 1
+        self.count_compared("tap", [(want, got, self.open_bits(cycle, want))
+                                    for (cycle, want), (_, got) in zip(expected, seen)])
 
     def expected_memory(self):
-        rising = {record for res in self.model.lines if res.stale_may_rise
-                  for _, record in res.records}
-        records = []
-        for _, record in sorted(self.model.tap):
-            ignore = self.mask_for(record)
-            base = self.mask_without_stale(record)
-            if record in rising:
-                ignore |= stale_bit(record)
-                base |= stale_bit(record)
-            records.append((0 if record in self.lost else record, ignore, base))
-        return records
+        self.line_at = {cycle: res for res in self.model.lines for cycle, _ in res.records}
+        return [(cycle, 0 if record in self.lost else record, self.open_bits(cycle, record))
+                for cycle, record in sorted(self.model.tap)]
 
     def compare_memory(self, collected, expected):
-        bad, stale = [], []
-        for k, (got, (want, ignore, base)) in enumerate(zip(collected, expected)):
-            text = (f"ring record {k}: expected {rm.decode_record(want)}, "
-                    f"seen {rm.decode_record(got)}")
-            if (got & ~base) != (want & ~base):
-                bad.append(text)
-            elif (got & ~ignore) != (want & ~ignore):
-                stale.append(text)
+        bad = []
+        for k, (got, (_, want, ignore)) in enumerate(zip(collected, expected)):
+            if (got & ~ignore) != (want & ~ignore):
+                bad.append(f"ring record {k}: expected {rm.decode_record(want)}, "
+                           f"seen {rm.decode_record(got)}")
         for text in bad[:8]:
             self.dut._log.error("soak %d: %s", self.seed, text)
         assert not bad, f"seed {self.seed}: {len(bad)} ring records differ"
         assert not self.env.ram.faults, self.env.ram.faults[:4]
-        self.stale_fault("memory", stale)
+        self.count_compared("memory", [(want, got, ignore) for got, (_, want, ignore)
+                                       in zip(collected, expected)])
 
     async def check_memory(self):
         env = self.env
@@ -1200,13 +1224,10 @@ class Soak:
                 f"{name}: expected {model.counters[name]}, seen {values[name]}"
         status = await env.read(env_mod.REG_STATUS)
         active = model.banks[model.active]
-        if active.valid and not active.host:
-            assert bool(status & env_mod.ST_STALE) == model.stale, \
-                f"STATUS 0x{status:x}, model stale {model.stale}"
-        elif (active.valid or not model.stale) and bool(status & env_mod.ST_STALE) != model.stale:
-            kind = "host" if active.valid else "invalid"
-            self.stale_fault("status", [f"STATUS 0x{status:x} with a {kind} active bank, "
-                                        f"model stale {model.stale}"])
+        self.expect(bool(status & env_mod.ST_STALE) == model.stale,
+                    f"STATUS 0x{status:x}, model stale {model.stale} with a "
+                    f"{'valid' if active.valid else 'invalid'} "
+                    f"{'host' if active.host else 'on-board'} active bank")
         assert bool(status & env_mod.ST_LOW_COUNT) == model.low_count_status, \
             f"STATUS 0x{status:x}, model low count {model.low_count_status}"
         assert bool(status & env_mod.ST_ACTIVE_VALID) == model.banks[model.active].valid, \
@@ -1216,17 +1237,12 @@ class Soak:
         for bit, event in ((env_mod.IRQ_PIVOT, "pivot"), (env_mod.IRQ_LOW_COUNT, "low_count")):
             assert bool(irq & bit) == (event in model.irq_events), \
                 f"IRQ_STATUS 0x{irq:x}, model events {model.irq_events}"
-        other = [record for res in model.lines for _, record in res.records
-                 if res.no_stats or res.host]
-        open_stale = sum(1 for record in other if self.mask_for(record) & stale_bit(record))
-        self.stale_open += open_stale
-        self.stale_compared += len(other) - open_stale
-        self.stale_compared_set += sum(1 for record in other
-                                       if record & stale_bit(record)
-                                       and not self.mask_for(record) & stale_bit(record))
-        self.log("engine counters %s, stale bit compared on %d records of host or unscored "
-                 "lines, %d left open", {name: values[name] for name in env_mod.FACTOR_COUNTERS},
-                 len(other) - open_stale, open_stale)
+        unscored = [record for res in model.lines for _, record in res.records if res.no_stats]
+        stale = sum(1 for record in unscored if record & stale_bit(record))
+        self.compared["unscored records"] += len(unscored)
+        self.compared["unscored stale"] += stale
+        self.log("engine counters %s, %d records of unscored lines, %d of them stale",
+                 {name: values[name] for name in env_mod.FACTOR_COUNTERS}, len(unscored), stale)
 
     async def check_errors(self):
         env = self.env
@@ -1254,9 +1270,6 @@ async def soak(dut, seed):
     runner = Soak(dut, seed, lines)
     await runner.run()
     assert not runner.failures, f"seed {seed}: {runner.failures}"
-    assert not runner.stale_faults, \
-        (f"seed {seed}: {len(runner.stale_faults)} stale bits of host or unscored lines "
-         f"differ from the specification, section 10.9, first {runner.stale_faults[:3]}")
 
 
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")

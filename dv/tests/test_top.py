@@ -19,7 +19,6 @@ from scene import Scene
 
 TIMEOUT_MS = 40
 
-SCORE_FIELD = 0xFFFFFFFF << 64
 RECORD_MASK = (1 << 128) - 1
 
 
@@ -550,28 +549,21 @@ async def test_double_bit_transposer(dut):
     await env.write(env_mod.REG_IRQ_ENABLE, env_mod.IRQ_UNCORR)
     await env.send_line(scene.beats(2))
 
-    # Band 0 of the last four pixels, read late in the schedule
+    # Band 0 of the last four pixels, read late in the schedule. The word is
+    # used as read, so the first pixel is scored with sample bits 0 and 1
+    # inverted.
     word = b.pixels // 4 - 1
-    hit = set(range(4 * word, 4 * word + 4))
     top, rams = ram_table(dut)
-    env.model.mark_uncorrectable(hit)
+    env.model.transposer_upset(0, word, 0b11)
     task = await env.line_in_background(scene.beats(3))
     await env.wait_cycle(env.model.prev_last + rm.INGEST_LAT + b.slot_cycles)
-    line = env.model.lines[-1].line
     for path in rams["transposer"]:
         await inject_double(env, "transposer", path, word)
     await task
     await send_scene(env, scene, 4, 1)
     await env.drain()
-
-    def score_of_hit(record):
-        fields = rm.decode_record(record)
-        if fields["type"] == "pixel" and fields["line_low"] == line and fields["pixel"] in hit:
-            return SCORE_FIELD
-        return 0
-
-    env.check_tap(mask_for=score_of_hit)
-    await env.check_memory(mask_for=score_of_hit)
+    env.check_tap()
+    await env.check_memory()
     await env.check_counters()
     await expect_uncorrectable(env, "transposer")
     await env.check_window()
