@@ -75,8 +75,8 @@ Bits      Field      Content
 111       sat        a sample of the pixel was saturated
 110       uncorr     an uncorrectable memory word touched the pixel's data
 109       no_stats   scored without valid coefficients, d = 0
-108       stale      stale flag of the active bank when the line is scored, valid or not
-107       host       scored with valid coefficients from the host
+108       stale      stale flag of the active bank, valid or not
+107       host       active bank valid and loaded by the host
 106:96    pixel      pixel index
 95:64     score      d as IEEE-754 binary32
 63:0      time       time tag of the line
@@ -94,15 +94,21 @@ Bits      Field      Content
 127:126   type       2
 125:119   line       line number, bits 6:0
 118       no_stats   a pixel of the line was scored without statistics
-117       stale      stale flag of the active bank when the line is scored, valid or not
-116       host       a pixel of the line carries the host bit
+117       stale      stale flag of the active bank, valid or not
+116       host       active bank valid and loaded by the host
 115:108   dropped    records dropped since the previous summary, saturating at 255
-107:100   window     live blocks of the run that made the active bank, 0 for host
+107:100   window     live blocks of the run that made the active bank, 0 for a host or invalid bank
 99:88     saturated  saturated pixels of the line
 87:76     excluded   pixels left out of the statistics
 75:64     flagged    flagged pixels of the line
 63:0      time       time tag of the line
 ========= ========== ======================================================================
+
+The stale, host and window fields of every record of a line are taken from
+the active bank in schedule cycle 1 of the line, after a swap at cycle 0
+(Inowroclaw-RXD Specification, section 3.1). A change of the bank's flags
+later in the line, such as the failure of the run that started with the
+line, shows from the next line on.
 
 Line numbers count accepted lines from 0 after reset. A statistics restart
 restarts block numbering only.

@@ -146,6 +146,15 @@ Scatter lanes   pixel slot q - 2, from q x SC + SCAT_OFF, SC cycles
 Nothing in the schedule waits on data, memory errors, register writes or the
 event writer.
 
+The stale, host and window fields of a line's pixel records and of its line
+summary are taken once per line, from the flags of the active bank as they
+stand in schedule cycle 1. That cycle follows a swap at cycle 0, so a line
+that swaps carries the flags of the new bank. A flag that changes later in
+the line shows from the next line on. The host bit is set when the bank is
+valid and came from the host. The window field is the bank's window mask
+when the bank is valid and came from a run, and 0 otherwise. The
+no-statistics bit is decided for each pixel (section 4.2).
+
 3.2 Record latency
 ------------------
 
@@ -632,11 +641,12 @@ a word must be written in one group. Host writes to the banks are refused
 while HOST_MODE is clear. Clearing HOST_MODE closes an open upload and leaves
 the inactive bank invalid and not pending, and CMD.UPLOAD_DONE is ignored
 unless HOST_MODE is set and an upload is open. An upload that ends in the
-cycle of a swap is swapped in at the next block. A pixel record carries the host-loaded bit when
-the pixel was scored with valid coefficients from the host. The bit and the
-no-statistics bit are never set together, so a host bank that turns invalid
-after an uncorrectable word gives records with no-statistics and without the
-host-loaded bit.
+cycle of a swap is swapped in at the next block. The host-loaded bit of the
+records follows section 3.1. A host bank that turns invalid after an
+uncorrectable word gives records with the no-statistics bit and without the
+host-loaded bit from the next line on. The line in which it turns invalid
+keeps the host-loaded bit on every record, so its later pixels can carry
+both bits.
 
 9 Reset and Reconfiguration
 ===========================
@@ -880,8 +890,10 @@ run nor a run discarded or ended in step 5 changes a stale flag. A bank
 written by a run or an upload is not stale. Nothing else sets or clears a
 stale flag, and a bank that turns invalid after an uncorrectable word or a
 statistics restart keeps its flag. The stale bit of a record and of a line
-summary is the stale flag of the active bank when the line is scored,
-whether or not that bank is valid, so the bit stays until the next swap.
+summary is the stale flag of the active bank in schedule cycle 1 of the line
+(section 3.1), whether or not that bank is valid. A run starts at cycle 0 of
+a line and ends before the next line begins, so a failed run marks the
+records from the next line on, until the next swap.
 
 A window whose every pixel is equal gives A = 0, a zero pivot in column 0 and a
 pivot failure at every run. A singular covariance that is not zero is made
