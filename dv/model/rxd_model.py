@@ -61,14 +61,6 @@ TP_UNC_LSB    = 68
 TP_MASK_LSB   = 72
 TP_DATA_BITS  = 76
 
-# Step lengths P, C, I and O of the factorization run, by DET_BANDS
-STEP_LENGTHS = {
-    8:  (170, 654, 377, 49),
-    12: (298, 1188, 714, 95),
-    36: (2140, 11336, 9495, 707),
-    64: (6473, 51810, 48359, 2149),
-}
-
 # Entry states of the ring diagnostic table
 ENTRY_FREE         = 0
 ENTRY_ACCUMULATING = 1
@@ -519,18 +511,7 @@ class LineResult:
     uncorr: np.ndarray = None
     stale: bool = False
     bank_run: "FactorRun" = None
-    stale_from: int = None
-
-    @property
-    def stale_may_rise(self):
-        """a run of this line failed while records of the line may follow"""
-        return self.stale_from is not None and any(
-            cycle >= self.stale_from for cycle, _ in self.records)
-
-    def stale_open(self, cycle):
-        """the record on the tap at cycle may show a stale flag set by the
-        failed run of this line"""
-        return self.stale_from is not None and cycle >= self.stale_from
+    window: int = 0
 
 
 # ============================================================================
@@ -879,16 +860,19 @@ class RxdModel:
         stats = self.blocks.setdefault(block, BlockStats(b.det_bands))
         stats.add(x[~excluded])
 
-        # The host bit needs valid coefficients, so it never meets no_stats
+        # Bank status of schedule cycle 1, after the swap. A run of this line
+        # that fails later marks the bank stale from the next line on.
+        onboard = bank.valid and not bank.host
         result = LineResult(line, block, last_cycle, ctx["time_tag"], x, sat,
                             masked, scores, flagged, excluded, no_stats,
-                            bank.host and not no_stats, self.epoch, ctx["excl_thr"],
-                            uncorr=uncorr, stale=self.stale,
-                            bank_run=None if no_stats or bank.host else bank.run)
+                            bank.valid and bank.host, self.epoch, ctx["excl_thr"],
+                            uncorr=uncorr, stale=bank.stale,
+                            bank_run=bank.run if onboard else None,
+                            window=bank.window if onboard else 0)
         if run is not None:
             run.line = result
         host = int(result.host)
-        stale = int(self.stale)
+        stale = int(result.stale)
         for p in range(b.pixels):
             if flagged[p]:
                 record = pack_pixel_record(line, p, d_to_binary32(scores[p]),
@@ -900,7 +884,7 @@ class RxdModel:
         summary = pack_summary_record(
             line, ctx["time_tag"], no_stats=int(no_stats), stale=stale, host=host,
             dropped=self.dropped_pending,
-            window=0 if no_stats or bank.host else bank.window,
+            window=result.window,
             saturated=int(sat.sum()), excluded=int(excluded.sum()),
             flagged=int(flagged.sum()))
         result.records.append((last_cycle + b.summary_cycle, summary))
@@ -923,16 +907,6 @@ class RxdModel:
         self.counters["fact_starts"] += 1
         self.runs.append(run)
         return run
-
-    def _earliest_failure(self, run):
-        """first tap cycle that a failed run can reach, the start of step 3
-
-        A pivot or range failure needs step 3, and an abort needs the
-        repeated pass or a work RAM read, neither of which comes earlier.
-        The start of the run bounds it where the step lengths are not known.
-        """
-        lengths = STEP_LENGTHS.get(self.build.det_bands)
-        return run.start + (3 + lengths[0] if lengths else 0)
 
     def tick(self, cycle):
         """settle the run once its budget has passed"""
@@ -1016,8 +990,6 @@ class RxdModel:
             # the host owns the banks while HOST_MODE is set
             if not self.host_mode:
                 self.banks[self.active].stale = True
-                if run.line is not None and not run.line.stale:
-                    run.line.stale_from = self._earliest_failure(run)
         elif run.outcome == "stop":
             self.counters["fact_stops"] += 1
             inactive.valid = False

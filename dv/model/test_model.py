@@ -621,3 +621,29 @@ def test_stale_flag_of_an_invalid_bank():
     while not model.lines[-1].host:
         res = line()
     assert not res.stale and not model.stale and model.banks[1 - model.active].stale
+
+
+def test_stale_taken_at_cycle_one():
+    b = SMALL
+    model = rm.RxdModel(b)
+    model.set_ctrl(True, False)
+    model.set_flag_threshold(0)
+    beats = [0x0800080008000800] * b.beats_per_line
+    cycle = 100
+    while model.run is None:
+        res, last = feed(model, beats, cycle, cycle)
+        cycle = last + b.line_min + 3
+    run = model.run
+    assert run.line is res and not res.stale
+
+    # The pivot failure of the uniform window comes before the line's
+    # summary, from step 3 at cycle 173 of the run on (D = 8)
+    summary_cycle = res.records[-1][0]
+    assert summary_cycle > run.start + 3 + 170
+    model.tick(run.start + b.factor_cycles)
+    assert run.outcome == "pivot" and model.stale
+    assert all(rm.decode_record(r)["stale"] == 0 for _, r in res.records)
+
+    res, _ = feed(model, beats, cycle, cycle)
+    assert res.stale
+    assert all(rm.decode_record(r)["stale"] == 1 for _, r in res.records)

@@ -628,7 +628,6 @@ class RxdEnv:
         expected = sorted(self.model.tap)
         seen = sorted(self.seen)
         problems = compare_records(expected, seen, self.model, mask, mask_for)
-        problems += stale_rise_problems(seen, self.model)
         for text in problems[:12]:
             self.dut._log.error("%s: %s", label, text)
         assert not problems, f"{len(problems)} record mismatches on the {label}"
@@ -637,7 +636,6 @@ class RxdEnv:
     async def check_memory(self, count=None, timeout=50_000, mask_for=None, lost=()):
         tap = sorted(self.model.tap)
         records = [0 if r in lost else r for _, r in tap]
-        rising = rising_stale_records(self.model)
         count = len(records) if count is None else count
         start = self.cycle
         while True:
@@ -651,8 +649,6 @@ class RxdEnv:
         for k in range(count):
             got = self.ram.record(k % self.ring_size)
             ignore = mask_for(records[k]) if mask_for else 0
-            if tap[k] in rising:
-                ignore |= stale_bit(records[k])
             if (got & ~ignore) != (records[k] & ~ignore):
                 bad.append(f"ring record {k}: expected {rm.decode_record(records[k])}, "
                            f"seen {rm.decode_record(got)}")
@@ -737,8 +733,6 @@ def compare_records(expected, seen, model, mask=0, mask_for=None):
         got = seen[k] if k < len(seen) else None
         ignore = mask | (mask_for(want[1]) if want and mask_for else 0)
         res = line_of.get(want[0]) if want else None
-        if res is not None and res.stale_open(want[0]):
-            ignore |= stale_bit(want[1])
         if want and got and want[0] == got[0] and (want[1] & ~ignore) == (got[1] & ~ignore):
             continue
         stimulus = (f"line {res.line} (last beat at cycle {res.last_cycle}, "
@@ -757,32 +751,6 @@ def stale_bit(record):
     if kind == rm.REC_SUMMARY:
         return 1 << SUMMARY_STALE_BIT
     return 0
-
-
-def rising_stale_records(model):
-    """(cycle, record) of every record whose stale bit a run of its own line
-    may have set"""
-    return {(cycle, record) for res in model.lines
-            for cycle, record in res.records if res.stale_open(cycle)}
-
-
-def stale_rise_problems(seen, model):
-    """a run that fails during its own line may set the stale bit part way
-
-    The records of that line from the earliest cycle of the failure on must
-    show the bit clear and then set, never set and then clear again.
-    """
-    problems = []
-    for res in model.lines:
-        if not res.stale_may_rise:
-            continue
-        last = res.last_cycle + model.build.summary_cycle
-        bits = [(cycle, int(bool(record & stale_bit(record)))) for cycle, record in seen
-                if res.stale_from <= cycle <= last and stale_bit(record)]
-        values = [v for _, v in bits]
-        if values != sorted(values):
-            problems.append(f"line {res.line}: stale bit falls within the line {bits}")
-    return problems
 
 
 def recompute_block(model, block):

@@ -14,10 +14,10 @@ import factor_model
 import rxd_env as env_mod
 import rxd_model as rm
 from ram_paths import MEM_ID, flip_bits, ram_table, read_word, storage
-from rxd_env import RxdEnv, compare_records, fit_host_coefficients, stale_bit, \
-    stale_rise_problems
+from rxd_env import RxdEnv, compare_records, fit_host_coefficients, stale_bit
 from scene import Scene, target_spectrum
 from test_factor_top import after_run, entry_of, run_start
+from test_outcomes import STEP_LENGTHS
 
 # ============================================================================
 # Seeds and length
@@ -167,7 +167,6 @@ class Soak:
         self.upset_skips = 0
         self.compared = collections.Counter()
         self.fields = collections.Counter()
-        self.line_at = {}
         self.failures = []
         self.hit = {}
         self.upsets_on = False
@@ -493,10 +492,11 @@ class Soak:
                  self.upset_skips)
         c = self.compared
         self.log("compared: %d records and %d bits on the tap, %d records and %d bits in "
-                 "memory; %d stale bits open after a failed run of their own line (%d set); "
-                 "%d records of unscored lines, %d of them stale", c["tap records"],
-                 c["tap bits"], c["memory records"], c["memory bits"], c["rise open"],
-                 c["rise set"], c["unscored records"], c["unscored stale"])
+                 "memory, every bit of every record; %d records of lines whose own run "
+                 "failed, %d of them from the run's step 3 on; %d records of unscored lines, "
+                 "%d of them stale", c["tap records"], c["tap bits"], c["memory records"],
+                 c["memory bits"], c["failed-run records"], c["after step 3"],
+                 c["unscored records"], c["unscored stale"])
         self.log("%d accepted lines in %d segments, %d cycles", self.accepted, self.segments,
                  self.env.cycle)
         return missed
@@ -1125,51 +1125,35 @@ class Soak:
     # ------------------------------------------------------------------
     # Checks
     # ------------------------------------------------------------------
-    def open_bits(self, cycle, record):
-        """the stale bit of a record that the failed run of its own line may
-        have set before the record left the tap, else nothing"""
-        res = self.line_at.get(cycle)
-        return stale_bit(record) if res is not None and res.stale_open(cycle) else 0
-
     def count_compared(self, where, records):
-        """records: (expected, seen, ignored bits)"""
-        for want, got, ignore in records:
-            self.compared[f"{where} records"] += 1
-            self.compared[f"{where} bits"] += RECORD_BITS - bin(ignore & RECORD_MASK).count("1")
-            if where == "tap" and ignore:
-                self.compared["rise open"] += 1
-                self.compared["rise set"] += bool(got & ignore)
+        self.compared[f"{where} records"] += records
+        self.compared[f"{where} bits"] += RECORD_BITS * records
 
     def check_tap(self):
         env = self.env
-        self.line_at = {cycle: res for res in self.model.lines for cycle, _ in res.records}
         expected = sorted(self.model.tap)
         seen = sorted(env.seen)
         problems = compare_records(expected, seen, self.model)
-        problems += stale_rise_problems(seen, self.model)
         for text in problems[:12]:
             self.dut._log.error("soak %d tap: %s", self.seed, text)
         assert not problems, f"seed {self.seed}: {len(problems)} record mismatches on the tap"
-        self.count_compared("tap", [(want, got, self.open_bits(cycle, want))
-                                    for (cycle, want), (_, got) in zip(expected, seen)])
+        self.count_compared("tap", len(seen))
 
     def expected_memory(self):
-        self.line_at = {cycle: res for res in self.model.lines for cycle, _ in res.records}
-        return [(cycle, 0 if record in self.lost else record, self.open_bits(cycle, record))
+        return [(cycle, 0 if record in self.lost else record)
                 for cycle, record in sorted(self.model.tap)]
 
     def compare_memory(self, collected, expected):
         bad = []
-        for k, (got, (_, want, ignore)) in enumerate(zip(collected, expected)):
-            if (got & ~ignore) != (want & ~ignore):
+        for k, (got, (_, want)) in enumerate(zip(collected, expected)):
+            if got != want:
                 bad.append(f"ring record {k}: expected {rm.decode_record(want)}, "
                            f"seen {rm.decode_record(got)}")
         for text in bad[:8]:
             self.dut._log.error("soak %d: %s", self.seed, text)
         assert not bad, f"seed {self.seed}: {len(bad)} ring records differ"
         assert not self.env.ram.faults, self.env.ram.faults[:4]
-        self.count_compared("memory", [(want, got, ignore) for got, (_, want, ignore)
-                                       in zip(collected, expected)])
+        self.count_compared("memory", len(collected))
 
     async def check_memory(self):
         env = self.env
@@ -1237,6 +1221,16 @@ class Soak:
         for bit, event in ((env_mod.IRQ_PIVOT, "pivot"), (env_mod.IRQ_LOW_COUNT, "low_count")):
             assert bool(irq & bit) == (event in model.irq_events), \
                 f"IRQ_STATUS 0x{irq:x}, model events {model.irq_events}"
+
+        # Records of a line whose own run failed keep the stale bit of the
+        # line's cycle 1, also those that leave the tap after the failure
+        step3 = 3 + STEP_LENGTHS[self.build.det_bands][0]
+        for run in model.runs:
+            if run.line is not None and run.outcome in ("pivot", "range", "abort"):
+                self.compared["failed-run records"] += len(run.line.records)
+                self.compared["after step 3"] += sum(
+                    1 for cycle, _ in run.line.records if cycle >= run.start + step3)
+
         unscored = [record for res in model.lines for _, record in res.records if res.no_stats]
         stale = sum(1 for record in unscored if record & stale_bit(record))
         self.compared["unscored records"] += len(unscored)

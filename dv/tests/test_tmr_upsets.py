@@ -13,8 +13,7 @@ import rxd_env as env_mod
 import rxd_model as rm
 from ram_paths import MEM_ID
 from rxd_env import (EXCL_D, FLAG_D, RxdEnv, compare_records, fit_host_coefficients,
-                     make_scene, rising_stale_records, small_bandmap, stale_bit,
-                     stale_rise_problems)
+                     make_scene, small_bandmap)
 from test_factor_top import check_bank_windows
 from tmr_paths import COPIES, PARAMETERS, TmrUpsets, copy_states, discover, elaborate
 
@@ -205,22 +204,19 @@ async def state_problems(env, registers, head, line_done=True):
 def tap_problems(env):
     expected = sorted(env.model.tap)
     seen = sorted(env.seen)
-    return (compare_records(expected, seen, env.model)
-            + stale_rise_problems(seen, env.model))
+    return compare_records(expected, seen, env.model)
 
 
 def first_tap_fault(env):
     """cycle of the first record that differs from the model, or None"""
     expected = sorted(env.model.tap)
     seen = sorted(env.seen)
-    rising = rising_stale_records(env.model)
     for k in range(max(len(expected), len(seen))):
         want = expected[k] if k < len(expected) else None
         got = seen[k] if k < len(seen) else None
         if want is None or got is None or want[0] != got[0]:
             return min(r[0] for r in (want, got) if r is not None)
-        ignore = stale_bit(want[1]) if want[1] in rising else 0
-        if (want[1] ^ got[1]) & ~ignore:
+        if want[1] != got[1]:
             return want[0]
     return None
 
@@ -228,12 +224,10 @@ def first_tap_fault(env):
 def memory_problems(env, head):
     """records below HEAD against the model, for a ring that has not wrapped"""
     records = [r for _, r in sorted(env.model.tap)]
-    rising = rising_stale_records(env.model)
     problems = []
     for k in range(min(len(records), head)):
         got = env.ram.record(k)
-        ignore = stale_bit(records[k]) if records[k] in rising else 0
-        if (got ^ records[k]) & ~ignore:
+        if got != records[k]:
             problems.append(f"ring record {k}: expected {rm.decode_record(records[k])}, "
                             f"seen {rm.decode_record(got)}")
     problems += [f"memory port: {fault}" for fault in env.ram.faults]
