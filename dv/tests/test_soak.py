@@ -493,10 +493,10 @@ class Soak:
         c = self.compared
         self.log("compared: %d records and %d bits on the tap, %d records and %d bits in "
                  "memory, every bit of every record; %d records of lines whose own run "
-                 "failed, %d of them from the run's step 3 on; %d records of unscored lines, "
-                 "%d of them stale", c["tap records"], c["tap bits"], c["memory records"],
-                 c["memory bits"], c["failed-run records"], c["after step 3"],
-                 c["unscored records"], c["unscored stale"])
+                 "failed, %d of them from step 3 of a run that marked the bank stale; %d "
+                 "records of unscored lines, %d of them stale", c["tap records"], c["tap bits"],
+                 c["memory records"], c["memory bits"], c["failed-run records"],
+                 c["after failure"], c["unscored records"], c["unscored stale"])
         self.log("%d accepted lines in %d segments, %d cycles", self.accepted, self.segments,
                  self.env.cycle)
         return missed
@@ -1223,13 +1223,18 @@ class Soak:
                 f"IRQ_STATUS 0x{irq:x}, model events {model.irq_events}"
 
         # Records of a line whose own run failed keep the stale bit of the
-        # line's cycle 1, also those that leave the tap after the failure
+        # line's cycle 1, also those that leave the tap after the failure.
+        # Those count where the failure marked the bank, seen in the next line.
         step3 = 3 + STEP_LENGTHS[self.build.det_bands][0]
+        stale_next = {res.line - 1: res.stale for res in model.lines}
         for run in model.runs:
-            if run.line is not None and run.outcome in ("pivot", "range", "abort"):
-                self.compared["failed-run records"] += len(run.line.records)
-                self.compared["after step 3"] += sum(
-                    1 for cycle, _ in run.line.records if cycle >= run.start + step3)
+            res = run.line
+            if res is None or run.outcome not in ("pivot", "range", "abort"):
+                continue
+            self.compared["failed-run records"] += len(res.records)
+            if stale_next.get(res.line, model.stale) and not res.stale:
+                self.compared["after failure"] += sum(
+                    1 for cycle, _ in res.records if cycle >= run.start + step3)
 
         unscored = [record for res in model.lines for _, record in res.records if res.no_stats]
         stale = sum(1 for record in unscored if record & stale_bit(record))
