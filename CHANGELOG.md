@@ -38,11 +38,18 @@ Changes since the previous landing.
   load, and mean divider from modules of their own, and the Cholesky unit
   its column walk, exact sums and pivot reciprocal square root. Ports,
   parameters and cycle timing are unchanged.
+* The stale, host and window fields of a line's records and summary are
+  taken from the active bank in schedule cycle 1 of the line, so a run that
+  fails during its own line marks the records from the next line on. The
+  no-statistics bit stays a decision for each pixel.
 
 ### Verification
 * Corner tests reach the cover points that no test reached, and two test
   plan cover expressions were mended. The soak compares the stale bit on
   host-loaded and unscored lines.
+* The soak, the top-level scoreboard and the TMR upset test compare every
+  bit of every record and summary. The stale bit of a line whose own run
+  fails is no longer left open.
 * The top-level environment wakes Python only when the stream, the record
   tap or a modelled engine run is active, and the clock runs in the
   simulator.

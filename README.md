@@ -179,7 +179,7 @@ which reach every end of the parameter ranges with on-board statistics.
 | Double-bit upsets in every memory kind | handled as the error table states | as specified | `make test` |
 | Upsets in one copy of the triplicated steering registers of the tables, ring, scatter accumulator, coefficient banks, transposer and row accumulator | no misdirected or lost write in the unit testbenches, every bit of every copy flipped | invisible | `make test` |
 | Upsets in one copy of the record FIFO's triplicated registers | 1,187 flips at random cycles, each of the 102 copy bits 11 or 12 times, with the RAM full at 125 of them and the FIFO empty at 539: every port equal in every cycle to the run without upsets, 1,936 records with 532 dropped; the same bit flipped in all three copies of each of the 10 registers changes the record stream | invisible | `make test` |
-| Constrained-random soak, three builds, seeds 1 to 3 | 297 accepted lines in 18 stretches between resets, 3,335 records as the model predicts on the tap and in memory, 86 double-bit and 5,294 single-bit upsets, the stale bit compared on every record but 152 (known issue 9) | every record as predicted | `make test` |
+| Constrained-random soak, three builds, seeds 1 to 3 | 298 accepted lines in 18 stretches between resets, 3,468 records as the model predicts on the tap and in memory, every bit of every record and summary compared (443,904 bits in each place), 162 double-bit and 5,256 single-bit upsets | every record as predicted | `make test` |
 | Table commits | a commit takes effect at a first beat 3 cycles (mask) or DET_BANDS + 5 cycles (band map) after the CMD write and one line later at one cycle less, at D = 8 and 12 | as specified | `make test` |
 | Run outcomes | every counter and FACT_STATUS as the interface specification, section 4.6, states for good, low count, pivot, range, abort, three discard causes and stop | as specified | `make test` |
 | Bad swept words | one count and one log entry per bad word in the mask, band map, ring entry and W bank over many sweep periods, two bad words held at once and rewritten in either order, a fifth word counted on every read | reported once | `make test` |
@@ -273,25 +273,26 @@ Each item is a missing feature, a missed target or a known weakness.
    one of a read error flag can void a good record (specification,
    section 7). The ring's window sums and their read enables are plain
    datapath, so an upset there changes one run's W.
-9. The soak leaves the stale bit uncompared on 152 records of unscored lines
-   over the CI seeds, because the specification does not say whether an
-   invalid bank carries the stale mark (the design sets it). The soak flips
-   only sample bits of row accumulator and transposer words, because the
-   specification does not say whether an uncorrectable word's saturation and
-   mask bits are used.
-10. The top level's layout is at 185,484 cells, not near 40,000, and
+9. The top level's layout is at 185,484 cells, not near 40,000, and
     its hold margin at the fast corner is +5.82 ps. The SRAM macros
     have one typical Liberty view, read at both corners.
-11. The engine's abandon path (a statistics restart during a run) cannot be
+10. The engine's abandon path (a statistics restart during a run) cannot be
     reached at the top level, because a run ends before the next line starts.
     Only the engine's own testbench exercises it.
-12. The line summary carries only the low 7 bits of the line number, because
+11. The line summary carries only the low 7 bits of the line number, because
     the counts, the window mask and the time tag fill the other bits.
-13. A strict equivalence check of a routed netlist with a planted fault (one
+12. A strict equivalence check of a routed netlist with a planted fault (one
     XOR cell made an XNOR) ended with no answer (exit 2) after 1,547 s, and
     again from reset after 1,500 s, never with a difference. A failing check
     cannot pass, but it may not point at its cause.
-14. The eight-line gate-level run (`make gl-long`) takes 5 to 14 minutes
+13. The eight-line gate-level run (`make gl-long`) takes 5 to 14 minutes
     and stays outside CI. The gate-level runs other than the start from
     unknown state use cell models written from the Liberty functions,
     because the kit's models are six to seven times slower.
+14. No test turns the active bank invalid during a line. The model decides
+    the no-statistics bit once per line from the active bank's valid flag,
+    while the specification, section 4.2, decides it for each pixel, so the
+    pixels that follow an uncorrectable W or mu word found in the middle of
+    a line, and the host bit that the rest of that line keeps, are not
+    compared with the model. The tests let the walker find such a word
+    between lines.
