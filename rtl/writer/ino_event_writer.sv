@@ -91,98 +91,142 @@ module ino_event_writer
     SIZE_ISSUE
   } size_state_e;
 
+  // Sizing pass state and the ring wait flag
+  typedef struct packed {
+    size_state_e state;
+    logic        wait_space;
+  } size_ctl_t;
+
+  localparam size_ctl_t SIZE_CTL_RESET = '{state: SIZE_SAMPLE, wait_space: 1'b0};
+
+  // Sizing stage 1: low halves and the high operands
+  typedef struct packed {
+    logic [HALF_W-1:0]     raw_low;
+    logic                  raw_cin;
+    logic [HALF_W-1:0]     wrap_low;
+    logic                  wrap_cin;
+    logic [HALF_W-1:0]     wrap_save;
+    logic [HALF_W-1:0]     wrap_carry;
+    logic [HALF_W-1:0]     end_low;
+    logic                  end_cin;
+    logic                  over_cin;
+    logic [HALF_W-1:0]     tail_high;
+    logic [HALF_W-1:0]     ptr_high;
+    logic [ADDR_LOW_W-1:0] addr_low;
+    logic                  addr_cin;
+    logic [ADDR_TOP_W-1:0] base_top;
+    logic [ADDR_TOP_W-1:0] offset_top;
+  } sample_t;
+
+  // Sizing stage 2: free space, room to the ring end, burst address
+  typedef struct packed {
+    logic [PTR_W:0]        free_raw;
+    logic [PTR_W-1:0]      free_wrap;
+    logic [PTR_W:0]        to_end;
+    logic                  tail_over;
+    logic [AXI_ADDR_W-1:0] addr;
+  } span_t;
+
   // ==========================================================================
   // Declarations
   // ==========================================================================
-  logic                         rec_valid_r;
-  logic        [     REC_W-1:0] rec_data_r;
+  // Every flop that holds control state from one cycle to the next is
+  // triplicated and refreshed every cycle, so an upset cannot change whether,
+  // where, how long or in which order a burst is written, or move HEAD or the
+  // issue pointer. The record register's data and the uncorrectable drop
+  // pulse stay plain.
+  logic                            rec_valid_r;
+  logic        [        REC_W-1:0] rec_data_r;
 
-  logic                         push_drop;
-  logic                         push_kept;
-  logic                         pop;
-  logic                         pop_valid;
-  logic        [     REC_W-1:0] pop_data;
-  logic                         pop_bad;
+  logic                            push_drop;
+  logic                            push_kept;
+  logic                            pop;
+  logic                            pop_valid;
+  logic        [        REC_W-1:0] pop_data;
+  logic                            pop_bad;
 
-  size_state_e                  state_r;
-  size_state_e                  state_nxt;
-  logic        [       PTR_W:0] free_raw_r;
-  logic        [     PTR_W-1:0] free_wrap_r;
-  logic        [       PTR_W:0] to_end_r;
-  logic        [     PTR_W-1:0] size_r;
-  logic                         tail_over_r;
-  logic        [    HALF_W-1:0] raw_low_r;
-  logic                         raw_cin_r;
-  logic        [    HALF_W-1:0] wrap_low_r;
-  logic                         wrap_cin_r;
-  logic        [    HALF_W-1:0] wrap_save_r;
-  logic        [    HALF_W-1:0] wrap_carry_r;
-  logic        [    HALF_W-1:0] end_low_r;
-  logic                         end_cin_r;
-  logic                         over_cin_r;
-  logic        [    HALF_W-1:0] tail_high_r;
-  logic        [    HALF_W-1:0] ptr_high_r;
-  logic        [ADDR_LOW_W-1:0] addr_low_r;
-  logic                         addr_cin_r;
-  logic        [ADDR_TOP_W-1:0] base_top_r;
-  logic        [ADDR_TOP_W-1:0] offset_top_r;
-  logic        [AXI_ADDR_W-1:0] addr_r;
-  logic        [     LEN_W-1:0] free_len_r;
-  logic        [     LEN_W-1:0] end_len_r;
-  logic                         end_near_r;
-  logic        [     LEN_W-1:0] page_len_r;
-  logic        [     LEN_W-1:0] len_r;
-  logic                         wrap_r;
-  logic                         wait_r;
+  size_ctl_t                       ctl_r;
+  size_ctl_t                       ctl_nxt;
+  size_state_e                     state_nxt;
+  logic                            wait_nxt;
+  logic        [        PTR_W-1:0] size_r;
+  sample_t                         sample_r;
+  sample_t                         sample_nxt;
+  span_t                           span_r;
+  span_t                           span_nxt;
+  logic        [        LEN_W-1:0] free_len_r;
+  logic        [        LEN_W-1:0] free_len_nxt;
+  logic        [        LEN_W-1:0] end_len_r;
+  logic        [        LEN_W-1:0] end_len_nxt;
+  logic                            end_near_r;
+  logic                            end_near_nxt;
+  logic        [        LEN_W-1:0] page_len_r;
+  logic        [        LEN_W-1:0] page_len_nxt;
+  logic        [        LEN_W-1:0] len_r;
+  logic                            wrap_r;
+  logic                            wrap_nxt;
 
-  logic        [      HALF_W:0] over_low;
-  logic        [      HALF_W:0] over_high;
-  logic        [     PTR_W-1:0] wrap_save;
-  logic        [     PTR_W-1:0] wrap_carry;
-  logic        [     PTR_W-1:0] free_full;
-  logic        [      PAGE_W:0] page_room;
-  logic        [     LEN_W-1:0] avail_len;
-  logic        [     LEN_W-1:0] len_sel;
-  logic                         issue_go;
-  logic                         aw_fire;
+  logic        [         HALF_W:0] over_low;
+  logic        [         HALF_W:0] over_high;
+  logic        [        PTR_W-1:0] wrap_save;
+  logic        [        PTR_W-1:0] wrap_carry;
+  logic        [        PTR_W-1:0] free_full;
+  logic        [         PAGE_W:0] page_room;
+  logic        [        LEN_W-1:0] avail_len;
+  logic        [        LEN_W-1:0] len_sel;
+  logic                            issue_go;
+  logic                            aw_fire;
 
-  logic        [     PTR_W-1:0] issue_ptr_r;
-  logic        [     PTR_W-1:0] issue_ptr_nxt;
-  logic        [     PTR_W-1:0] head_r;
-  logic        [   AVAIL_W-1:0] avail_r;
+  logic                            ring_idle;
+  logic        [        PTR_W-1:0] issue_ptr_r;
+  logic        [        PTR_W-1:0] issue_ptr_nxt;
+  logic        [        PTR_W-1:0] head_r;
+  logic        [      AVAIL_W-1:0] avail_r;
+  logic        [      AVAIL_W-1:0] avail_nxt;
 
-  logic        [     LEN_W-1:0] burst_len_r   [MAX_FLIGHT];
-  logic        [     PTR_W-1:0] burst_end_r   [MAX_FLIGHT];
-  logic        [     LEN_W-1:0] burst_good_r  [MAX_FLIGHT];
-  logic        [   INDEX_W-1:0] aw_index_r;
-  logic        [   INDEX_W-1:0] w_index_r;
-  logic        [   INDEX_W-1:0] b_index_r;
-  logic        [   INDEX_W-1:0] in_flight;
-  logic        [     LEN_W-1:0] beat_r;
-  logic        [     LEN_W-1:0] good_r;
-  logic        [     LEN_W-1:0] good_sum;
-  logic                         w_pending;
-  logic                         w_last;
-  logic                         b_fire;
-  logic                         b_okay;
+  logic        [        LEN_W-1:0] burst_len_r   [MAX_FLIGHT];
+  logic        [        PTR_W-1:0] burst_end_r   [MAX_FLIGHT];
+  logic        [        LEN_W-1:0] burst_good_r  [MAX_FLIGHT];
+  logic        [      INDEX_W-1:0] aw_index_r;
+  logic        [      INDEX_W-1:0] w_index_r;
+  logic        [      INDEX_W-1:0] b_index_r;
+  logic        [FLIGHT_SLOT_W-1:0] aw_slot;
+  logic        [FLIGHT_SLOT_W-1:0] w_slot;
+  logic        [FLIGHT_SLOT_W-1:0] b_slot;
+  logic        [      INDEX_W-1:0] in_flight;
+  logic        [        LEN_W-1:0] beat_r;
+  logic        [        LEN_W-1:0] beat_nxt;
+  logic        [        LEN_W-1:0] good_r;
+  logic        [        LEN_W-1:0] good_nxt;
+  logic        [        LEN_W-1:0] good_sum;
+  logic                            w_pending;
+  logic                            w_last;
+  logic                            w_done;
+  logic                            b_fire;
+  logic                            b_okay;
+  logic                            b_error;
 
-  logic                         err_r;
-  logic                         drop_uncorr_r;
-  logic        [ WRITTEN_W-1:0] written_r;
-  logic        [ WRITTEN_W-1:0] written_nxt;
-  logic        [           7:0] dropped_r;
-  logic        [           9:0] dropped_sum;
+  logic                            err_r;
+  logic                            drop_uncorr_r;
+  logic        [    WRITTEN_W-1:0] written_r;
+  logic        [    WRITTEN_W-1:0] written_nxt;
+  logic        [              7:0] dropped_r;
+  logic        [              7:0] dropped_nxt;
+  logic        [              9:0] dropped_sum;
 
   // ==========================================================================
   // Record input and FIFO
   // ==========================================================================
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rec_valid_r <= 1'b0;
-    end else begin
-      rec_valid_r <= i_rec_valid;
-    end
-  end
+  ino_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_rec_valid_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (i_rec_valid),
+      .o_q    (rec_valid_r)
+  );
 
   always_ff @(posedge i_clk) begin
     if (i_rec_valid) begin
@@ -211,7 +255,8 @@ module ino_event_writer
   // Each pass samples TAIL, RING_SIZE and RING_BASE once in SIZE_SAMPLE, so a
   // TAIL written during a pass is used by the next pass. Every sum is formed
   // a half word at a time, the low halves in SIZE_SAMPLE and the high halves
-  // in SIZE_HIGH, so no stage holds a carry chain of a whole word.
+  // in SIZE_HIGH, so no stage holds a carry chain of a whole word. A pass
+  // acts once on each stage register, so every stage is triplicated.
   function automatic logic [LEN_W-1:0] clip_len(input logic [PTR_W-1:0] value);
     return (value >= PTR_W'(MAX_BURST)) ? LEN_W'(MAX_BURST) : LEN_W'(value);
   endfunction
@@ -224,8 +269,8 @@ module ino_event_writer
   assign in_flight = aw_index_r - b_index_r;
   assign aw_fire   = o_m_axi_awvalid & i_m_axi_awready;
 
-  assign free_full = free_raw_r[PTR_W] ? free_wrap_r : free_raw_r[PTR_W-1:0];
-  assign page_room = (PAGE_W + 1)'(PAGE_RECS) - (PAGE_W + 1)'(addr_r[REC_BYTES_L+:PAGE_W]);
+  assign free_full = span_r.free_raw[PTR_W] ? span_r.free_wrap : span_r.free_raw[PTR_W-1:0];
+  assign page_room = (PAGE_W + 1)'(PAGE_RECS) - (PAGE_W + 1)'(span_r.addr[REC_BYTES_L+:PAGE_W]);
   assign avail_len = clip_len(PTR_W'(avail_r));
   assign len_sel   = min_len(min_len(free_len_r, end_len_r), min_len(page_len_r, avail_len));
   assign issue_go  = (len_sel != '0) & (in_flight < INDEX_W'(MAX_FLIGHT)) & ~err_r & (size_r != '0);
@@ -237,12 +282,65 @@ module ino_event_writer
     wrap_carry = ((i_ring_tail & i_ring_size) | (i_ring_tail & ~issue_ptr_r)
                   | (i_ring_size & ~issue_ptr_r)) << 1;
     over_low = {1'b0, i_ring_tail[HALF_W-1:0]} + {1'b0, ~i_ring_size[HALF_W-1:0]} + (HALF_W + 1)'(1);
-    over_high = {1'b0, tail_high_r} + {1'b0, ~size_r[PTR_W-1:HALF_W]} + (HALF_W + 1)'(over_cin_r);
+    over_high = {1'b0, sample_r.tail_high} + {1'b0, ~size_r[PTR_W-1:HALF_W]}
+                + (HALF_W + 1)'(sample_r.over_cin);
   end
 
+  // Low halves of TAIL - ptr - 1, TAIL + RING_SIZE - ptr - 1, RING_SIZE - ptr
+  // and the burst address
   always_comb begin
-    state_nxt = state_r;
-    unique case (state_r)
+    {sample_nxt.raw_cin, sample_nxt.raw_low} = {1'b0, i_ring_tail[HALF_W-1:0]}
+                                               + {1'b0, ~issue_ptr_r[HALF_W-1:0]};
+    {sample_nxt.wrap_cin, sample_nxt.wrap_low} = {1'b0, wrap_save[HALF_W-1:0]}
+                                                 + {1'b0, wrap_carry[HALF_W-1:0]};
+    {sample_nxt.end_cin, sample_nxt.end_low} = {1'b0, i_ring_size[HALF_W-1:0]}
+                                               + {1'b0, ~issue_ptr_r[HALF_W-1:0]} + (HALF_W + 1)'(1);
+    {sample_nxt.addr_cin, sample_nxt.addr_low} = {1'b0, i_ring_base[REC_BYTES_L+:ADDR_LOW_W]}
+                                                 + {1'b0, issue_ptr_r[ADDR_LOW_W-1:0]};
+    sample_nxt.over_cin = over_low[HALF_W];
+    sample_nxt.wrap_save = wrap_save[PTR_W-1:HALF_W];
+    sample_nxt.wrap_carry = wrap_carry[PTR_W-1:HALF_W];
+    sample_nxt.tail_high = i_ring_tail[PTR_W-1:HALF_W];
+    sample_nxt.ptr_high = issue_ptr_r[PTR_W-1:HALF_W];
+    sample_nxt.base_top = i_ring_base[AXI_ADDR_W-1-:ADDR_TOP_W];
+    sample_nxt.offset_top = issue_ptr_r[ADDR_LOW_W+:ADDR_TOP_W];
+  end
+
+  // High halves
+  always_comb begin
+    span_nxt.free_raw = {
+      {1'b0, sample_r.tail_high} + {1'b1, ~sample_r.ptr_high} + (HALF_W + 1)'(sample_r.raw_cin),
+      sample_r.raw_low
+    };
+    span_nxt.free_wrap = {
+      sample_r.wrap_save + sample_r.wrap_carry + HALF_W'(sample_r.wrap_cin), sample_r.wrap_low
+    };
+    span_nxt.to_end = {
+      {1'b0, size_r[PTR_W-1:HALF_W]} + {1'b1, ~sample_r.ptr_high} + (HALF_W + 1)'(sample_r.end_cin),
+      sample_r.end_low
+    };
+    span_nxt.tail_over = over_high[HALF_W];
+    span_nxt.addr = {
+      sample_r.base_top + sample_r.offset_top + ADDR_TOP_W'(sample_r.addr_cin),
+      sample_r.addr_low,
+      {REC_BYTES_L{1'b0}}
+    };
+  end
+
+  // Length limits. An out-of-range TAIL or issue pointer leaves no free space.
+  always_comb begin
+    free_len_nxt = (span_r.tail_over || span_r.to_end[PTR_W] || span_r.to_end == '0)
+                   ? '0 : clip_len(free_full);
+    end_len_nxt = span_r.to_end[PTR_W] ? '0 : clip_len(span_r.to_end[PTR_W-1:0]);
+    end_near_nxt = (span_r.to_end <= (PTR_W + 1)'(MAX_BURST));
+    page_len_nxt = clip_len(PTR_W'(page_room));
+  end
+
+  assign wrap_nxt = end_near_r & (len_sel == end_len_r);
+
+  always_comb begin
+    state_nxt = ctl_r.state;
+    unique case (ctl_r.state)
       SIZE_SAMPLE: state_nxt = SIZE_HIGH;
       SIZE_HIGH:   state_nxt = SIZE_FREE;
       SIZE_FREE:   state_nxt = SIZE_LEN;
@@ -252,101 +350,125 @@ module ino_event_writer
     endcase
   end
 
-  always_ff @(posedge i_clk) begin
-    unique case (state_r)
-      SIZE_SAMPLE: begin
-        // Low halves of TAIL - ptr - 1, TAIL + RING_SIZE - ptr - 1,
-        // RING_SIZE - ptr and the burst address
-        {raw_cin_r, raw_low_r} <= {1'b0, i_ring_tail[HALF_W-1:0]} + {1'b0, ~issue_ptr_r[HALF_W-1:0]};
-        {wrap_cin_r, wrap_low_r} <= {1'b0, wrap_save[HALF_W-1:0]} + {1'b0, wrap_carry[HALF_W-1:0]};
-        {end_cin_r, end_low_r} <= {1'b0, i_ring_size[HALF_W-1:0]} + {1'b0, ~issue_ptr_r[HALF_W-1:0]}
-                                  + (HALF_W + 1)'(1);
-        {addr_cin_r, addr_low_r} <= {1'b0, i_ring_base[REC_BYTES_L+:ADDR_LOW_W]}
-                                  + {1'b0, issue_ptr_r[ADDR_LOW_W-1:0]};
-        over_cin_r <= over_low[HALF_W];
-        wrap_save_r <= wrap_save[PTR_W-1:HALF_W];
-        wrap_carry_r <= wrap_carry[PTR_W-1:HALF_W];
-        tail_high_r <= i_ring_tail[PTR_W-1:HALF_W];
-        ptr_high_r <= issue_ptr_r[PTR_W-1:HALF_W];
-        base_top_r <= i_ring_base[AXI_ADDR_W-1-:ADDR_TOP_W];
-        offset_top_r <= issue_ptr_r[ADDR_LOW_W+:ADDR_TOP_W];
-        size_r <= i_ring_size;
-      end
-      SIZE_HIGH: begin
-        free_raw_r <= {
-          {1'b0, tail_high_r} + {1'b1, ~ptr_high_r} + (HALF_W + 1)'(raw_cin_r), raw_low_r
-        };
-        free_wrap_r <= {wrap_save_r + wrap_carry_r + HALF_W'(wrap_cin_r), wrap_low_r};
-        to_end_r <= {
-          {1'b0, size_r[PTR_W-1:HALF_W]} + {1'b1, ~ptr_high_r} + (HALF_W + 1)'(end_cin_r), end_low_r
-        };
-        tail_over_r <= over_high[HALF_W];
-        addr_r <= {
-          base_top_r + offset_top_r + ADDR_TOP_W'(addr_cin_r), addr_low_r, {REC_BYTES_L{1'b0}}
-        };
-      end
-      SIZE_FREE: begin
-        // An out-of-range TAIL or issue pointer leaves no free space.
-        free_len_r <= (tail_over_r || to_end_r[PTR_W] || to_end_r == '0) ? '0 : clip_len(free_full);
-        end_len_r <= to_end_r[PTR_W] ? '0 : clip_len(to_end_r[PTR_W-1:0]);
-        end_near_r <= (to_end_r <= (PTR_W + 1)'(MAX_BURST));
-        page_len_r <= clip_len(PTR_W'(page_room));
-      end
-      SIZE_LEN: begin
-        len_r  <= len_sel;
-        wrap_r <= end_near_r & (len_sel == end_len_r);
-      end
-      default: ;
-    endcase
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      state_r <= SIZE_SAMPLE;
-      wait_r  <= 1'b0;
-    end else begin
-      state_r <= state_nxt;
-      if (state_r == SIZE_LEN) begin
-        wait_r <= (size_r != '0) & (free_len_r == '0);
-      end
-    end
-  end
+  assign wait_nxt = (ctl_r.state == SIZE_LEN) ? (size_r != '0) & (free_len_r == '0)
+                                               : ctl_r.wait_space;
+  assign ctl_nxt = '{state: state_nxt, wait_space: wait_nxt};
 
   // ==========================================================================
-  // Ring pointers
+  // Sizing registers (TMR)
   // ==========================================================================
-  assign issue_ptr_nxt = wrap_r ? '0 : issue_ptr_r + PTR_W'(len_r);
+  ino_tmr_reg #(
+      .WIDTH      ($bits(size_ctl_t)),
+      .RESET_VALUE(SIZE_CTL_RESET)
+  ) u_ctl_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (ctl_nxt),
+      .o_q    (ctl_r)
+  );
 
+  ino_tmr_reg #(
+      .WIDTH      (PTR_W),
+      .RESET_VALUE('0)
+  ) u_size_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (ctl_r.state == SIZE_SAMPLE),
+      .i_d    (i_ring_size),
+      .o_q    (size_r)
+  );
+
+  // Stage 1 is loaded in every cycle and read only in SIZE_HIGH. Without the
+  // hold select, the slowest sum of the pass keeps its margin.
+  ino_tmr_reg #(
+      .WIDTH      ($bits(sample_t)),
+      .RESET_VALUE('0)
+  ) u_sample_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (sample_nxt),
+      .o_q    (sample_r)
+  );
+
+  ino_tmr_reg #(
+      .WIDTH      ($bits(span_t)),
+      .RESET_VALUE('0)
+  ) u_span_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (ctl_r.state == SIZE_HIGH),
+      .i_d    (span_nxt),
+      .o_q    (span_r)
+  );
+
+  ino_tmr_reg #(
+      .WIDTH      (3 * LEN_W + 1),
+      .RESET_VALUE('0)
+  ) u_limit_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (ctl_r.state == SIZE_FREE),
+      .i_d    ({free_len_nxt, end_len_nxt, end_near_nxt, page_len_nxt}),
+      .o_q    ({free_len_r, end_len_r, end_near_r, page_len_r})
+  );
+
+  ino_tmr_reg #(
+      .WIDTH      (LEN_W + 1),
+      .RESET_VALUE('0)
+  ) u_len_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (ctl_r.state == SIZE_LEN),
+      .i_d    ({len_sel, wrap_nxt}),
+      .o_q    ({len_r, wrap_r})
+  );
+
+  // ==========================================================================
+  // Ring pointers (TMR)
+  // ==========================================================================
   // Clearing RING_SIZE parks both pointers at 0 once the last response is in,
   // which is how the host restarts the ring.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      issue_ptr_r <= '0;
-      head_r      <= '0;
-    end else begin
-      if (aw_fire) begin
-        issue_ptr_r <= issue_ptr_nxt;
-      end else if (i_ring_size == '0 && in_flight == '0 && state_r != SIZE_ISSUE) begin
-        issue_ptr_r <= '0;
-      end
-      if (b_fire) begin
-        head_r <= burst_end_r[b_index_r[FLIGHT_SLOT_W-1:0]];
-      end else if (i_ring_size == '0 && in_flight == '0) begin
-        head_r <= '0;
-      end
-    end
-  end
+  assign ring_idle     = (i_ring_size == '0) && (in_flight == '0);
+  assign issue_ptr_nxt = wrap_r ? '0 : issue_ptr_r + PTR_W'(len_r);
+
+  ino_tmr_reg #(
+      .WIDTH      (PTR_W),
+      .RESET_VALUE('0)
+  ) u_issue_ptr_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (aw_fire || (ring_idle && ctl_r.state != SIZE_ISSUE)),
+      .i_d    (aw_fire ? issue_ptr_nxt : '0),
+      .o_q    (issue_ptr_r)
+  );
+
+  ino_tmr_reg #(
+      .WIDTH      (PTR_W),
+      .RESET_VALUE('0)
+  ) u_head_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (b_fire || ring_idle),
+      .i_d    (b_fire ? burst_end_r[b_slot] : '0),
+      .o_q    (head_r)
+  );
 
   // Records in the FIFO not yet given to a burst
   assign push_kept = rec_valid_r & ~push_drop;
+  assign avail_nxt = avail_r + AVAIL_W'(push_kept) - (aw_fire ? AVAIL_W'(len_r) : '0);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      avail_r <= '0;
-    end else begin
-      avail_r <= avail_r + AVAIL_W'(push_kept) - (aw_fire ? AVAIL_W'(len_r) : '0);
-    end
-  end
+  ino_tmr_reg #(
+      .WIDTH      (AVAIL_W),
+      .RESET_VALUE('0)
+  ) u_avail_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (avail_nxt),
+      .o_q    (avail_r)
+  );
 
   assign o_ring_head     = head_r;
 
@@ -354,62 +476,118 @@ module ino_event_writer
   // AW channel
   // ==========================================================================
   assign o_m_axi_awid    = '0;
-  assign o_m_axi_awaddr  = addr_r;
+  assign o_m_axi_awaddr  = span_r.addr;
   assign o_m_axi_awlen   = 8'(len_r - 1'b1);
   assign o_m_axi_awsize  = SIZE_16B;
   assign o_m_axi_awburst = BURST_INCR;
   assign o_m_axi_awlock  = 1'b0;
   assign o_m_axi_awcache = CACHE_MODIF;
   assign o_m_axi_awprot  = '0;
-  assign o_m_axi_awvalid = (state_r == SIZE_ISSUE);
+  assign o_m_axi_awvalid = (ctl_r.state == SIZE_ISSUE);
 
   // ==========================================================================
   // W channel
   // ==========================================================================
   // A record lost to an uncorrectable FIFO word still takes its beat, as an
   // all-zero void record, so an issued burst never waits for new records.
+  assign aw_slot         = aw_index_r[FLIGHT_SLOT_W-1:0];
+  assign w_slot          = w_index_r[FLIGHT_SLOT_W-1:0];
+  assign b_slot          = b_index_r[FLIGHT_SLOT_W-1:0];
+
   assign w_pending       = (w_index_r != aw_index_r);
   assign o_m_axi_wvalid  = w_pending & pop_valid;
   assign o_m_axi_wdata   = pop_bad ? '0 : pop_data;
   assign o_m_axi_wstrb   = '1;
-  assign w_last          = (beat_r == burst_len_r[w_index_r[FLIGHT_SLOT_W-1:0]] - 1'b1);
+  assign w_last          = (beat_r == burst_len_r[w_slot] - 1'b1);
   assign o_m_axi_wlast   = w_last;
   assign pop             = o_m_axi_wvalid & i_m_axi_wready;
+  assign w_done          = pop & w_last;
   assign good_sum        = good_r + LEN_W'(!pop_bad);
+  assign beat_nxt        = w_last ? '0 : beat_r + 1'b1;
+  assign good_nxt        = w_last ? '0 : good_sum;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      aw_index_r    <= '0;
-      w_index_r     <= '0;
-      beat_r        <= '0;
-      good_r        <= '0;
       drop_uncorr_r <= 1'b0;
     end else begin
       drop_uncorr_r <= pop & pop_bad;
-      if (aw_fire) begin
-        aw_index_r <= aw_index_r + 1'b1;
-      end
-      if (pop) begin
-        if (w_last) begin
-          beat_r    <= '0;
-          good_r    <= '0;
-          w_index_r <= w_index_r + 1'b1;
-        end else begin
-          beat_r <= beat_r + 1'b1;
-          good_r <= good_sum;
-        end
-      end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (aw_fire) begin
-      burst_len_r[aw_index_r[FLIGHT_SLOT_W-1:0]] <= len_r;
-      burst_end_r[aw_index_r[FLIGHT_SLOT_W-1:0]] <= issue_ptr_nxt;
-    end
-    if (pop && w_last) begin
-      burst_good_r[w_index_r[FLIGHT_SLOT_W-1:0]] <= good_sum;
-    end
+  // ==========================================================================
+  // Burst indices and beat counts (TMR)
+  // ==========================================================================
+  ino_tmr_reg #(
+      .WIDTH      (INDEX_W),
+      .RESET_VALUE('0)
+  ) u_aw_index_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (aw_fire),
+      .i_d    (aw_index_r + 1'b1),
+      .o_q    (aw_index_r)
+  );
+
+  ino_tmr_reg #(
+      .WIDTH      (INDEX_W),
+      .RESET_VALUE('0)
+  ) u_w_index_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (w_done),
+      .i_d    (w_index_r + 1'b1),
+      .o_q    (w_index_r)
+  );
+
+  ino_tmr_reg #(
+      .WIDTH      (INDEX_W),
+      .RESET_VALUE('0)
+  ) u_b_index_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (b_fire),
+      .i_d    (b_index_r + 1'b1),
+      .o_q    (b_index_r)
+  );
+
+  ino_tmr_reg #(
+      .WIDTH      (2 * LEN_W),
+      .RESET_VALUE('0)
+  ) u_beat_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (pop),
+      .i_d    ({beat_nxt, good_nxt}),
+      .o_q    ({beat_r, good_r})
+  );
+
+  // ==========================================================================
+  // Bursts in flight (TMR)
+  // ==========================================================================
+  // Length and end pointer of each issued burst, and its good beats once
+  // its last beat is out
+  for (genvar slot = 0; slot < MAX_FLIGHT; slot++) begin : g_burst
+    ino_tmr_reg #(
+        .WIDTH      (LEN_W + PTR_W),
+        .RESET_VALUE('0)
+    ) u_issued_reg (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (aw_fire && (aw_slot == FLIGHT_SLOT_W'(slot))),
+        .i_d    ({len_r, issue_ptr_nxt}),
+        .o_q    ({burst_len_r[slot], burst_end_r[slot]})
+    );
+
+    ino_tmr_reg #(
+        .WIDTH      (LEN_W),
+        .RESET_VALUE('0)
+    ) u_good_reg (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (w_done && (w_slot == FLIGHT_SLOT_W'(slot))),
+        .i_d    (good_sum),
+        .o_q    (burst_good_r[slot])
+    );
   end
 
   // ==========================================================================
@@ -420,51 +598,60 @@ module ino_event_writer
   assign o_m_axi_bready = 1'b1;
   assign b_fire         = i_m_axi_bvalid;
   assign b_okay         = (i_m_axi_bresp == RESP_OKAY);
+  assign b_error        = b_fire & ~b_okay;
 
   always_comb begin
     written_nxt = written_r - WRITTEN_W'(written_r != '0);
     if (b_fire && b_okay) begin
-      written_nxt = written_nxt + WRITTEN_W'(burst_good_r[b_index_r[FLIGHT_SLOT_W-1:0]]);
+      written_nxt = written_nxt + WRITTEN_W'(burst_good_r[b_slot]);
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      b_index_r <= '0;
-      err_r     <= 1'b0;
-      written_r <= '0;
-    end else begin
-      written_r <= written_nxt;
-      if (b_fire) begin
-        b_index_r <= b_index_r + 1'b1;
-      end
-      if (b_fire && !b_okay) begin
-        err_r <= 1'b1;
-      end else if (i_clear_err) begin
-        err_r <= 1'b0;
-      end
-    end
-  end
+  ino_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_err_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (b_error || i_clear_err),
+      .i_d    (b_error),
+      .o_q    (err_r)
+  );
+
+  ino_tmr_reg #(
+      .WIDTH      (WRITTEN_W),
+      .RESET_VALUE('0)
+  ) u_written_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (written_nxt),
+      .o_q    (written_r)
+  );
 
   // ==========================================================================
   // Counts and status
   // ==========================================================================
   assign dropped_sum = (i_sum_taken ? 10'd0 : 10'(dropped_r)) + 10'(push_drop) + 10'(drop_uncorr_r);
+  assign dropped_nxt = (dropped_sum > 10'(DROPPED_MAX)) ? 8'(DROPPED_MAX) : dropped_sum[7:0];
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      dropped_r <= '0;
-    end else begin
-      dropped_r <= (dropped_sum > 10'(DROPPED_MAX)) ? 8'(DROPPED_MAX) : dropped_sum[7:0];
-    end
-  end
+  ino_tmr_reg #(
+      .WIDTH      (8),
+      .RESET_VALUE('0)
+  ) u_dropped_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (dropped_nxt),
+      .o_q    (dropped_r)
+  );
 
   assign o_drop_full     = push_drop;
   assign o_drop_uncorr   = drop_uncorr_r;
   assign o_rec_written   = (written_r != '0);
   assign o_dropped_since = dropped_r;
   assign o_err           = err_r;
-  assign o_wait          = wait_r;
+  assign o_wait          = ctl_r.wait_space;
 
   // ==========================================================================
   // Assertions
@@ -502,6 +689,15 @@ module ino_event_writer
   assert property (aw_fire |-> PTR_W'(len_r) <= PTR_W'(avail_r));
   a_written_bound :
   assert property (written_r < WRITTEN_W'(255));
+
+  // The voted pointers and indices agree with each other, which an
+  // unprotected upset of any one of them would break until reset
+  a_issue_follows_burst :
+  assert property (in_flight != '0 |-> issue_ptr_r == burst_end_r[aw_slot-1'b1]);
+  a_w_behind_aw :
+  assert property (INDEX_W'(aw_index_r - w_index_r) <= in_flight);
+  a_beat_range :
+  assert property (w_pending |-> beat_r < burst_len_r[w_slot]);
 
   // Every record in the FIFO is either owed to an issued burst or counted
   // as available for the next one
