@@ -8,6 +8,7 @@ from collections import Counter
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import HierarchyArrayObject, HierarchyObject
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 from cocotbext.axi import AxiRamWrite, AxiWriteBus
 
@@ -133,6 +134,9 @@ class Env:
 
     def consume(self):
         head = self.head()
+        if head >= self.size:
+            # Only an upset of every copy moves HEAD past the ring end
+            return
         while self.tail != head:
             self.received.append(self.slot(self.tail))
             self.tail = (self.tail + 1) % self.size
@@ -416,6 +420,23 @@ class Traffic:
                 self.records.append(self.push[cycle])
 
 
+class CheckedRam(AxiRamWrite):
+    """Memory that counts a burst it refuses (a 4 KB crossing or a misplaced
+    WLAST) rather than failing the test from its own coroutine, so that a run
+    with every copy of a register upset still reaches its comparison. It takes
+    no further burst until the next reset."""
+
+    def __init__(self, *args, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.refused = 0
+
+    async def _process_write(self):
+        try:
+            await super()._process_write()
+        except AssertionError:
+            self.refused += 1
+
+
 class Trace:
     """Every port in every cycle, the W beats and the records the host read."""
 
@@ -425,6 +446,7 @@ class Trace:
         self.received = []
         self.drop_full = 0
         self.drop_uncorr = 0
+        self.refused = 0
 
 
 def first_difference(reference, run):
@@ -446,6 +468,8 @@ def differences(reference, run):
                           f"{reference.drop_full} and {reference.drop_uncorr} without upsets")
     if run.ports != reference.ports:
         found["ports"] = f"ports differ, cycle {first_difference(reference.ports, run.ports)}"
+    if run.refused != reference.refused:
+        found["refused"] = f"{run.refused} bursts refused by the memory, {reference.refused} without"
     return found
 
 
@@ -458,7 +482,7 @@ class ReplayBench:
         self.ports = [getattr(dut, name) for name in PORTS]
         self.payloads = [(getattr(dut, valid), [getattr(dut, name) for name in payload])
                          for valid, payload in PAYLOADS]
-        self.env = Env(dut)
+        self.env = Env(dut, ram_class=CheckedRam)
         self.hold_reset()
         cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
 
@@ -492,6 +516,7 @@ class ReplayBench:
         trace = Trace()
         env.received = trace.received
         await self.reset(checks_off)
+        refused = env.ram.refused
         if upsets is not None:
             cocotb.start_soon(upsets.run(traffic.cycles))
         for cycle in range(traffic.cycles):
@@ -514,45 +539,60 @@ class ReplayBench:
             trace.drop_uncorr += int(dut.drop_uncorr.value)
             await FallingEdge(dut.clk)
         env.consume()
+        trace.refused = env.ram.refused - refused
         return trace
 
 
-def copy_storage(fifo, name, copy):
-    return getattr(getattr(fifo, name), f"u_copy_{copy}").q_r
+def resolve(root, path):
+    """Handle of a dotted path below root, generate block indices included."""
+    handle = root
+    for part in path.split("."):
+        if "[" in part:
+            name, index = part[:-1].split("[")
+            handle = getattr(handle, name)[int(index)]
+        else:
+            handle = getattr(handle, part)
+    return handle
+
+
+def copy_storage(root, name, copy):
+    return getattr(resolve(root, name), f"u_copy_{copy}").q_r
+
+
+def fifo_fill(fifo):
+    """The FIFO's fill, as one label."""
+    held = (int(fifo.lo_valid_r.value) + 2 * int(fifo.ram_words_r.value)
+            + 2 * int(fifo.flight.value) + int(fifo.out_count_r.value))
+    if int(fifo.ram_full.value):
+        return ("ram full",)
+    if held == 0:
+        return ("empty",)
+    return ("near empty",) if held <= 2 else ("between",)
 
 
 class CopyUpsets:
     """Flips one bit of one copy at a time at random cycles, every bit of every copy in turn.
 
     A copy is refreshed one cycle after its upset, and the TMR register's own
-    assertions check that, so flips are at least two cycles apart. The FIFO's
-    fill at each flip is counted, to show that flips land while the RAM is
-    full, while the FIFO is empty and in between.
+    assertions check that, so flips are at least two cycles apart. The labels
+    that classify gives at each flip are counted, to show the conditions that
+    the flips land in (the FIFO's fill, or stalls, wraps and a full ring).
     """
 
-    def __init__(self, dut, rng):
+    def __init__(self, dut, rng, root, names, classify):
         self.dut = dut
         self.rng = rng
-        self.fifo = dut.u_writer.u_fifo
+        self.root = root
+        self.classify = classify
         self.targets = []
-        for name in FIFO_TMR:
-            width = len(getattr(self.fifo, name).o_q)
+        for name in names:
+            width = len(resolve(root, name).o_q)
             for copy in range(3):
                 for bit in range(width):
                     self.targets.append((name, copy, bit))
         rng.shuffle(self.targets)
         self.flips = Counter()
         self.fill = Counter()
-
-    def fill_state(self):
-        fifo = self.fifo
-        held = (int(fifo.lo_valid_r.value) + 2 * int(fifo.ram_words_r.value)
-                + 2 * int(fifo.flight.value) + int(fifo.out_count_r.value))
-        if int(fifo.ram_full.value):
-            return "ram full"
-        if held == 0:
-            return "empty"
-        return "near empty" if held <= 2 else "between"
 
     async def run(self, cycles):
         clk = self.dut.clk
@@ -565,8 +605,8 @@ class CopyUpsets:
             await ClockCycles(clk, gap, rising=False)
             target = self.targets[sum(self.flips.values()) % len(self.targets)]
             name, copy, bit = target
-            self.fill[self.fill_state()] += 1
-            storage = copy_storage(self.fifo, name, copy)
+            self.fill.update(self.classify(self.root))
+            storage = copy_storage(self.root, name, copy)
             storage.value = int(storage.value) ^ (1 << bit)
             self.flips[target] += 1
 
@@ -575,22 +615,22 @@ class TripleUpset:
     """Flips one bit in all three copies of a register once, in the first cycle from
     a given one where the pick finds a bit whose flip must show."""
 
-    def __init__(self, dut, name, pick, start):
+    def __init__(self, dut, root, name, pick, start):
         self.dut = dut
-        self.fifo = dut.u_writer.u_fifo
+        self.root = root
         self.name = name
         self.pick = pick
         self.start = start
         self.done = None
 
     async def run(self, cycles):
-        fifo = self.fifo
+        root = self.root
         await ClockCycles(self.dut.clk, self.start, rising=False)
         for cycle in range(self.start, cycles):
-            bit = self.pick(fifo)
+            bit = self.pick(root)
             if bit is not None:
                 for copy in range(3):
-                    storage = copy_storage(fifo, self.name, copy)
+                    storage = copy_storage(root, self.name, copy)
                     storage.value = int(storage.value) ^ (1 << bit)
                 self.done = (cycle, bit)
                 return
@@ -631,7 +671,7 @@ async def test_fifo_copy_upsets(dut):
     kept = iter(records)
     assert all(record in kept for record in reference.received), "records out of push order"
 
-    upsets = CopyUpsets(dut, rng)
+    upsets = CopyUpsets(dut, rng, dut.u_writer.u_fifo, FIFO_TMR, fifo_fill)
     run = await bench.run(upsets)
     flips = sum(upsets.flips.values())
     dut._log.info("%d records, %d dropped, %d flips over %d bits of the copies, each bit "
@@ -652,7 +692,8 @@ async def test_fifo_triple_upsets_seen(dut):
     bench = ReplayBench(dut, Traffic(rng))
     reference = await bench.run()
     for name, pick in NEGATIVE_PICKS:
-        upset = TripleUpset(dut, name, pick, start=rng.randint(1500, TRAFFIC_CYCLES - 500))
+        upset = TripleUpset(dut, dut.u_writer.u_fifo, name, pick,
+                            start=rng.randint(1500, TRAFFIC_CYCLES - 500))
         run = await bench.run(upset, checks_off=True)
         assert upset.done is not None, f"{name}: no cycle to flip"
         found = differences(reference, run)
@@ -660,4 +701,214 @@ async def test_fifo_triple_upsets_seen(dut):
                       upset.done[0], "; ".join(found.values()))
         assert {"beats", "records", "drops"} & set(found), \
             f"{name}: the record stream and drops did not change"
+    await bench.reset()
+
+
+# ============================================================================
+# Upsets in the writer's triplicated registers
+# ============================================================================
+WRITER_TMR = ("u_rec_valid_reg", "u_ctl_reg", "u_size_reg", "u_sample_reg", "u_span_reg",
+              "u_limit_reg", "u_len_reg", "u_issue_ptr_reg", "u_head_reg", "u_avail_reg",
+              "u_aw_index_reg", "u_w_index_reg", "u_b_index_reg", "u_beat_reg", "u_err_reg",
+              "u_written_reg", "u_dropped_reg") + tuple(
+                  f"g_burst[{slot}].{name}" for slot in range(MAX_FLIGHT)
+                  for name in ("u_issued_reg", "u_good_reg"))
+
+# Long enough for every copy bit to be flipped at least three times
+WRITER_TRAFFIC_CYCLES = 36000
+WRITER_FLIPS_LEAST = 3
+
+# Sizing states, the wait flag below the state in the control register, the
+# lowest record bit of the burst address in the first sizing stage (above
+# the offset and base tops of 14 bits each and the address carry), and the
+# lowest size bit of the high halves of the sizing sums
+SIZE_HIGH = 1
+SIZE_LEN = 3
+SIZE_ISSUE = 4
+ADDR_LOW_BIT = 29
+SIZE_HIGH_BIT = 16
+INDEX_MOD = 2 * MAX_FLIGHT
+WRITER_CONDITIONS = ("aw stall", "w stall", "b wait", "ring full", "fifo full", "wrap")
+
+
+def tmr_instances(root, prefix=""):
+    """Paths of the ino_tmr_reg instances below root, the FIFO left out."""
+    found = []
+    for child in root:
+        if not isinstance(child, (HierarchyObject, HierarchyArrayObject)) or child._name == "u_fifo":
+            continue
+        path = f"{prefix}.{child._name}" if prefix else child._name
+        if isinstance(child, HierarchyArrayObject):
+            for element in child:
+                found += tmr_instances(element, f"{prefix}.{element._name}" if prefix
+                                       else element._name)
+        elif child._def_name == "ino_tmr_reg":
+            found.append(path)
+        else:
+            found += tmr_instances(child, path)
+    return found
+
+
+def size_state(writer):
+    return value(writer.ctl_r) >> 1
+
+
+def slots_from(writer, first, last):
+    """Burst slots from index first up to index last, last excluded."""
+    start = value(getattr(writer, first))
+    count = (value(getattr(writer, last)) - start) % INDEX_MOD
+    return [(start + k) % MAX_FLIGHT for k in range(count)]
+
+
+def writer_conditions(writer):
+    """Labels of the conditions that a flip lands in."""
+    labels = []
+    if value(writer.o_m_axi_awvalid) and not value(writer.i_m_axi_awready):
+        labels.append("aw stall")
+    if value(writer.o_m_axi_wvalid) and not value(writer.i_m_axi_wready):
+        labels.append("w stall")
+    if value(writer.w_index_r) != value(writer.b_index_r) and not value(writer.i_m_axi_bvalid):
+        labels.append("b wait")
+    if value(writer.ctl_r) & 1:
+        labels.append("ring full")
+    if value(writer.u_fifo.ram_full):
+        labels.append("fifo full")
+    if value(writer.issue_ptr_r) == 0 and value(writer.in_flight) != 0:
+        labels.append("wrap")
+    return labels
+
+
+def limit_pick(writer):
+    """A bit of the length limits that shortens the burst about to be issued."""
+    if size_state(writer) != SIZE_LEN or not value(writer.issue_go):
+        return None
+    chosen = value(writer.len_sel)
+    limits = value(writer.u_limit_reg.o_q)
+    for offset in (11, 6, 0):
+        field = (limits >> offset) & 0x1F
+        if field and field - (1 << (field.bit_length() - 1)) < chosen:
+            return offset + field.bit_length() - 1
+    return None
+
+
+def pass_issues(writer):
+    """Free space, room to the ring end and records for a burst in this pass,
+    from the TAIL of this cycle, which a sizing pass sampled a cycle before."""
+    size = value(writer.size_r)
+    pointer = value(writer.issue_ptr_r)
+    free = (value(writer.i_ring_tail) - pointer - 1) % size if size else 0
+    room = size - pointer
+    ready = value(writer.in_flight) < MAX_FLIGHT and not value(writer.err_r)
+    return ready, free, room, value(writer.avail_r)
+
+
+def size_pick(writer):
+    """A high bit of the size, in a pass whose burst would end at the ring end
+    and that has records and space for a longer one."""
+    if size_state(writer) != SIZE_HIGH:
+        return None
+    ready, free, room, avail = pass_issues(writer)
+    return SIZE_HIGH_BIT if ready and room < min(free, avail, MAX_BURST) else None
+
+
+def sample_pick(writer):
+    """The lowest record bit of the burst address, in a pass that issues."""
+    if size_state(writer) != SIZE_HIGH:
+        return None
+    ready, free, _, avail = pass_issues(writer)
+    return ADDR_LOW_BIT if ready and free and avail else None
+
+
+def len_pick(writer):
+    """The lowest set bit of a burst length that is not a power of two, while
+    the burst is offered, so the length shortens and stays legal."""
+    length = value(writer.len_r)
+    if size_state(writer) != SIZE_ISSUE or length & (length - 1) == 0:
+        return None
+    return 1 + (length & -length).bit_length() - 1
+
+
+def slot_pick(first, last, slot, bit):
+    return lambda w: bit if slot in slots_from(w, first, last) else None
+
+
+# Register, and the bit to flip in a cycle where the flip of all three
+# copies should change a port (None to wait). The size and first stage picks
+# judge the pass from a TAIL that the host may have moved since the pass
+# sampled it, so each register gets a few tries from different cycles.
+WRITER_PICKS = (
+    ("u_rec_valid_reg", lambda w: 0),
+    ("u_ctl_reg", lambda w: 3 if size_state(w) == SIZE_ISSUE else None),
+    ("u_size_reg", size_pick),
+    ("u_sample_reg", sample_pick),
+    ("u_span_reg", lambda w: 4 if size_state(w) == SIZE_ISSUE else None),
+    ("u_limit_reg", limit_pick),
+    ("u_len_reg", len_pick),
+    ("u_issue_ptr_reg", lambda w: 0),
+    ("u_head_reg", lambda w: 0),
+    ("u_avail_reg", lambda w: 0),
+    ("u_aw_index_reg", lambda w: 0),
+    ("u_w_index_reg", lambda w: 0),
+    ("u_b_index_reg", lambda w: 0),
+    ("u_beat_reg", lambda w: 5 if value(w.w_pending) else None),
+    ("u_err_reg", lambda w: 0),
+    ("u_written_reg", lambda w: 0),
+    ("u_dropped_reg", lambda w: 7),
+) + tuple((f"g_burst[{slot}].u_issued_reg", slot_pick("b_index_r", "aw_index_r", slot, 0))
+          for slot in range(MAX_FLIGHT)) + tuple(
+              (f"g_burst[{slot}].u_good_reg", slot_pick("b_index_r", "w_index_r", slot, 0))
+              for slot in range(MAX_FLIGHT))
+WRITER_TRIES = 4
+
+
+@cocotb.test()
+async def test_writer_copy_upsets(dut):
+    """Single copy upsets in the writer's own control change no port in any cycle."""
+    rng = random.Random(random.getrandbits(32))
+    bench = ReplayBench(dut, Traffic(rng, cycles=WRITER_TRAFFIC_CYCLES))
+    writer = dut.u_writer
+    found = sorted(tmr_instances(writer))
+    assert found == sorted(WRITER_TMR), f"triplicated registers {found}"
+
+    reference = await bench.run()
+    records = bench.traffic.records
+    assert reference.drop_uncorr == 0
+    assert reference.drop_full > 0, "the FIFO never filled"
+    assert len(reference.received) + reference.drop_full == len(records), "records left over"
+    kept = iter(records)
+    assert all(record in kept for record in reference.received), "records out of push order"
+
+    upsets = CopyUpsets(dut, rng, writer, WRITER_TMR, writer_conditions)
+    run = await bench.run(upsets)
+    flips = sum(upsets.flips.values())
+    dut._log.info("%d records, %d dropped, %d flips over %d bits of the copies, each bit "
+                  "%d to %d times, conditions at the flips %s", len(records), reference.drop_full,
+                  flips, len(upsets.targets), min(upsets.flips.values()),
+                  max(upsets.flips.values()), dict(upsets.fill))
+    assert not differences(reference, run), differences(reference, run)
+    assert len(upsets.flips) == len(upsets.targets), "some copy bits never flipped"
+    assert min(upsets.flips.values()) >= WRITER_FLIPS_LEAST
+    assert all(upsets.fill[label] >= 20 for label in WRITER_CONDITIONS), dict(upsets.fill)
+
+
+@cocotb.test()
+async def test_writer_triple_upsets_seen(dut):
+    """Negative control: one bit flipped in all three copies of each writer register is seen."""
+    rng = random.Random(random.getrandbits(32))
+    bench = ReplayBench(dut, Traffic(rng))
+    reference = await bench.run()
+    writer = dut.u_writer
+    assert sorted(name for name, _ in WRITER_PICKS) == sorted(WRITER_TMR)
+    for name, pick in WRITER_PICKS:
+        for attempt in range(1, WRITER_TRIES + 1):
+            upset = TripleUpset(dut, writer, name, pick,
+                                start=rng.randint(1500, TRAFFIC_CYCLES - 500))
+            run = await bench.run(upset, checks_off=True)
+            assert upset.done is not None, f"{name}: no cycle to flip"
+            found = differences(reference, run)
+            if found:
+                break
+        dut._log.info("%s bit %d in all copies at cycle %d, try %d: %s", name, upset.done[1],
+                      upset.done[0], attempt, "; ".join(found.values()) or "no change")
+        assert found, f"{name}: no port changed in {WRITER_TRIES} tries"
     await bench.reset()
