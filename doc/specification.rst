@@ -521,6 +521,15 @@ Every uncorrectable event is logged, counted and raises an interrupt when
 enabled. One event is one log entry and one count in the uncorrectable
 counter of the memory kind.
 
+A bad W or mu word of the active bank that a read issued in schedule cycle R
+finds turns the bank invalid from cycle R on. A pixel slot keeps its
+statistics only when every W and mu read that it uses (section 3.1) is
+issued before cycle R. The slot whose read finds the word and every later
+slot of the line are therefore scored without statistics. A mu word found
+in slot q also takes the statistics of pixel slot q - 1, whose transform
+still reads W in that slot, when b x WPB < W_WORDS for the band b of the
+word. The following lines of the block read an invalid bank.
+
 A swept memory (one ring entry, the W RAM or mu RAM of one bank, or one copy
 of the band-map or mask table) reports each bad word once. It holds the
 addresses of the uncorrectable words that it reported, up to four

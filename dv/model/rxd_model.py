@@ -124,6 +124,18 @@ class Build:
         feed = self.det_bands * self.words_per_band + FEED_OUT_LAT + 4
         return max(score, scatter, feed)
 
+    def bank_read_cycle(self, kind, slot, index):
+        """schedule cycle of the read of W word or mu band `index` for pixel slot `slot`"""
+        if kind == "W bank":
+            return (slot + 1) * self.slot_cycles + index
+        assert kind == "mu bank", kind
+        return slot * self.slot_cycles + index * self.words_per_band
+
+    def last_bank_read(self, slot):
+        """schedule cycle of the last W or mu read that pixel slot `slot` uses"""
+        return max(self.bank_read_cycle("W bank", slot, self.w_words - 1),
+                   self.bank_read_cycle("mu bank", slot, self.det_bands - 1))
+
     @property
     def lane_d_cycle(self):
         return self.w_words + self.det_bands // 4 + LANE_NORM_LAT
@@ -512,6 +524,8 @@ class LineResult:
     stale: bool = False
     bank_run: "FactorRun" = None
     window: int = 0
+    pixel_no_stats: np.ndarray = None
+    bank_found: int = None
 
 
 # ============================================================================
@@ -594,6 +608,7 @@ class RxdModel:
         self.table_bad = set()
         self.uncorr_next = set()
         self.word_upsets = []
+        self.bank_upsets = []
         self.dead_blocks = set()
         self.blocks = {}
         self.tap = []
@@ -844,17 +859,28 @@ class RxdModel:
         sat = sat_bins.any(axis=1)
         masked = mask_bins.any(axis=1)
 
+        # Pixel slots scored without statistics. A bad bank word found by a
+        # read of this line turns the bank invalid from that read on, so every
+        # slot with a W or mu read at or after it loses its operands.
+        pixel_no_stats = np.full(b.pixels, not bank.valid)
+        found = None
+        if bank.valid and self.bank_upsets:
+            found = min(b.bank_read_cycle(*upset) for upset in self.bank_upsets)
+            for slot in range(b.slots):
+                if b.last_bank_read(slot) >= found:
+                    pixel_no_stats[slot * b.lanes:(slot + 1) * b.lanes] = True
+        self.bank_upsets = []
+        no_stats = bool(pixel_no_stats.any())
+
         # Scores and flags
-        no_stats = not bank.valid
-        if no_stats:
+        if pixel_no_stats.all():
             scores = [0] * b.pixels
         else:
             scores = score_vectors(x, bank.wm, bank.ew, bank.mu)
+            scores = [0 if pixel_no_stats[p] else d for p, d in enumerate(scores)]
         d = np.array(scores, dtype=np.int64)
         flagged = (d >= ctx["flag_thr"]) & ~masked
-        excluded = sat | masked | uncorr
-        if not no_stats:
-            excluded |= d >= ctx["excl_thr"]
+        excluded = sat | masked | uncorr | ((d >= ctx["excl_thr"]) & ~pixel_no_stats)
 
         # Block statistics
         stats = self.blocks.setdefault(block, BlockStats(b.det_bands))
@@ -868,7 +894,10 @@ class RxdModel:
                             bank.valid and bank.host, self.epoch, ctx["excl_thr"],
                             uncorr=uncorr, stale=bank.stale,
                             bank_run=bank.run if onboard else None,
-                            window=bank.window if onboard else 0)
+                            window=bank.window if onboard else 0,
+                            pixel_no_stats=pixel_no_stats, bank_found=found)
+        if found is not None:
+            bank.valid = False
         if run is not None:
             run.line = result
         host = int(result.host)
@@ -878,8 +907,8 @@ class RxdModel:
                 record = pack_pixel_record(line, p, d_to_binary32(scores[p]),
                                            ctx["time_tag"], sat=int(sat[p]),
                                            uncorr=int(uncorr[p]),
-                                           no_stats=int(no_stats), stale=stale,
-                                           host=host)
+                                           no_stats=int(pixel_no_stats[p]),
+                                           stale=stale, host=host)
                 result.records.append((last_cycle + b.t_rec(p), record))
         summary = pack_summary_record(
             line, ctx["time_tag"], no_stats=int(no_stats), stale=stale, host=host,
@@ -1078,6 +1107,11 @@ class RxdModel:
 
     def invalidate_active_bank(self):
         self.banks[self.active].valid = False
+
+    def bank_upset(self, kind, slot, index):
+        """an uncorrectable word of the active bank, first read in the next
+        accepted line as W word or mu band `index` of pixel slot `slot`"""
+        self.bank_upsets.append((kind, slot, index))
 
     def table_error(self, table):
         """an uncorrectable word in the active band map or mask"""

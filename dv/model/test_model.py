@@ -471,6 +471,44 @@ def test_host_bit_needs_valid_bank():
     assert all(f["no_stats"] == 1 and f["host"] == 0 for f in fields)
 
 
+ODD = rm.Build(pixels=20, in_bands=13, det_bands=12, lanes=3,
+               block_lines=3, window_blocks=3)
+
+
+@pytest.mark.parametrize("build, kind, slot, index, first", [
+    (SMALL, "W bank", 3, 4, 3),
+    (SMALL, "mu bank", 3, 4, 2),
+    (SMALL, "mu bank", 0, 0, 0),
+    (ODD, "W bank", 2, 10, 2),
+    (ODD, "mu bank", 4, 9, 3),
+    (ODD, "mu bank", 4, 10, 4),
+])
+def test_bank_word_bad_mid_line(build, kind, slot, index, first):
+    # A mu read in slot q comes while the transform of slot q - 1 still
+    # reads W, and that slot keeps its statistics only if its last W read
+    # came before the bad word was read
+    model, scene = host_run(build, 2)
+    model.set_flag_threshold(0)
+    model.bank_upset(kind, slot, index)
+    res, _ = feed(model, scene.beats(0), model.prev_last + build.line_min + 5, 0x6000)
+    lost = [p // build.lanes >= first for p in range(build.pixels)]
+    assert list(res.pixel_no_stats) == lost
+    assert res.no_stats and res.host and not model.banks[model.active].valid
+    assert all(res.scores[p] == 0 for p in range(build.pixels) if lost[p])
+    assert any(res.scores[p] for p in range(build.pixels) if not lost[p]) or first == 0
+    for _, record in res.records:
+        fields = rm.decode_record(record)
+        assert fields["host"] == 1
+        if fields["type"] == "pixel":
+            assert fields["no_stats"] == int(lost[fields["pixel"]])
+        else:
+            assert fields["no_stats"] == 1
+
+    # The rest of the block has no statistics and no host bit
+    res, _ = feed(model, scene.beats(1), model.prev_last + build.line_min + 5, 0x6001)
+    assert res.pixel_no_stats.all() and not res.host
+
+
 def test_upload_over_pending_bank():
     model, scene = host_run(SMALL, SMALL.block_lines)
     inactive = model.banks[1 - model.active]

@@ -768,7 +768,7 @@ def recompute_block(model, block):
                 continue
             if res.uncorr is not None and res.uncorr[p]:
                 continue
-            if not res.no_stats and res.scores[p] >= res.excl_thr:
+            if not res.pixel_no_stats[p] and res.scores[p] >= res.excl_thr:
                 continue
             vec = [int(v) for v in res.x[p]]
             count += 1

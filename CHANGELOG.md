@@ -44,6 +44,12 @@ Changes since the previous landing.
   no-statistics bit stays a decision for each pixel.
 
 ### Verification
+* The model decides the no-statistics bit for each pixel slot, from the
+  schedule cycle of the read that finds a bad W or mu word of the active
+  bank (specification, section 7). New top-level tests flip a W or mu word
+  of the active bank just before the score engine reads it in the middle of
+  a line, with a host bank and with on-board statistics, on the small and
+  odd builds.
 * Corner tests reach the cover points that no test reached, and two test
   plan cover expressions were mended. The soak compares the stale bit on
   host-loaded and unscored lines.

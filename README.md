@@ -289,10 +289,11 @@ Each item is a missing feature, a missed target or a known weakness.
     and stays outside CI. The gate-level runs other than the start from
     unknown state use cell models written from the Liberty functions,
     because the kit's models are six to seven times slower.
-14. No test turns the active bank invalid during a line. The model decides
-    the no-statistics bit once per line from the active bank's valid flag,
-    while the specification, section 4.2, decides it for each pixel, so the
-    pixels that follow an uncorrectable W or mu word found in the middle of
-    a line, and the host bit that the rest of that line keeps, are not
-    compared with the model. The tests let the walker find such a word
-    between lines.
+14. A host bank that turns invalid in the middle of a line gives the pixel
+    records of that line that are scored without statistics host bit 0,
+    while the specification, sections 3.1 and 8, keeps the line's host bit
+    on every record of the line. `test_midline_w_bank_host` and
+    `test_midline_mu_bank_host` fail on these records only. The summary,
+    the records with statistics, the counters, the log and the bank's
+    recovery agree with the model, and so does every record of the on-board
+    cases.
