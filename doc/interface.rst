@@ -76,7 +76,7 @@ Bits      Field      Content
 110       uncorr     an uncorrectable memory word touched the pixel's data
 109       no_stats   scored without valid coefficients, d = 0
 108       stale      stale flag of the active bank, valid or not
-107       host       active bank valid and loaded by the host
+107       host       active bank valid and loaded by the host, and the pixel scored with statistics
 106:96    pixel      pixel index
 95:64     score      d as IEEE-754 binary32
 63:0      time       time tag of the line
@@ -95,7 +95,7 @@ Bits      Field      Content
 125:119   line       line number, bits 6:0
 118       no_stats   a pixel of the line was scored without statistics
 117       stale      stale flag of the active bank, valid or not
-116       host       active bank valid and loaded by the host
+116       host       a pixel of the line carries the host bit
 115:108   dropped    records dropped since the previous summary, saturating at 255
 107:100   window     live blocks of the run that made the active bank, 0 for a host or invalid bank
 99:88     saturated  saturated pixels of the line
@@ -106,7 +106,8 @@ Bits      Field      Content
 
 The stale, host and window fields of every record of a line are taken from
 the active bank in schedule cycle 1 of the line, after a swap at cycle 0
-(Inowroclaw-RXD Specification, section 3.1). A change of the bank's flags
+(Inowroclaw-RXD Specification, section 3.1). The host bit of a pixel scored
+without statistics is clear. A change of the bank's flags
 later in the line, such as the failure of the run that started with the
 line, shows from the next line on.
 

@@ -150,8 +150,10 @@ The stale, host and window fields of a line's pixel records and of its line
 summary are taken once per line, from the flags of the active bank as they
 stand in schedule cycle 1. That cycle follows a swap at cycle 0, so a line
 that swaps carries the flags of the new bank. A flag that changes later in
-the line shows from the next line on. The host bit is set when the bank is
-valid and came from the host. The window field is the bank's window mask
+the line shows from the next line on. The host bit of a pixel record is set
+when the bank is valid and came from the host and the pixel is scored with
+statistics, so it is never set together with the no-statistics bit. The
+summary's host bit is set when a pixel of the line carries it. The window field is the bank's window mask
 when the bank is valid and came from a run, and 0 otherwise. The
 no-statistics bit is decided for each pixel (section 4.2).
 
@@ -653,9 +655,7 @@ unless HOST_MODE is set and an upload is open. An upload that ends in the
 cycle of a swap is swapped in at the next block. The host-loaded bit of the
 records follows section 3.1. A host bank that turns invalid after an
 uncorrectable word gives records with the no-statistics bit and without the
-host-loaded bit from the next line on. The line in which it turns invalid
-keeps the host-loaded bit on every record, so its later pixels can carry
-both bits.
+host-loaded bit from the pixel slot that loses its statistics on.
 
 9 Reset and Reconfiguration
 ===========================

@@ -908,10 +908,12 @@ class RxdModel:
                                            ctx["time_tag"], sat=int(sat[p]),
                                            uncorr=int(uncorr[p]),
                                            no_stats=int(pixel_no_stats[p]),
-                                           stale=stale, host=host)
+                                           stale=stale,
+                                           host=host & int(not pixel_no_stats[p]))
                 result.records.append((last_cycle + b.t_rec(p), record))
         summary = pack_summary_record(
-            line, ctx["time_tag"], no_stats=int(no_stats), stale=stale, host=host,
+            line, ctx["time_tag"], no_stats=int(no_stats), stale=stale,
+            host=host & int(not all(pixel_no_stats)),
             dropped=self.dropped_pending,
             window=result.window,
             saturated=int(sat.sum()), excluded=int(excluded.sum()),

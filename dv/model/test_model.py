@@ -498,11 +498,12 @@ def test_bank_word_bad_mid_line(build, kind, slot, index, first):
     assert any(res.scores[p] for p in range(build.pixels) if not lost[p]) or first == 0
     for _, record in res.records:
         fields = rm.decode_record(record)
-        assert fields["host"] == 1
         if fields["type"] == "pixel":
             assert fields["no_stats"] == int(lost[fields["pixel"]])
+            assert fields["host"] == int(not lost[fields["pixel"]])
         else:
             assert fields["no_stats"] == 1
+            assert fields["host"] == int(first > 0)
 
     # The rest of the block has no statistics and no host bit
     res, _ = feed(model, scene.beats(1), model.prev_last + build.line_min + 5, 0x6001)

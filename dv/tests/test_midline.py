@@ -115,8 +115,8 @@ def check_upset_line(env, result, slot, kind, host):
     assert result.host == host
     pixels = [rm.decode_record(r) for _, r in result.records]
     pixels = [f for f in pixels if f["type"] == "pixel"]
-    assert all(f["no_stats"] == int(lost[f["pixel"]]) and f["host"] == int(host)
-               for f in pixels)
+    assert all(f["no_stats"] == int(lost[f["pixel"]])
+               and f["host"] == int(host and not lost[f["pixel"]]) for f in pixels)
     assert any(f["no_stats"] for f in pixels) and any(not f["no_stats"] for f in pixels)
     env.dut._log.info("line %d: pixel slots %d to %d scored without statistics, "
                       "%d pixel records", result.line, first, b.slots - 1, len(pixels))

@@ -6,9 +6,14 @@ second. It bins each line into 64 detection bands, scores every pixel with
 d = |W(x - mu)|², flags pixels above a run-time threshold, keeps block
 statistics for a sliding window, refreshes W and mu on board once per block
 with a fixed-schedule Cholesky factorization, and writes records and line
-summaries into a memory ring. Records leave the core at a cycle fixed by build parameters and
-the pixel index. Every SRAM carries a Hsiao SECDED code, and configuration
-and sequencer state are triplicated.
+summaries into a memory ring. Records leave the core at a cycle fixed by
+build parameters and the pixel index. Every SRAM carries a Hsiao SECDED
+code. Configuration, sequencer state, the write steering of every SRAM but
+the factorization engine's work RAM, and the control of the record path are
+triplicated.
+
+This is release 1.0. The changes since earlier landings are listed in
+`CHANGELOG.md`.
 
 ## Block diagram
 
@@ -59,10 +64,12 @@ and sequencer state are triplicated.
   A swept memory reports a bad word once until its owner rewrites it, and
   holds up to four such words at once.
 * The registers that steer writes into the tables, the statistics ring, the
-  scatter accumulator and the coefficient banks are triplicated, so that
-  an upset cannot put a valid codeword at a wrong address. The record
-  FIFO's pointers, counts and flags are triplicated too, so that an upset
-  cannot lose, repeat or reorder a record.
+  scatter accumulator and the coefficient banks, and the read and
+  write-back control of every SECDED RAM wrapper, are triplicated, so that
+  an upset can neither put a valid codeword at a wrong address nor an older
+  word over a newer one. The control of the record FIFO and of the event
+  writer (pointers, counts, flags, burst tables and AXI handshakes) is
+  triplicated too, so that an upset cannot lose, repeat or reorder a record.
 * AXI4-Lite register file, C header in `sw/ino_rxd_regs.h`.
 
 ## Record timing
