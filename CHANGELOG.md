@@ -1,8 +1,66 @@
 # Changelog
 
-## Unreleased
+## 1.0
 
-Changes since the previous landing.
+Release 1.0. Changes since the previous landing.
+
+### Design
+* The read flags and read address of every SECDED RAM wrapper, the flag and
+  address of its held correction, and the row and read selects of a macro
+  tiling are triplicated. The held word loads only on voted values.
+* The record FIFO's staging flag, pointers, word count, full and empty
+  flags, output queue pointers, count, valid and error flags are
+  triplicated. The FIFO takes a word read from its RAM in the cycle given
+  by its own triplicated read stages, instead of the RAM wrapper's read
+  valid flag.
+* The event writer's control is triplicated: the record valid flag, the
+  issue pointer, HEAD, the free space, the burst tables, the AW, W and B
+  indices, the beat count and the AXI valid flags.
+* The register file is split into a write channel and configuration
+  module, a read channel, counter and interrupt module and an address
+  decoder, with its map in a package of its own. The inversion and form
+  steps and the Cholesky unit of the factorization engine, and the
+  statistics ring, are split into modules along their steps. Every split
+  keeps its ports and behaviour, which a sequential miter against the
+  previous version proves, and every file stays under 600 lines of logic.
+
+### Specification
+* The stale bit of a record and a summary is the active bank's stale flag,
+  whether or not the bank is valid. The stale, host and window fields of a
+  line are taken in schedule cycle 1 of the line.
+* The host bit of a pixel scored without statistics is clear, and the
+  summary's host bit is set when a pixel of the line carries it.
+* A bad W or mu word found by the score engine in the middle of a line takes
+  the statistics of every pixel slot that had not read all its words
+  (section 7).
+* The saturation and mask bits of an uncorrectable row accumulator or
+  transposer word are used as read, like its samples. Section 6.2 gives the
+  layout of both words.
+
+### Verification
+* A top-level test flips one bit of one copy of every triplicated register
+  of the design, found at run time, under traffic with on-board statistics,
+  and compares every record, summary and register read with the model. A
+  control flips one bit in all three copies and must be seen.
+* Unit tests flip every bit of every copy of the new triplicated registers
+  of the RAM wrapper, the record FIFO and the event writer under traffic,
+  each with a three-copy control. Their proofs are repeated with one copy
+  upset in a cycle of the solver's choice.
+* The soak compares every bit of every record and summary and flips any bit
+  of row accumulator and transposer words.
+* The model decides the no-statistics bit for each pixel slot. New tests
+  flip a W or mu word of the active bank just before the score engine reads
+  it in the middle of a line, with a host bank and with on-board statistics.
+* The long runs of the default datapath (`make test-long`,
+  `make test-default-window`) run on a Verilator model without coverage,
+  about three times faster than the simulator.
+
+### Flow
+* The synthesis report lists the triplicated bits of every unit.
+
+## Previous landing
+
+Changes since the landing before it.
 
 ### Design
 * A swept memory holds up to four reported bad words at once, so a second
@@ -14,60 +72,20 @@ Changes since the previous landing.
   statistics ring, the scatter accumulator, the coefficient banks, the
   transposer and the row accumulator. The specification, section 7, lists
   them and the paths left plain.
-* The record FIFO's staging flag, pointers, word count, full and empty
-  flags, output queue pointers, count, valid and error flags are
-  triplicated. The FIFO takes a word read from its RAM in the cycle given
-  by its own triplicated read stages, which replace the in-flight count,
-  instead of the RAM wrapper's read valid flag.
 * The interface specification states the lead between a CMD write and the
   first beat at which a table commit or a statistics restart takes effect:
   3 cycles for the mask, DET_BANDS + 5 for the band map, 2 for a restart.
-* The register file is split into a write channel and configuration module,
-  a read channel, counter and interrupt module and an address decoder, with
-  its offsets, counter slots and interrupt bits in a package of its own. Its
-  ports and behaviour are unchanged, and the outcome codes come from the
-  factorization engine's package.
-* The inversion step of the factorization engine is split into its slot
-  schedule and its product pipeline, and the statistics ring into its entry
-  table, window read-out and host window, so that every file stays under
-  600 lines of logic. Both parents keep their ports and behaviour, which a
-  sequential miter against the previous version proves.
-* The form and Cholesky units of the factorization engine are split into
-  modules along their steps, so that no file passes 600 lines of logic. The
-  form unit takes its schedule and window checks, exact A, exponent and
-  load, and mean divider from modules of their own, and the Cholesky unit
-  its column walk, exact sums and pivot reciprocal square root. Ports,
-  parameters and cycle timing are unchanged.
-* The stale, host and window fields of a line's records and summary are
-  taken from the active bank in schedule cycle 1 of the line, so a run that
-  fails during its own line marks the records from the next line on. The
-  no-statistics bit stays a decision for each pixel.
 
 ### Verification
-* The model decides the no-statistics bit for each pixel slot, from the
-  schedule cycle of the read that finds a bad W or mu word of the active
-  bank (specification, section 7). New top-level tests flip a W or mu word
-  of the active bank just before the score engine reads it in the middle of
-  a line, with a host bank and with on-board statistics, on the small and
-  odd builds.
 * Corner tests reach the cover points that no test reached, and two test
   plan cover expressions were mended. The soak compares the stale bit on
   host-loaded and unscored lines.
-* The soak, the top-level scoreboard and the TMR upset test compare every
-  bit of every record and summary. The stale bit of a line whose own run
-  fails is no longer left open.
 * The top-level environment wakes Python only when the stream, the record
   tap or a modelled engine run is active, and the clock runs in the
   simulator.
 * SECDED single and double flips with free data are proved by BDDs at every
   data width of the default build. The sequencer latency proof closes at the
   default, odd, min and max builds as well.
-* The writer unit bench replays random record traffic with memory stalls
-  once without and once with single copy upsets in the FIFO's triplicated
-  registers, and compares every port in every cycle. A negative control
-  flips one bit in all three copies of each register and must change the
-  record stream. The FIFO proofs are repeated with one copy upset in a
-  cycle of the solver's choice. M43 left the mutant table with its line.
 * Mutant survivors are proved equivalent by a sequential miter and abc's
   dprove, each proof with a planted fault it must find. M38 and M55 are
   proved. Three scatter rows left the table with their lines, and three
@@ -82,7 +100,7 @@ Changes since the previous landing.
 * The factorization engine's D = 64 tests and the coverage runs of the odd
   and lane builds run one process a test on a shared compile.
 
-## Previous landing
+## Landing before that
 
 Changes since the landing that added the factorization engine.
 

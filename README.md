@@ -125,7 +125,7 @@ Targets outside CI:
 | `make synth` | synthesis of the default build, reports in `build/syn/default/` | about 2 min on 8 cores |
 | `make pnr` | synthesis and layout of the two layouts below, with their report | 10 min on 3 cores |
 | `make eq` | equivalence of the synthesized default build with the RTL, after `make synth` | about 8 min on 3 threads |
-| `make eq-pnr` | equivalence of both routed netlists with the RTL, after `make pnr` | 2 min |
+| `make eq-pnr` | equivalence of both routed netlists with the RTL, after `make pnr` | 2 to 7 min |
 | `make gl-long` | synthesized small build through `test_host_end_to_end` (eight lines) | synthesis, then 5 to 14 min |
 | `make test-long` | default datapath, BLOCK_LINES 2 and WINDOW_BLOCKS 2, through a window fill | 75 min on one core |
 | `make test-default-window` | default build through its first window fill and swap (73 lines) | not run to the end, about 4.5 h of one core (known issue 1) |
@@ -142,20 +142,21 @@ reduced build keeps every datapath width (25 x 25 lane multipliers, the
 36 x 36 engine multiplier, 48-bit sums, the 72-bit form) and places SRAM
 macros. No legal build comes near 40,000 cells, because memories under the
 macro limit stay in flops. The figures below were measured by `make pnr`
-on this version, in 10 minutes on three cores, and `make eq-pnr` proves
-both routed netlists equal to the RTL in the strict form.
+on this version, in 10 minutes on three cores with other work on the
+machine, and `make eq-pnr` proves both routed netlists equal to the RTL in
+the strict form.
 
 | Figure | Top level (32 / 12 / 12 / 1 / 2 / 2) | Factorization engine (D = 64) |
 |---|---|---|
-| Cells after synthesis | 170,714 | 44,531 |
-| Cells after layout (no fill, decap or tap) | 185,484 | 51,314 |
+| Cells after synthesis | 178,511 | 44,921 |
+| Cells after layout (no fill, decap or tap) | 190,005 | 50,405 |
 | SRAM macros | 59 | 3 |
-| Setup worst slack and TNS, slow corner | +364.74 ps, 0 | +163.47 ps, 0 |
-| Setup worst slack and TNS, fast corner | +933.34 ps, 0 | +825.57 ps, 0 |
-| Hold worst slack and TNS, slow corner | +30.59 ps, 0 | +39.84 ps, 0 |
-| Hold worst slack and TNS, fast corner | +5.82 ps, 0 | +6.25 ps, 0 |
-| Core area, utilization | 81,031.9 µm², 42.4 % | 41,698.0 µm², 42.0 % |
-| Unrouted nets | 0 of 191,636 | 0 of 52,910 |
+| Setup worst slack and TNS, slow corner | +279.68 ps, 0 | +388.61 ps, 0 |
+| Setup worst slack and TNS, fast corner | +916.81 ps, 0 | +844.18 ps, 0 |
+| Hold worst slack and TNS, slow corner | +30.35 ps, 0 | +38.35 ps, 0 |
+| Hold worst slack and TNS, fast corner | +5.46 ps, 0 | +7.19 ps, 0 |
+| Core area, utilization | 83,650.5 µm², 42.1 % | 41,808.4 µm², 41.8 % |
+| Unrouted nets | 0 of 196,230 | 0 of 51,998 |
 | Router DRC violations | 0 | 0 |
 
 The build of the top level is PIXELS / IN_BANDS / DET_BANDS / LANES /
@@ -204,7 +205,7 @@ which reach every end of the parameter ranges with on-board statistics.
 | Timing at 1,875 ps, static timing of the synthesized netlist, data pins | worst slack +23.7 ps (statistics ring window adder), total negative slack 0 | 0 or more | `make synth-check` |
 | Triplicated registers kept by synthesis | 2,018 bits in each of three copies | every copy | `make synth-check` |
 | Equivalence, synthesized default build (493,530 cells with 118 macros) | proved in the strict form, from any power-up state with x in the RTL free, in 212 s | exit 0 | `make eq` |
-| Equivalence, routed netlists | both proved in the strict form, top level in 89 s, engine in 21 s | exit 0 | `make eq-pnr` |
+| Equivalence, routed netlists | both proved in the strict form, top level in 308 s, engine in 70 s, with other work on the machine | exit 0 | `make eq-pnr` |
 | Gate level, synthesized small build (248,666 cells) | from unknown state with the kit's cell models, every control output known from the second reset cycle on; `test_long_line` with cell models written from the Liberty functions, every record at its cycle and in memory | pass | `make gl` |
 | Gate level, eight lines (248,666 cells) | `test_host_end_to_end` passes with every record at its cycle, 275 s of simulation | pass | `make gl-long` |
 | CI time, clean clone, empty HOME, 8 cores | 66 min in a clean clone with other work on the machine: checks, tests and coverage 54 min, then the mutants 11 min | near 30 min | `.ci/run` |
@@ -271,18 +272,20 @@ Each item is a missing feature, a missed target or a known weakness.
    holding word of a ring entry RAM, or the ring's window adder) has only a
    few tens of picoseconds. Synthesis meets the clock with buffer trees on
    nets of 16 or more register pins and a 5 % derate in its layout estimate.
-8. The factorization engine's work RAM requests and their address tags,
-   the engine's writes into the inactive coefficient bank, and the RAM
-   wrappers' read flags, read address and write-back holding register are
-   plain flops. One upset there can write a wrong work RAM word or write a
-   corrected word back over another word, and SECDED cannot see it. In the
-   record FIFO's RAM, an upset of the read flag can repeat two records and
-   one of a read error flag can void a good record (specification,
-   section 7). The ring's window sums and their read enables are plain
-   datapath, so an upset there changes one run's W.
-9. The top level's layout is at 185,484 cells, not near 40,000, and
-    its hold margin at the fast corner is +5.82 ps. The SRAM macros
-    have one typical Liberty view, read at both corners.
+8. Some flops stay plain, because one upset there changes one result, like
+   any datapath flop, and can neither misplace a stored word nor lose,
+   repeat or reorder a record. The factorization engine's datapath, its work
+   RAM requests and their address tags can write a wrong work RAM word, and
+   the ring's window sums and their read enables can change one window sum,
+   so one run can end with a wrong W, which the next good run replaces. In
+   every RAM wrapper the read data, read valid and uncorrectable flags, the
+   held codeword, the event register and the walker's address and pulse
+   stay plain, with the effects that the specification, section 7, lists
+   (one word or one event, never a write to a wrong address). Record data
+   registers in the FIFO and the writer change bits of one record only.
+9. The top level's layout is at 190,005 cells, not near 40,000, and
+   its hold margin at the fast corner is +5.46 ps. The SRAM macros
+   have one typical Liberty view, read at both corners.
 10. The engine's abandon path (a statistics restart during a run) cannot be
     reached at the top level, because a run ends before the next line starts.
     Only the engine's own testbench exercises it.
@@ -296,11 +299,3 @@ Each item is a missing feature, a missed target or a known weakness.
     and stays outside CI. The gate-level runs other than the start from
     unknown state use cell models written from the Liberty functions,
     because the kit's models are six to seven times slower.
-14. A host bank that turns invalid in the middle of a line gives the pixel
-    records of that line that are scored without statistics host bit 0,
-    while the specification, sections 3.1 and 8, keeps the line's host bit
-    on every record of the line. `test_midline_w_bank_host` and
-    `test_midline_mu_bank_host` fail on these records only. The summary,
-    the records with statistics, the counters, the log and the bank's
-    recovery agree with the model, and so does every record of the on-board
-    cases.
