@@ -5,13 +5,30 @@
 module writer_formal
   import ino_pkg::*;
 #(
-    parameter int FIFO_WORDS = 2,
-    parameter int BOUND      = 8
+    parameter  int FIFO_WORDS = 2,
+    parameter  int BOUND      = 8,
+    parameter  int UPSET      = 0,
+    localparam int PTR_W      = 32,
+    localparam int HALF_W     = PTR_W / 2,
+    localparam int LEN_W      = 5,
+    localparam int INDEX_W    = 3,
+    localparam int FLIGHT     = 4,
+    localparam int AVAIL_W    = $clog2(2 * FIFO_WORDS + 8) + 1,
+    localparam int ADDR_W     = AXI_ADDR_W - 4,
+    localparam int SAMPLE_W   = 7 * HALF_W + 5 + ADDR_W + ADDR_W / 2,
+    localparam int SPAN_W     = 3 * PTR_W + 3 + AXI_ADDR_W,
+    localparam int COPY_W     = 1 + 4 + PTR_W + SAMPLE_W + SPAN_W + 3 * LEN_W + 1 + LEN_W + 1
+                                + 2 * PTR_W + AVAIL_W + 3 * INDEX_W + 2 * LEN_W + 1 + 8 + 8
+                                + FLIGHT * (2 * LEN_W + PTR_W),
+    localparam int BIT_W      = $clog2(COPY_W)
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
-    input logic i_rec_valid,
-    input logic i_sum_taken
+    input logic             i_clk,
+    input logic             i_rst_n,
+    input logic             i_rec_valid,
+    input logic             i_sum_taken,
+    input logic             i_flip,
+    input logic [      1:0] i_flip_copy,
+    input logic [BIT_W-1:0] i_flip_bit
 );
 
   localparam int RING_RECORDS = 256;
@@ -114,6 +131,63 @@ module writer_formal
   end
 
   // ==========================================================================
+  // Upset
+  // ==========================================================================
+  // With UPSET set, the script cuts the D input of every copy of the
+  // writer's own triplicated registers (not the FIFO's, which have proofs of
+  // their own). Each copy takes its register's load, except that in one
+  // cycle chosen by the solver one bit of one copy is flipped, and never
+  // again after. The solver picks the copy and the bit by index rather than
+  // by a one-hot vector over every copy bit, and the copies are not compared
+  // with their vote in every cycle, because either made the unrolling to
+  // depth 30 many times slower. Each copy lays out its registers in the
+  // order of WRITER_TMR_BITS.
+`define WRITER_TMR_BITS(SIGNAL) { \
+    u_writer.u_rec_valid_reg.SIGNAL, u_writer.u_ctl_reg.SIGNAL, u_writer.u_size_reg.SIGNAL, \
+    u_writer.u_sample_reg.SIGNAL, u_writer.u_span_reg.SIGNAL, u_writer.u_limit_reg.SIGNAL, \
+    u_writer.u_len_reg.SIGNAL, u_writer.u_issue_ptr_reg.SIGNAL, u_writer.u_head_reg.SIGNAL, \
+    u_writer.u_avail_reg.SIGNAL, u_writer.u_aw_index_reg.SIGNAL, u_writer.u_w_index_reg.SIGNAL, \
+    u_writer.u_b_index_reg.SIGNAL, u_writer.u_beat_reg.SIGNAL, u_writer.u_err_reg.SIGNAL, \
+    u_writer.u_written_reg.SIGNAL, u_writer.u_dropped_reg.SIGNAL, \
+    u_writer.g_burst[0].u_issued_reg.SIGNAL, u_writer.g_burst[0].u_good_reg.SIGNAL, \
+    u_writer.g_burst[1].u_issued_reg.SIGNAL, u_writer.g_burst[1].u_good_reg.SIGNAL, \
+    u_writer.g_burst[2].u_issued_reg.SIGNAL, u_writer.g_burst[2].u_good_reg.SIGNAL, \
+    u_writer.g_burst[3].u_issued_reg.SIGNAL, u_writer.g_burst[3].u_good_reg.SIGNAL}
+
+  logic [COPY_W-1:0] tmr_load;
+  logic [COPY_W-1:0] copy_d       [3];
+  logic [COPY_W-1:0] flip_mask;
+  logic              upset_done_r = 1'b0;
+  logic              flip_r = 1'b0;
+  logic              flip_seen_r = 1'b0;
+
+  assign tmr_load  = `WRITER_TMR_BITS(load);
+  assign copy_d[0] = `WRITER_TMR_BITS(u_copy_0.i_d);
+  assign copy_d[1] = `WRITER_TMR_BITS(u_copy_1.i_d);
+  assign copy_d[2] = `WRITER_TMR_BITS(u_copy_2.i_d);
+  assign flip_mask = COPY_W'(1) << i_flip_bit;
+
+  always_ff @(posedge i_clk) begin
+    upset_done_r <= upset_done_r || i_flip;
+    flip_r       <= i_rst_n && i_flip;
+    flip_seen_r  <= flip_seen_r || (flip_r && held_r != '0);
+  end
+
+  always_comb begin
+    assume (i_flip_copy < 2'd3);
+    assume (i_flip_bit < BIT_W'(COPY_W));
+    assume (UPSET != 0 || !i_flip);
+    assume (!upset_done_r || !i_flip);
+    for (int copy = 0; copy < 3; copy++) begin
+      if (i_flip && i_flip_copy == 2'(copy)) begin
+        assume (copy_d[copy] == (tmr_load ^ flip_mask));
+      end else begin
+        assume (copy_d[copy] == tmr_load);
+      end
+    end
+  end
+
+  // ==========================================================================
   // Properties
   // ==========================================================================
   // While the writer holds a record, a W beat comes within BOUND cycles
@@ -128,6 +202,10 @@ module writer_formal
     if (!first_r) begin
       cover (beat && wlast && held_r == COUNT_W'(2));
       cover (idle_r == COUNT_W'(4));
+      if (UPSET != 0) begin
+        cover (flip_r && u_writer.o_m_axi_awvalid);
+        cover (flip_seen_r && beat && wlast);
+      end
     end
   end
 
