@@ -528,6 +528,11 @@ Coefficient banks     write enables, write addresses, accepted host write and it
 Record FIFO           staging flag, write and read pointers, word count, full and empty
                       flags, read stages, output queue pointers, count, valid flag and
                       error flags
+Memory ring           record valid flag, sizing state and wait flag, sampled RING_SIZE,
+                      the three sizing stages, burst length and wrap flag, issue
+                      pointer, HEAD, unassigned record count, AW, W and B indices, beat
+                      and good beat counts, length, end pointer and good beats of each
+                      burst in flight, error flag, written and dropped counts
 ===================== ==================================================================
 
 The commit check, the host read tags and the status flags of a table and
@@ -539,7 +544,13 @@ the row accumulator's samples and first-band flag stay plain like the rest
 of the datapath, so an upset there changes the result of one run, one
 block's statistics or one pixel's sum. The record FIFO's staged and queued
 records stay plain as well, so an upset there changes bits of one record
-but never its place in the stream.
+but never its place in the stream. The event writer's record data register
+and its pulse for a record voided by an uncorrectable FIFO word stay plain,
+so an upset there changes bits of one record or one count of dropped
+records. Each sizing pass recomputes the writer's stage registers from the
+issue pointer and the ring registers, but an upset in the cycle before a
+stage is used would still act once, as a wrong burst length, address or
+wrap, so the stages are triplicated as well.
 
 The record FIFO takes each word read from its RAM in the cycle given by its
 own triplicated read stages, not by the RAM wrapper's read valid flag. Two
