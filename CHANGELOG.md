@@ -1,8 +1,8 @@
 # Changelog
 
-## 1.0
+## Unreleased
 
-Release 1.0. Changes since the previous landing.
+Changes since the previous landing.
 
 ### Design
 * The read flags and read address of every SECDED RAM wrapper, the flag and

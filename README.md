@@ -12,9 +12,6 @@ code. Configuration, sequencer state, the write steering of every SRAM but
 the factorization engine's work RAM, and the control of the record path are
 triplicated.
 
-This is release 1.0. The changes since earlier landings are listed in
-`CHANGELOG.md`.
-
 ## Block diagram
 
 ```
@@ -187,6 +184,9 @@ which reach every end of the parameter ranges with on-board statistics.
 | Double-bit upsets in every memory kind | handled as the error table states | as specified | `make test` |
 | Upsets in one copy of the triplicated steering registers of the tables, ring, scatter accumulator, coefficient banks, transposer and row accumulator | no misdirected or lost write in the unit testbenches, every bit of every copy flipped | invisible | `make test` |
 | Upsets in one copy of the record FIFO's triplicated registers | 1,187 flips at random cycles, each of the 102 copy bits 11 or 12 times, with the RAM full at 125 of them and the FIFO empty at 539: every port equal in every cycle to the run without upsets, 1,936 records with 532 dropped; the same bit flipped in all three copies of each of the 10 registers changes the record stream | invisible | `make test` |
+| Upsets in one copy of the event writer's triplicated registers | 6,881 flips over 1,872 copy bits in 36,000 cycles of traffic, with W and AW stalls, B responses due, the ring full, the FIFO full and wrapped bursts: every port equal in every cycle, 11,104 records with 4,531 dropped; a flip in all three copies of each of the 25 registers changes a port | invisible | `make test` |
+| Upsets in one copy of the SECDED RAM wrappers' triplicated read and write-back registers | every copy bit flipped twice, at a random cycle and while its register is in use, under owner and walker traffic with single-bit RAM upsets, in every wrapper configuration: outputs and RAM writes equal in every cycle, RAM content right; a flip in all three copies of each bit is seen | invisible | `make test` |
+| Upsets in one copy of every triplicated register of the design, top level (build tmr) | 103 registers found at run time, 2,202 bits a copy, 6,719 upsets hitting every copy bit over 12 lines with on-board statistics and host traffic: every record, summary and register read as the model predicts, at its cycle; a flip in all three copies of a threshold is seen | invisible | `make test` |
 | Constrained-random soak, three builds, seeds 1 to 3 | 298 accepted lines in 18 stretches between resets, 3,468 records as the model predicts on the tap and in memory, every bit of every record and summary compared (443,904 bits in each place), 162 double-bit and 5,256 single-bit upsets | every record as predicted | `make test` |
 | Table commits | a commit takes effect at a first beat 3 cycles (mask) or DET_BANDS + 5 cycles (band map) after the CMD write and one line later at one cycle less, at D = 8 and 12 | as specified | `make test` |
 | Run outcomes | every counter and FACT_STATUS as the interface specification, section 4.6, states for good, low count, pivot, range, abort, three discard causes and stop | as specified | `make test` |
@@ -195,8 +195,8 @@ which reach every end of the parameter ranges with on-board statistics.
 | SECDED, widths 10 to 256 | every single flip corrected, every double flip detected (exhaustive simulation) | all | `make test` |
 | SECDED proofs | single and double flips with free data at 10, 32, 69, 76, 96, 128 and 192 bits by BDDs; five planted codec faults each give a counterexample | full width, free data | `make formal` |
 | Record FIFO | order, no loss or duplicate, overflow flagged, progress within 5 cycles, each also with one bit of one copy of a triplicated register flipped in a cycle of the solver's choice: unbounded proofs | pass | `make formal` |
-| Event writer progress | a W beat within 8 cycles while a record is held, bounded proof to depth 30 | pass | `make formal` |
-| SECDED RAM wrapper, TMR register, sequencer latency | one access per cycle, write-back cancelled by an owner write, corrected read, a bad word reported exactly when it is not held, single upset never seen, fixed start latency at the small, default, odd, min and max builds: unbounded proofs | pass | `make formal` |
+| Event writer progress | a W beat within 8 cycles while a record is held, and the same with one bit of one copy of a writer register flipped in a cycle of the solver's choice: bounded proofs to depth 30 | pass | `make formal` |
+| SECDED RAM wrapper, TMR register, sequencer latency | one access per cycle, write-back cancelled by an owner write, corrected read, also with one bit of one copy of a read or write-back register flipped in any cycle, a bad word reported exactly when it is not held, single upset never seen, fixed start latency at the small, default, odd, min and max builds: unbounded proofs | pass | `make formal` |
 | Formal run | every task passes: 52 proofs and the planted codec faults, each rejected | pass | `make formal` |
 | Line and branch coverage | 98.4 % lines, 98.3 % branches over 150 runs, the engine at D = 8, 12 and 36 and the range build range_bl16 included; lowest unit rtl/prim at 91.8 % lines | 90 % | `make coverage` |
 | Cover points | 71 points: 69 hit, 2 unreachable by construction (known issue 5) | every point | `make coverage` |
@@ -204,7 +204,7 @@ which reach every end of the parameter ranges with on-board statistics.
 | Synthesis, default build, slow corner | 495,037 cells, 117,944 registers, 339,801 µm² with SRAM macros | | `make synth-check` |
 | Timing at 1,875 ps, static timing of the synthesized netlist, data pins | worst slack +23.7 ps (statistics ring window adder), total negative slack 0 | 0 or more | `make synth-check` |
 | Triplicated registers kept by synthesis | 2,018 bits in each of three copies | every copy | `make synth-check` |
-| Equivalence, synthesized default build (493,530 cells with 118 macros) | proved in the strict form, from any power-up state with x in the RTL free, in 212 s | exit 0 | `make eq` |
+| Equivalence, synthesized default build (497,582 cells with 118 macros) | proved in the strict form, from any power-up state with x in the RTL free, in 565 s with other work on the machine | exit 0 | `make eq` |
 | Equivalence, routed netlists | both proved in the strict form, top level in 308 s, engine in 70 s, with other work on the machine | exit 0 | `make eq-pnr` |
 | Gate level, synthesized small build (248,666 cells) | from unknown state with the kit's cell models, every control output known from the second reset cycle on; `test_long_line` with cell models written from the Liberty functions, every record at its cycle and in memory | pass | `make gl` |
 | Gate level, eight lines (248,666 cells) | `test_host_end_to_end` passes with every record at its cycle, 275 s of simulation | pass | `make gl-long` |
