@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # ============================================================================
-# run-verilator.sh : one cocotb regression on Verilator with coverage
+# run-verilator.sh : one cocotb regression on Verilator
 # ============================================================================
 # Usage: run-verilator.sh -b BUILD_DIR -t TOPLEVEL -f FILELIST -m TEST_MODULES
 #                         [-p PYTHONPATH] [-G NAME=VALUE]... [-D MACRO]...
@@ -8,6 +8,11 @@
 # Writes BUILD_DIR/coverage.dat. Fails unless the results file exists, ran
 # at least one test and records no failure or error. A failure of a test
 # named in the known-issues file is reported and does not fail the run.
+# Long runs can leave out what only coverage needs. VERILATOR_COVERAGE=0
+# builds without coverage, and then no coverage file is written or required.
+# VERILATOR_PUBLIC_DEPTH=N gives VPI access to the top N levels only, where
+# every signal is otherwise reachable. VERILATOR_THREADS=N evaluates the
+# model on N threads.
 set -euo pipefail
 
 here="$(cd "$(dirname "$0")" && pwd)"
@@ -52,16 +57,30 @@ export INO_ROOT="${INO_ROOT:-$root}"
 # (VERILATOR_OBJ), and the lock lets the first of them compile it.
 jobs="${VERILATOR_JOBS:-2}"
 opt="${VERILATOR_OPT:--O1}"
+threads="${VERILATOR_THREADS:-1}"
+coverage_on="${VERILATOR_COVERAGE:-1}"
+public_depth="${VERILATOR_PUBLIC_DEPTH:-0}"
 libdir="$(python3 -m cocotb_tools.config --lib-dir)"
 main_cpp="$(python3 -m cocotb_tools.config --share)/lib/verilator/verilator.cpp"
 obj="${VERILATOR_OBJ:-$build/obj}"
 mkdir -p "$obj"
+obj="$(cd "$obj" && pwd)"
+
+# Concurrent assertions stay on in every build. Verilator evaluates logic
+# that reads a writable public signal on every call of the model, as it does
+# logic fed by the ports, so a model with every signal public runs about four
+# times slower on the default build.
+instrument=(--coverage-line --coverage-user --no-coverage-toggle)
+[[ "$coverage_on" == 0 ]] && instrument=()
+visible=(--public-flat-rw)
+[[ "$public_depth" -gt 0 ]] && visible=(--public-depth "$public_depth")
+threading=()
+[[ "$threads" -gt 1 ]] && threading=(--threads "$threads")
 
 status=0
-flock "$obj/.lock" verilator --cc --exe --build -j "$jobs" --vpi --public-flat-rw \
+flock "$obj/.lock" verilator --cc --exe --build -j "$jobs" --vpi "${visible[@]}" \
   --prefix Vtop -o Vtop -Mdir "$obj" --top-module "$top" \
-  --timescale 1ns/1ps --timing --assert \
-  --coverage-line --coverage-user --no-coverage-toggle \
+  --timescale 1ns/1ps --timing --assert "${instrument[@]}" "${threading[@]}" \
   -Wno-fatal -Wno-lint -Wno-style \
   -F "$flist" "${params[@]}" "${defines[@]}" \
   -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=-O0 OPT_GLOBAL=$opt" \
@@ -95,10 +114,16 @@ done
 export PYTHONPATH="${abs_path}${PYTHONPATH:+:$PYTHONPATH}"
 [[ -n "$filter" ]] && export COCOTB_TEST_FILTER="$filter"
 
+plusargs=(+verilator+seed+"$seed")
+required=()
+if [[ "$coverage_on" != 0 ]]; then
+  plusargs+=(+verilator+coverage+file+"$coverage")
+  required=(--require "$coverage")
+fi
+
 cd "$build"
-"$obj/Vtop" +verilator+seed+"$seed" +verilator+coverage+file+"$coverage" \
-  > "$build/sim.log" 2>&1 || status=$?
+"$obj/Vtop" "${plusargs[@]}" > "$build/sim.log" 2>&1 || status=$?
 tail -n 40 "$build/sim.log"
 
 python3 "$root/dv/check_results.py" run-verilator "$results" "$status" \
-  ${known:+--known "$known"} --require "$coverage"
+  ${known:+--known "$known"} "${required[@]}"
