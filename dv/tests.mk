@@ -111,13 +111,23 @@ test-top-long:
 # ============================================================================
 # Long runs outside the regression
 # ============================================================================
-.PHONY: test-long test-default-window
+# run_top.sh runs the long builds on Verilator. The -sim targets run the same
+# tests on the simulator, in a folder of their own.
+TOP_RUN_SIM := cd $(ROOT) && BUILD_DIR=$(BUILD)/top-sim TOP_VERILATOR_BUILDS= dv/tests/run_top.sh
+
+.PHONY: test-long test-long-sim test-default-window test-default-window-sim
 
 # Default datapath at BLOCK_LINES 2 and WINDOW_BLOCKS 2, on-board statistics
 test-long:
 	@$(TOP_RUN) defwin_long
 
+test-long-sim:
+	@$(TOP_RUN_SIM) defwin_long
+
 # Default build through its first window fill and swap
 test-default-window:
 	@$(TOP_RUN) fullwin_long
+
+test-default-window-sim:
+	@$(TOP_RUN_SIM) fullwin_long
 

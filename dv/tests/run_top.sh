@@ -9,6 +9,8 @@
 # run_top.sh -n                     names of the long builds
 # No build names selects every build but default and the long builds, whose
 # names end in _long: single runs too long for CI, run by make test-top-long.
+# The builds named in TOP_VERILATOR_BUILDS (the long builds unless set) run on
+# Verilator without coverage, and every other build runs on the simulator.
 set -uo pipefail
 
 here="$(cd "$(dirname "$0")" && pwd)"
@@ -69,6 +71,23 @@ runs=(
   "defwin_long  test_top_default     1024  256  64  4  2  2  256  test_default_window_fill$"
   "fullwin_long test_top_default     1024  256  64  4  8  8  256  test_default_first_window$"
 )
+
+# ============================================================================
+# Simulator of each build
+# ============================================================================
+# The long builds run on Verilator, several times faster than the simulator
+# on the default datapath. Their model is built at -O2 without coverage,
+# keeps the concurrent assertions and gives VPI access to the wrapper alone,
+# because the long tests reach no signal below its ports. One thread is the
+# default because a threaded model slows down badly on a loaded machine.
+verilator_builds="${TOP_VERILATOR_BUILDS-defwin_long fullwin_long}"
+verilator_env=(VERILATOR_COVERAGE=0 VERILATOR_PUBLIC_DEPTH=1
+               VERILATOR_OPT="${TOP_VERILATOR_OPT:--O2}"
+               VERILATOR_THREADS="${TOP_VERILATOR_THREADS:-1}")
+
+on_verilator() {
+  [[ " $verilator_builds " == *" $1 "* ]]
+}
 
 # ============================================================================
 # Job list
@@ -185,19 +204,29 @@ job_body() {
               -G PIXELS="$pixels" -G IN_BANDS="$in_bands" -G DET_BANDS="$det" -G LANES="$lanes"
               -G BLOCK_LINES="$block" -G WINDOW_BLOCKS="$window" -G FIFO_WORDS="$fifo")
 
+  # Runner, shared compile and compile-only switch of the build's simulator
+  local runner="$root/tools/run-cocotb.sh" shared=(SIM_CACHE="$out/$name/cache")
+  local compile_only=(SIM_COMPILE_ONLY=1)
+  if on_verilator "$name"; then
+    runner="$root/dv/cov/run-verilator.sh"
+    env+=("${verilator_env[@]}")
+    shared=(VERILATOR_OBJ="$out/$name/obj")
+    compile_only=(VERILATOR_COMPILE_ONLY=1)
+  fi
+
   if [[ -z "$rest" ]]; then
-    env "${env[@]}" "$root/tools/run-cocotb.sh" -b "$out/$name" -m "$module" -e "$filter" \
+    env "${env[@]}" "$runner" -b "$out/$name" -m "$module" -e "$filter" \
       "${opts[@]}" > "$out/$1.log" 2>&1 || status=$?
   elif [[ "$rest" == compile ]]; then
     rm -rf "$out/$name/cache"
-    env "${env[@]}" SIM_CACHE="$out/$name/cache" SIM_COMPILE_ONLY=1 "$root/tools/run-cocotb.sh" \
+    env "${env[@]}" "${shared[@]}" "${compile_only[@]}" "$runner" \
       -b "$out/$name" -m "$module" "${opts[@]}" > "$out/$1.log" 2>&1 || status=$?
   elif [[ "$(cat "$out/$name.compile.status" 2>/dev/null)" != 0 ]]; then
     echo "run_top: $name.compile failed or did not run" > "$out/$1.log"
     status=1
   else
     mkdir -p "$out/$name/$rest"
-    env "${env[@]}" SIM_CACHE="$out/$name/cache" "$root/tools/run-cocotb.sh" \
+    env "${env[@]}" "${shared[@]}" "$runner" \
       -b "$out/$name/$rest" -m "${rest%%.*}" -e "^${rest//./\\.}\$" "${opts[@]}" \
       > "$out/$1.log" 2>&1 || status=$?
   fi
