@@ -123,9 +123,9 @@ Targets outside CI:
 | `make pnr` | synthesis and layout of the two layouts below, with their report | 10 min on 3 cores |
 | `make eq` | equivalence of the synthesized default build with the RTL, after `make synth` | about 8 min on 3 threads |
 | `make eq-pnr` | equivalence of both routed netlists with the RTL, after `make pnr` | 2 to 7 min |
-| `make gl-long` | synthesized small build through `test_host_end_to_end` (eight lines) | synthesis, then 5 to 14 min |
-| `make test-long` | default datapath, BLOCK_LINES 2 and WINDOW_BLOCKS 2, through a window fill | 75 min on one core |
-| `make test-default-window` | default build through its first window fill and swap (73 lines) | not run to the end, about 4.5 h of one core (known issue 1) |
+| `make gl-long` | synthesized small build through `test_host_end_to_end` (eight lines) | synthesis, then 5 to 16 min |
+| `make test-long` | default datapath, BLOCK_LINES 2 and WINDOW_BLOCKS 2, through a window fill, on a Verilator model (`make test-long-sim` on the simulator) | 15 min on one core (75 min on the simulator) |
+| `make test-default-window` | default build through its first window fill and swap (73 lines), on a Verilator model (`make test-default-window-sim` on the simulator) | predicted 85 to 100 min on one core, not run to the end on this version (known issue 1) |
 | `make coverage-long` | coverage with the engine at D = 64 | not measured |
 | `make -C formal secded-every-width` | SECDED single and double flips with free data, BDD proofs at every data width from 4 to 256 bits | 22 min on three jobs |
 
@@ -179,7 +179,7 @@ which reach every end of the parameter ranges with on-board statistics.
 | Score error against float64, on-board W, loaded condition numbers up to 1e5 | worst 2^-11.41 (D = 8), 2^-10.99 (D = 12), 2^-12.58 (D = 36), 2^-12.55 (D = 64) at the top level, 2^-14.3 in the factorization testbench | within 2^-10 | `make test` |
 | Score error against float64, host-loaded W, condition numbers up to 1e5 | worst 2^-14.1 (small build), 2^-14.4 (default build) | within 2^-10 | `make test` |
 | Flags against float64, pixels more than 1 % from the threshold | 587 compared at D = 8, 12, 36 and 64, no disagreement | all agree | `make test` |
-| Default datapath with on-board statistics (BLOCK_LINES 2, WINDOW_BLOCKS 2) | window fill, three runs and two swaps in 9 lines at LINE_MIN, every record and summary bit-exact and at its cycle, tready high, 3,057 flags against float64 with no disagreement | as specified | `make test-long` |
+| Default datapath with on-board statistics (BLOCK_LINES 2, WINDOW_BLOCKS 2) | window fill, three runs and two swaps in 9 lines at LINE_MIN, every record and summary bit-exact and at its cycle, tready high, 3,057 flags against float64 with no disagreement, 888 s on the Verilator model | as specified | `make test-long` |
 | Single-bit upsets in every memory kind, the work RAM included | no output bit or cycle changed | invisible | `make test` |
 | Double-bit upsets in every memory kind | handled as the error table states | as specified | `make test` |
 | Upsets in one copy of the triplicated steering registers of the tables, ring, scatter accumulator, coefficient banks, transposer and row accumulator | no misdirected or lost write in the unit testbenches, every bit of every copy flipped | invisible | `make test` |
@@ -207,7 +207,7 @@ which reach every end of the parameter ranges with on-board statistics.
 | Equivalence, synthesized default build (497,582 cells with 118 macros) | proved in the strict form, from any power-up state with x in the RTL free, in 565 s with other work on the machine | exit 0 | `make eq` |
 | Equivalence, routed netlists | both proved in the strict form, top level in 308 s, engine in 70 s, with other work on the machine | exit 0 | `make eq-pnr` |
 | Gate level, synthesized small build (248,666 cells) | from unknown state with the kit's cell models, every control output known from the second reset cycle on; `test_long_line` with cell models written from the Liberty functions, every record at its cycle and in memory | pass | `make gl` |
-| Gate level, eight lines (248,666 cells) | `test_host_end_to_end` passes with every record at its cycle, 275 s of simulation | pass | `make gl-long` |
+| Gate level, eight lines (258,392 cells) | `test_host_end_to_end` passes with every record at its cycle, 928 s of simulation with other work on the machine | pass | `make gl-long` |
 | CI time, clean clone, empty HOME, 8 cores | 66 min in a clean clone with other work on the machine: checks, tests and coverage 54 min, then the mutants 11 min | near 30 min | `.ci/run` |
 
 The worst setup slack, cells and area of each unit from the same synthesis
@@ -236,10 +236,12 @@ score engine.
 Each item is a missing feature, a missed target or a known weakness.
 
 1. The default build's first window fill and swap (`make test-default-window`,
-   73 lines) has not been run to the end on this version. The simulator
-   takes about 225 s of one core for each line of the default build (4.5 h
-   for the run), and most of that time is the simulator's own work on the
-   score and scatter lanes, so a faster testbench does not shorten it.
+   73 lines) has not been run to the end on this version. It runs on a
+   Verilator model that makes only the testbench's top level visible, at 63
+   to 69 s a line on a quiet machine (85 to 100 minutes for the run),
+   against about 220 s a line on the simulator. A run of this version on
+   that model had passed LINES_DONE lines with no failure when it was
+   stopped, slowed to about 150 s a line by other work on the machine.
 2. CI takes about 65 minutes, not half an hour, after two attempts.
    The top-level environment no longer wakes Python on idle cycles and the
    long engine and coverage jobs are split, but the simulators' own cost per
