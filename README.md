@@ -240,8 +240,9 @@ Each item is a missing feature, a missed target or a known weakness.
    Verilator model that makes only the testbench's top level visible, at 63
    to 69 s a line on a quiet machine (85 to 100 minutes for the run),
    against about 220 s a line on the simulator. A run of this version on
-   that model had passed LINES_DONE lines with no failure when it was
-   stopped, slowed to about 150 s a line by other work on the machine.
+   that model had accepted 25 of the 73 lines, with no failure and no
+   assertion, when it was stopped after 54 minutes, slowed to 90 to 150 s a
+   line by other work on the machine.
 2. CI takes about 65 minutes, not half an hour, after two attempts.
    The top-level environment no longer wakes Python on idle cycles and the
    long engine and coverage jobs are split, but the simulators' own cost per
