@@ -198,15 +198,15 @@ which reach every end of the parameter ranges with on-board statistics.
 | Event writer progress | a W beat within 8 cycles while a record is held, and the same with one bit of one copy of a writer register flipped in a cycle of the solver's choice: bounded proofs to depth 30 | pass | `make formal` |
 | SECDED RAM wrapper, TMR register, sequencer latency | one access per cycle, write-back cancelled by an owner write, corrected read, also with one bit of one copy of a read or write-back register flipped in any cycle, a bad word reported exactly when it is not held, single upset never seen, fixed start latency at the small, default, odd, min and max builds: unbounded proofs | pass | `make formal` |
 | Formal run | every task passes: 52 proofs and the planted codec faults, each rejected | pass | `make formal` |
-| Line and branch coverage | 98.4 % lines, 98.3 % branches over 150 runs, the engine at D = 8, 12 and 36 and the range build range_bl16 included; lowest unit rtl/prim at 91.8 % lines | 90 % | `make coverage` |
+| Line and branch coverage | 98.4 % lines, 98.4 % branches over 150 runs, the engine at D = 8, 12 and 36 and the range build range_bl16 included; lowest unit rtl/prim at 91.5 % lines | 90 % | `make coverage` |
 | Cover points | 71 points: 69 hit, 2 unreachable by construction (known issue 5) | every point | `make coverage` |
 | Mutants | 61 rows in every unit: 50 killed, 9 proved equivalent by a sequential miter, each proof also finding a planted fault (known issue 3), 2 waived (M08, M10) | all accounted for | `make mutants` |
-| Synthesis, default build, slow corner | 495,037 cells, 117,944 registers, 339,801 µm² with SRAM macros | | `make synth-check` |
-| Timing at 1,875 ps, static timing of the synthesized netlist, data pins | worst slack +23.7 ps (statistics ring window adder), total negative slack 0 | 0 or more | `make synth-check` |
-| Triplicated registers kept by synthesis | 2,018 bits in each of three copies | every copy | `make synth-check` |
+| Synthesis, default build, slow corner | 506,348 cells, 121,558 registers, 341,306 µm² with SRAM macros | | `make synth-check` |
+| Timing at 1,875 ps, static timing of the synthesized netlist, data pins | worst slack +10.2 ps (the event writer's record valid flag through the record FIFO's RAM request into the RAM wrapper's triplicated read address), total negative slack 0 | 0 or more | `make synth-check` |
+| Triplicated registers kept by synthesis | 3,623 bits in each of three copies: sequencer 541, ring 994, ingest 427, writer 702, register file 253, coefficient banks 215, factorization engine 178, scatter accumulator 165, transposer 148 | every copy | `make synth-check` |
 | Equivalence, synthesized default build (497,582 cells with 118 macros) | proved in the strict form, from any power-up state with x in the RTL free, in 565 s with other work on the machine | exit 0 | `make eq` |
 | Equivalence, routed netlists | both proved in the strict form, top level in 308 s, engine in 70 s, with other work on the machine | exit 0 | `make eq-pnr` |
-| Gate level, synthesized small build (248,666 cells) | from unknown state with the kit's cell models, every control output known from the second reset cycle on; `test_long_line` with cell models written from the Liberty functions, every record at its cycle and in memory | pass | `make gl` |
+| Gate level, synthesized small build (258,392 cells) | from unknown state with the kit's cell models, every control output known from the second reset cycle on; `test_long_line` with cell models written from the Liberty functions, every record at its cycle and in memory | pass | `make gl` |
 | Gate level, eight lines (258,392 cells) | `test_host_end_to_end` passes with every record at its cycle, 928 s of simulation with other work on the machine | pass | `make gl-long` |
 | CI time, clean clone, empty HOME, 8 cores | 66 min in a clean clone with other work on the machine: checks, tests and coverage 54 min, then the mutants 11 min | near 30 min | `.ci/run` |
 
@@ -218,18 +218,18 @@ score engine.
 
 | Unit | Slack (ps) | Cells | Area (µm²) |
 |---|---|---|---|
-| score engine (lanes included) | +153.7 | 234,496 | 35,122.7 |
-| scatter accumulator (lanes included) | +241.0 | 60,787 | 9,388.1 |
-| ingest | +43.2 | 30,548 | 7,121.9 |
-| transposer | +430.9 | 6,415 | 161,883.6 |
-| statistics ring | +23.7 | 62,845 | 91,364.6 |
-| coefficient banks | +186.8 | 26,260 | 10,753.9 |
-| record former | +194.5 | 2,707 | 317.0 |
-| event writer | +152.4 | 10,503 | 4,587.9 |
-| error log | +187.9 | 9,550 | 1,292.4 |
-| register file | +47.5 | 7,442 | 962.6 |
-| sequencer | +275.2 | 6,683 | 877.2 |
-| factorization engine | +72.9 | 44,878 | 16,627.4 |
+| score engine (lanes included) | +79.5 | 235,331 | 35,124.6 |
+| scatter accumulator (lanes included) | +248.2 | 60,932 | 9,371.1 |
+| ingest | +123.0 | 31,598 | 7,259.5 |
+| transposer | +361.2 | 6,951 | 161,981.3 |
+| statistics ring | +14.1 | 64,254 | 91,715.5 |
+| coefficient banks | +93.9 | 27,444 | 10,886.5 |
+| record former | +246.8 | 2,744 | 317.9 |
+| event writer | +10.2 | 16,462 | 5,346.1 |
+| error log | +178.9 | 9,517 | 1,298.7 |
+| register file | +179.3 | 7,497 | 976.2 |
+| sequencer | +251.3 | 6,589 | 869.5 |
+| factorization engine | +148.3 | 45,053 | 16,667.0 |
 
 ## Known issues
 
@@ -271,9 +271,10 @@ Each item is a missing feature, a missed target or a known weakness.
    the same ring entry, bank RAM or table copy is counted and logged on
    every read until a held word is rewritten (specification, section 7).
 7. Synthesis slack moves by up to about 140 ps with small changes elsewhere
-   in the design, and the worst path (the SECDED decode into the write-back
-   holding word of a ring entry RAM, or the ring's window adder) has only a
-   few tens of picoseconds. Synthesis meets the clock with buffer trees on
+   in the design, and the worst paths have only tens of picoseconds: the
+   event writer's record valid flag through the record FIFO's RAM request
+   into the RAM wrapper's triplicated read address (+10.2 ps) and the ring's
+   window adder (+14.1 ps). Synthesis meets the clock with buffer trees on
    nets of 16 or more register pins and a 5 % derate in its layout estimate.
 8. Some flops stay plain, because one upset there changes one result, like
    any datapath flop, and can neither misplace a stored word nor lose,
