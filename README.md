@@ -197,7 +197,7 @@ which reach every end of the parameter ranges with on-board statistics.
 | Record FIFO | order, no loss or duplicate, overflow flagged, progress within 5 cycles, each also with one bit of one copy of a triplicated register flipped in a cycle of the solver's choice: unbounded proofs | pass | `make formal` |
 | Event writer progress | a W beat within 8 cycles while a record is held, and the same with one bit of one copy of a writer register flipped in a cycle of the solver's choice: bounded proofs to depth 30 | pass | `make formal` |
 | SECDED RAM wrapper, TMR register, sequencer latency | one access per cycle, write-back cancelled by an owner write, corrected read, also with one bit of one copy of a read or write-back register flipped in any cycle, a bad word reported exactly when it is not held, single upset never seen, fixed start latency at the small, default, odd, min and max builds: unbounded proofs | pass | `make formal` |
-| Formal run | every task passes: 52 proofs and the planted codec faults, each rejected | pass | `make formal` |
+| Formal run | every task passes: 57 proofs and the planted codec faults, each rejected | pass | `make formal` |
 | Line and branch coverage | 98.4 % lines, 98.4 % branches over 150 runs, the engine at D = 8, 12 and 36 and the range build range_bl16 included; lowest unit rtl/prim at 91.5 % lines | 90 % | `make coverage` |
 | Cover points | 71 points: 69 hit, 2 unreachable by construction (known issue 5) | every point | `make coverage` |
 | Mutants | 61 rows in every unit: 50 killed, 9 proved equivalent by a sequential miter, each proof also finding a planted fault (known issue 3), 2 waived (M08, M10) | all accounted for | `make mutants` |
