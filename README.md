@@ -243,12 +243,13 @@ Each item is a missing feature, a missed target or a known weakness.
    that model had accepted 25 of the 73 lines, with no failure and no
    assertion, when it was stopped after 54 minutes, slowed to 90 to 150 s a
    line by other work on the machine.
-2. CI takes about 65 minutes, not half an hour, after two attempts.
-   The top-level environment no longer wakes Python on idle cycles and the
-   long engine and coverage jobs are split, but the simulators' own cost per
-   cycle sets the floor: about 0.25 ms of CPU a cycle for the smallest
-   top-level build on the simulator and about 1 ms under Verilator with
-   coverage.
+2. CI is not near half an hour, after two attempts. The previous version
+   passed CI in 51 minutes. A rehearsal of this version in a clean clone
+   took 83 minutes for the checks, tests and coverage, on a machine also
+   running layouts, equivalence checks and long simulations. The
+   simulators' own cost per cycle sets the floor: about 0.25 ms of CPU a
+   cycle for the smallest top-level build on the simulator and about 1 ms
+   under Verilator with coverage.
 3. The mutant proofs use a sequential miter of the original and mutated unit
    proved by abc's `dprove`, each with a planted fault that the same proof
    must find, and not eqy. eqy's SAT strategy was seen to pass a planted
