@@ -200,7 +200,7 @@ which reach every end of the parameter ranges with on-board statistics.
 | Formal run | every task passes: 57 proofs and the planted codec faults, each rejected | pass | `make formal` |
 | Line and branch coverage | 98.4 % lines, 98.4 % branches over 150 runs, the engine at D = 8, 12 and 36 and the range build range_bl16 included; lowest unit rtl/prim at 91.5 % lines | 90 % | `make coverage` |
 | Cover points | 71 points: 69 hit, 2 unreachable by construction (known issue 5) | every point | `make coverage` |
-| Mutants | 61 rows in every unit: 50 killed, 9 proved equivalent by a sequential miter, each proof also finding a planted fault (known issue 3), 2 waived (M08, M10) | all accounted for | `make mutants` |
+| Mutants | 59 rows in every unit: 48 killed, 9 proved equivalent by a sequential miter, each proof also finding a planted fault (known issue 3), 2 waived (M08, M10) | all accounted for | `make mutants` |
 | Synthesis, default build, slow corner | 506,348 cells, 121,558 registers, 341,306 µm² with SRAM macros | | `make synth-check` |
 | Timing at 1,875 ps, static timing of the synthesized netlist, data pins | worst slack +10.2 ps (the event writer's record valid flag through the record FIFO's RAM request into the RAM wrapper's triplicated read address), total negative slack 0 | 0 or more | `make synth-check` |
 | Triplicated registers kept by synthesis | 3,623 bits in each of three copies: sequencer 541, ring 994, ingest 427, writer 702, register file 253, coefficient banks 215, factorization engine 178, scatter accumulator 165, transposer 148 | every copy | `make synth-check` |
@@ -208,7 +208,7 @@ which reach every end of the parameter ranges with on-board statistics.
 | Equivalence, routed netlists | both proved in the strict form, top level in 308 s, engine in 70 s, with other work on the machine | exit 0 | `make eq-pnr` |
 | Gate level, synthesized small build (258,392 cells) | from unknown state with the kit's cell models, every control output known from the second reset cycle on; `test_long_line` with cell models written from the Liberty functions, every record at its cycle and in memory | pass | `make gl` |
 | Gate level, eight lines (258,392 cells) | `test_host_end_to_end` passes with every record at its cycle, 928 s of simulation with other work on the machine | pass | `make gl-long` |
-| CI time, clean clone, empty HOME, 8 cores | 66 min in a clean clone with other work on the machine: checks, tests and coverage 54 min, then the mutants 11 min | near 30 min | `.ci/run` |
+| CI time, clean clone, empty HOME, 8 cores | 96 min in a clean clone with layouts, equivalence checks and long simulations on the machine: checks, tests and coverage 83 min, then the mutants 13 min (51 min for the previous version in CI) | near 30 min | `.ci/run` |
 
 The worst setup slack, cells and area of each unit from the same synthesis
 run are listed below (static timing of the synthesized netlist, data pins
@@ -245,8 +245,8 @@ Each item is a missing feature, a missed target or a known weakness.
    line by other work on the machine.
 2. CI is not near half an hour, after two attempts. The previous version
    passed CI in 51 minutes. A rehearsal of this version in a clean clone
-   took 83 minutes for the checks, tests and coverage, on a machine also
-   running layouts, equivalence checks and long simulations. The
+   took 96 minutes (83 for the checks, tests and coverage), on a machine
+   also running layouts, equivalence checks and long simulations. The
    simulators' own cost per cycle sets the floor: about 0.25 ms of CPU a
    cycle for the smallest top-level build on the simulator and about 1 ms
    under Verilator with coverage.
