@@ -6,6 +6,10 @@
 // Broadcast schedule and line context: each unit reads only the fields it uses
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/*" -match "*'i_sched'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/*" -match "*'i_ctx'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/*" -match "*'i_seg'*"
+
+// A RAM without a walker has no sweep end
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/prim/ino_edac_ram.sv" -match "*'i_sweep_last'*"
 
 // Band addresses are six bits wide for the largest build
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/coef/ino_coef_bank.sv" -match "*'i_mu_addr'*"

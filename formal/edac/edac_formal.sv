@@ -57,6 +57,7 @@ module edac_formal
       .i_wdata    (i_wdata),
       .i_free     (i_free),
       .i_sweep_en (i_sweep_en),
+      .i_sweep_last (addr_bits(WORDS)'(WORDS - 1)),
       .o_rvalid   (rvalid),
       .o_rdata    (rdata),
       .o_rerr     (rerr),

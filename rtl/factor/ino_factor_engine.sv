@@ -510,6 +510,7 @@ module ino_factor_engine
       .i_wdata    (ram_wdata),
       .i_free     (~ram_req),
       .i_sweep_en (1'b1),
+      .i_sweep_last (addr_bits(WORK_WORDS)'(WORK_WORDS - 1)),
       .o_rvalid   (ram_rvalid),
       .o_rdata    (ram_rdata),
       .o_rerr     (ram_rerr),

@@ -230,6 +230,7 @@ module ino_row_accum
         .i_wdata    (wr_word),
         .i_free     (!req),
         .i_sweep_en (1'b0),
+        .i_sweep_last (addr_bits(WORDS)'(WORDS - 1)),
         .o_rvalid   (),
         .o_rdata    (ram_rdata[r]),
         .o_rerr     (ram_rerr[r]),

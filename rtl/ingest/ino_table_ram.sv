@@ -404,6 +404,7 @@ module ino_table_ram
         .i_wdata    (ram_wdata[j]),
         .i_free     (!ram_req[j]),
         .i_sweep_en (ctl_r.state != ST_SWEEP),
+        .i_sweep_last (addr_bits(RAM_WORDS)'(RAM_WORDS - 1)),
         .o_rvalid   (ram_rvalid[j]),
         .o_rdata    (ram_rdata[j]),
         .o_rerr     (ram_rerr[j]),

@@ -14,6 +14,8 @@ package ino_pkg;
   localparam int MAX_BLOCK_LINES   = 16;
   localparam int MAX_WINDOW_BLOCKS = 8;
   localparam int MAX_RING_ENTRIES  = MAX_WINDOW_BLOCKS + 2;
+  localparam int MAX_SEGMENTS      = 8;
+  localparam int SEGMENT_W         = 3;
 
   // ==========================================================================
   // Number formats
@@ -99,6 +101,11 @@ package ino_pkg;
 
   function automatic int max2(input int a, input int b);
     return (a > b) ? a : b;
+  endfunction
+
+  // Address bits of a RAM, at least one
+  function automatic int addr_bits(input int words);
+    return (words > 1) ? $clog2(words) : 1;
   endfunction
 
   function automatic int tri_entries(input int det_bands);
@@ -188,6 +195,33 @@ package ino_pkg;
     return max2(sched_cycles(pixels, det_bands, lanes), factor_cycles(det_bands));
   endfunction
 
+  // Factorization run slots of a line, each FACTOR_CYCLES long from cycle 0
+  function automatic int runs_per_line(input int pixels, input int det_bands,
+                                       input int lanes);
+    return line_min(pixels, det_bands, lanes) / factor_cycles(det_bands);
+  endfunction
+
+  // Segments: the first SLOTS mod S segments take one slot more
+  function automatic int seg_slots(input int slots, input int segments,
+                                   input int seg);
+    return slots / segments + ((seg < slots % segments) ? 1 : 0);
+  endfunction
+
+  function automatic int seg_first_slot(input int slots, input int segments,
+                                        input int seg);
+    int first;
+    first = 0;
+    for (int s = 0; s < seg; s++) begin
+      first += seg_slots(slots, segments, s);
+    end
+    return first;
+  endfunction
+
+  // Ring entry words: one region of RING_WORDS a segment
+  function automatic int entry_words(input int det_bands, input int segments);
+    return segments * ring_words(det_bands);
+  endfunction
+
   function automatic int beats_per_line(input int pixels, input int in_bands);
     return in_bands * pixels / BEAT_SAMPLES;
   endfunction
@@ -248,6 +282,8 @@ package ino_pkg;
     logic [TIME_W-1:0] time_tag;
     logic [D_W-1:0]    flag_thr;
     logic [D_W-1:0]    excl_thr;
+    logic              segmented;  // segment mode in force for the line
+    logic              mode_change;  // restart line that changes the mode
     logic              restart;    // first line under a new configuration
   } line_ctx_t;
 
@@ -273,6 +309,23 @@ package ino_pkg;
     logic [SLOT_W-1:0] slot;        // schedule slot q
     logic [CYC_W-1:0]  cyc;         // cycle within the slot
   } sched_t;
+
+  // Segment view of the schedule, broadcast by the sequencer. The slot
+  // fields hold for every cycle of schedule slot q.
+  typedef struct packed {
+    logic                    segmented;    // mode of the scheduled line
+    logic [SEGMENT_W-1:0]    last_seg;     // highest segment in use
+    logic [SEGMENT_W-1:0]    feed_seg;     // segment of pixel slot q
+    logic [SEGMENT_W-1:0]    score_seg;    // segment of pixel slot q - 1
+    logic [SEGMENT_W-1:0]    scat_seg;     // segment of pixel slot q - 2
+    logic                    scat_first;   // q - 2 opens its segment in the line
+    logic                    scat_last;    // q - 2 closes its segment in the line
+    logic                    scat_odd;     // odd slots left in the block, q - 2 counted
+    logic                    run_start;    // a factorization run starts
+    logic [SEGMENT_W-1:0]    run_seg;      // segment of that run
+    logic [MAX_SEGMENTS-1:0] seg_restart;  // with line_start, segments restarted alone
+    logic [MAX_SEGMENTS-1:0] filled;       // window refilled since the last restart
+  } seg_sched_t;
 
   // ==========================================================================
   // Records

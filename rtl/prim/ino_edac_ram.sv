@@ -24,6 +24,7 @@ module ino_edac_ram
     input  logic      [DATA_W-1:0] i_wdata,
     input  logic                   i_free,
     input  logic                   i_sweep_en,
+    input  logic      [ADDR_W-1:0] i_sweep_last,
     output logic                   o_rvalid,
     output logic      [DATA_W-1:0] o_rdata,
     output logic      [ SPLIT-1:0] o_rerr,
@@ -113,6 +114,7 @@ module ino_edac_ram
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_step (walk_go),
+        .i_last (i_sweep_last),
         .o_addr (walk_addr)
     );
   end else begin : g_no_walker

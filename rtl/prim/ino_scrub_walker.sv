@@ -9,10 +9,9 @@ module ino_scrub_walker #(
     input  logic              i_clk,
     input  logic              i_rst_n,
     input  logic              i_step,
+    input  logic [ADDR_W-1:0] i_last,
     output logic [ADDR_W-1:0] o_addr
 );
-
-  localparam logic [ADDR_W-1:0] LAST = ADDR_W'(WORDS - 1);
 
   logic [ADDR_W-1:0] addr_r;
   logic [ADDR_W-1:0] addr_nxt;
@@ -20,10 +19,12 @@ module ino_scrub_walker #(
   // ==========================================================================
   // Address
   // ==========================================================================
+  // The last word can drop below the address between two steps, so the
+  // wrap compares with >= and the next step restarts the sweep.
   always_comb begin
     addr_nxt = addr_r;
     if (i_step) begin
-      addr_nxt = (addr_r == LAST) ? '0 : addr_r + 1'b1;
+      addr_nxt = (addr_r >= i_last) ? '0 : addr_r + 1'b1;
     end
   end
 
@@ -43,6 +44,9 @@ module ino_scrub_walker #(
 `ifndef SYNTHESIS
   a_addr_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(addr_r) < WORDS);
+
+  a_last_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(i_last) < WORDS);
 `endif
 
 endmodule

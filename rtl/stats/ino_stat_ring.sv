@@ -195,6 +195,7 @@ module ino_stat_ring
         .i_wdata    (i_scat_wr_data),
         .i_free     (!ram_req[e]),
         .i_sweep_en (sweep_en[e]),
+        .i_sweep_last (addr_bits(RING_WORDS)'(RING_WORDS - 1)),
         .o_rvalid   (ram_rvalid[e]),
         .o_rdata    (ram_rdata[e]),
         .o_rerr     (ram_rerr[e]),

@@ -139,6 +139,7 @@ module ino_event_fifo
       .i_wdata    ({i_push_data, lo_data_r}),
       .i_free     (~(ram_wr | ram_rd)),
       .i_sweep_en (1'b0),
+      .i_sweep_last (addr_bits(FIFO_WORDS)'(FIFO_WORDS - 1)),
       .o_rvalid   (ram_rvalid),
       .o_rdata    (ram_rdata),
       .o_rerr     (ram_rerr),
