@@ -23,6 +23,11 @@ Coefficients come from the on-board factorization engine, which turns the
 window of block statistics into W and mu once per block (section 10), or from
 the host in host-loaded mode (section 8).
 
+In the segmented mode (section 11) the swath is split across track into
+segments of contiguous pixels, each with its own statistics, window, runs, W
+and mu. The sections before section 11 describe the global mode, in which one
+segment covers the whole swath.
+
 1.1 Build parameters
 --------------------
 
@@ -38,6 +43,7 @@ LANES          4       1 to 8
 BLOCK_LINES    8       2 to 16
 WINDOW_BLOCKS  8       2 to 8
 FIFO_WORDS     256     event FIFO depth in words of two records
+SEGMENTS       4       1 to 8, see section 11.1
 ============== ======= ===============================
 
 1.2 Derived constants
@@ -60,6 +66,8 @@ SCAT_OFF            3 + LANE_D + LANES + 4                                   557
 SCHED_CYCLES        (SLOTS + 2) x SC + SCAT_OFF + 8                          140,401
 FACTOR_CYCLES       floor(D\ :sup:`3` / 3) + 16 x T + 4096                   124,757
 LINE_MIN            max(SCHED_CYCLES, FACTOR_CYCLES)                         140,401
+RUNS_PER_LINE       floor(LINE_MIN / FACTOR_CYCLES)                          1
+ENTRY_WORDS         SEGMENTS x RING_WORDS                                    2,144
 T_SUM               REC_BASE + SC x (SLOTS - 1) + LANES + 2                  139,862
 =================== ======================================================== ===========
 
@@ -374,17 +382,18 @@ given in the Inowroclaw-RXD Interface Specification, section 5.
 6 Memories
 ==========
 
-The table lists the SRAMs of the default build. Every memory has a Hsiao
-SECDED code and a read latency of two cycles.
+The table lists the SRAMs of the default build, with its 4 segments
+(section 11.2). Every memory has a Hsiao SECDED code and a read latency of
+two cycles.
 
 ================ ===== ================== ========== ============ =======
 Memory           Count Words x data bits  Code bits  Write-back   Swept
 ================ ===== ================== ========== ============ =======
 Row accumulator  4     128 x 69           8          no           no
 Transposer bank  2     16,384 x 76        8          yes          no
-Ring entry       10    536 x 192          9          complete     complete
-W bank           2     520 x 96           8          yes          valid
-mu bank          2     64 x 32            7          yes          valid
+Ring entry       10    2,144 x 192        9          complete     complete
+W bank           8     520 x 96           8          yes          valid
+mu bank          8     64 x 32            7          yes          valid
 Work RAM         1     4,224 x 32         7          yes          no
 Event FIFO       1     256 x 2 x 128      2 x 9      no           no
 Band map table   2     64 x 10            5          yes          yes
@@ -936,3 +945,160 @@ overwritten in place by Lq, with R_j in the diagonal word of column j. Words T
 to 2T - 1 hold Wq in the same order, and words 2T to 2T + D - 1 hold mu.
 Corrected words are written back in cycles that the engine leaves free, and
 an engine write to the held address cancels the write-back.
+
+11 Segmented Statistics
+=======================
+
+11.1 Segments and mode
+----------------------
+
+In the segmented mode the swath is split across track into SEGMENTS
+segments of contiguous pixel slots. Each segment has its own block
+statistics, window, factorization runs, W, mu and W exponent, and every
+pixel is scored with the coefficients of its own segment. A background that
+changes across the swath (view angle, illumination, land and sea in one
+line) is then followed per segment instead of being smeared into one mean
+and covariance.
+
+CTRL.SEGMENTED selects the mode. While it is clear (the reset value) one
+segment, segment 0, covers the whole swath, and the block behaves as
+described in sections 1 to 10, with the same records, summaries, register
+reads and cycles for every SEGMENTS. While it is set, all SEGMENTS segments
+are active. The active segments are segment 0 alone in the global mode and
+segments 0 to SEGMENTS - 1 in the segmented mode.
+
+Segments are cut on slot boundaries, so the LANES pixels of one slot share a
+segment. The first SLOTS mod SEGMENTS segments have ceil(SLOTS / SEGMENTS)
+slots and the others floor(SLOTS / SEGMENTS), in order across the swath. The
+sequencer counts segments with counters against these constant lengths. A
+build must meet SEGMENTS <= SLOTS and SEGMENTS <= BLOCK_LINES x
+RUNS_PER_LINE, which the top level checks at elaboration. The default build
+has 4 segments of 64 slots, 256 pixels each.
+
+A change of CTRL.SEGMENTED takes effect like a statistics restart (section
+9), at the first accepted line whose first beat comes at least 2 cycles
+after the register write. That line restarts every segment and, in
+addition, invalidates every bank half except a host half whose upload ended
+while CTRL.SEGMENTED already held the new value. A host can therefore set
+the mode, upload coefficients and then start the stream, while halves
+loaded under the other mode never return. A change that is written back
+before a line sees it has no effect.
+
+11.2 Memories
+-------------
+
+The table lists the memories that change with SEGMENTS. Every other memory
+is unchanged.
+
+============ ================================================= ==========================
+Memory       Arrangement                                       Default build (SEGMENTS 4)
+============ ================================================= ==========================
+Ring entry   SEGMENTS regions of RING_WORDS words in one SRAM  10 x 2,144 x 192 bits
+W bank       one W RAM per bank and segment                    8 x 520 x 96 bits
+mu bank      one mu RAM per bank and segment                   8 x 64 x 32 bits
+============ ================================================= ==========================
+
+Region g of an entry starts at word g x RING_WORDS. The block number, epoch
+and state stay per entry, while the pixel count and a dead flag are kept per
+entry and segment in triplicated registers. An entry is dead when the
+regions of every active segment are dead. In the global mode the count of
+segment 0 is the entry count of section 5.5 and the other counts stay 0.
+
+The valid, pending, stale, source, window mask, exponent and upload mode of
+a bank half are kept per bank and segment, and each segment has its own
+triplicated bank select. A swap, failure or upload of one segment therefore
+never moves another segment's bank, and the score engine and the feed read
+only the active RAMs of the slot's segment while the engine and the host
+write only inactive ones. No W or mu RAM is read and written in one cycle.
+
+The ring walker sweeps words 0 to (last + 1) x RING_WORDS - 1 of a complete
+entry, where last is the highest active segment, so in the global mode it
+reads region 0 alone and never meets a region that was not written since
+power-up. Its full-sweep period is 2 x RING_WORDS + D cycles in the global
+mode and 2 x ENTRY_WORDS + D cycles in the segmented mode (4,352 at the
+default build). The diagnostic window reaches every word of every region and
+every per-segment count (Inowroclaw-RXD Interface Specification,
+section 4.5).
+
+11.3 Schedule
+-------------
+
+The score and scatter schedules of section 3.1 are unchanged. The W word
+address, the mu address and the W exponent come from the segment of the
+slot, and the exponent travels with the slot through the lanes.
+
+The scatter accumulator keeps one chain per active segment through the
+accumulating pair. The scatter of pixel slot q reads region seg(q) of one
+entry of the pair and writes it to the other. The read entry is chosen by
+the parity of the slots that the segment has left in the block, this one
+included, so that the last slot of every segment writes the entry that
+becomes complete, whatever the segment's length. The first slot of each
+segment in the first line of a block reads nothing. A slot's writes end
+within the slot, so the change of region at a segment boundary meets no
+read and write of one entry in one cycle.
+
+Each line has RUNS_PER_LINE run slots of FACTOR_CYCLES cycles, run slot r
+starting at schedule cycle r x FACTOR_CYCLES. The run of segment g takes run
+slot g mod RUNS_PER_LINE of line floor(g / RUNS_PER_LINE) of block k. It
+starts when the segment is filled and the line is not a restart line, reads
+region g of the live entries of blocks k - WINDOW_BLOCKS to k - 1 with their
+segment counts, and writes segment g of the inactive bank. A run ends within
+its run slot, so the engine runs one segment at a time and the last run of a
+block ends before the next block begins. At cycle 0 of the first line of
+block k + 1 every active segment whose inactive half is pending swaps on its
+own. Block k is therefore scored in every segment with its own statistics
+of blocks k - WINDOW_BLOCKS - 1 to k - 2, as in the global mode, which has
+one run at cycle 0 of the first line of a block.
+
+A segment is filled when WINDOW_BLOCKS complete blocks have been collected
+since its last restart. Each segment has a fill count, set to 0 by a restart
+line. At each later block start the count steps up to at most WINDOW_BLOCKS,
+or is held at 0 when the block that just ended was hit by a restart of the
+segment alone (section 11.4).
+
+11.4 Errors and restarts
+------------------------
+
+Outcomes are per run and so per segment. A pivot failure, range failure or
+abort in the run of segment g marks segment g's active half stale under the
+rules of section 10.9, and the other segments swap as usual. A discard
+checks segment g's pending flag. An uncorrectable word in region g of a
+ring entry marks only segment g of that entry dead, with its count, whatever
+reader finds it, and a run of segment g sees a ring error only in region g.
+An uncorrectable word in segment g's W or mu RAM affects segment g alone:
+from the read that finds it, the slots of segment g are scored without
+statistics under the rule of section 7, and slots of other segments keep
+theirs.
+
+A window count below MIN_COUNT restarts the statistics in the global mode as
+in section 10.9. In the segmented mode it restarts segment g alone at cycle
+0 of the next scheduled line. Region g of every entry, the accumulating one
+included, is marked dead, segment g's on-board halves are invalidated and
+its fill count returns to 0, so its window refills from the next block and
+its runs are held until then. Its pixels are scored without statistics, and
+so never excluded by score, until a run of segment g succeeds again. Host
+halves are kept. CMD.STATS_RESTART, a band-map commit and a change of
+CTRL.SEGMENTED restart every segment.
+
+11.5 Host upload
+----------------
+
+UPLOAD_SEG names the segment of an upload. It is taken at the first write
+of an upload and held until CMD.UPLOAD_DONE, which marks that segment's
+inactive half valid, pending and host-sourced and records the mode in
+CTRL.SEGMENTED with it. A write that would change UPLOAD_SEG while an upload
+is open, or set it to SEGMENTS or more, is refused with SLVERR. An upload to
+a segment that the current mode does not use is kept, but it is not swapped
+in while that mode lasts.
+
+11.6 Records
+------------
+
+Pixel records keep their layout, since the pixel index gives the segment. A
+pixel's stale, host and no-statistics bits are those of its own segment's
+active half, taken in schedule cycle 1 as in section 3.1. The line
+summary's no-statistics, stale and host bits are set when any pixel of the
+line carries them. In the segmented mode the summary's window field is the
+window mask of the active segment with the fewest blocks in its mask, the
+lowest such segment on a tie, and a segment whose active half is invalid or
+host-loaded counts as 0 blocks and gives a field of 0.
