@@ -11,7 +11,8 @@ module ino_rxd_top
   parameter int LANES         = 4,
   parameter int BLOCK_LINES   = 8,
   parameter int WINDOW_BLOCKS = 8,
-  parameter int FIFO_WORDS    = 256
+  parameter int FIFO_WORDS    = 256,
+  parameter int SEGMENTS      = 4
 ) (
   input  logic                   i_clk,
   input  logic                   i_rst_n,
@@ -80,10 +81,14 @@ module ino_rxd_top
   localparam int TP_AW      = $clog2(DET_BANDS * PIXELS / 4);
   localparam int RING_ENTRIES = WINDOW_BLOCKS + 2;
   localparam int RING_AW    = $clog2(ring_words(DET_BANDS));
+  localparam int ENTRY_AW   = addr_bits(entry_words(DET_BANDS, SEGMENTS));
+  localparam int SLOTS      = slots_per_line(PIXELS, LANES);
+  localparam int RUNS_PER_LINE = runs_per_line(PIXELS, DET_BANDS, LANES);
   localparam int COUNT_W    = $clog2(MAX_BLOCK_LINES * MAX_PIXELS + 1);
   localparam int WIN_W      = STAT_W + 4;
   localparam int N_EVT_ING  = ino_ingest_pkg::ingest_evt_count(PIXELS);
-  localparam int N_EVT      = N_EVT_ING + 2 + 4 + RING_ENTRIES + 2 + 1;
+  localparam int N_EVT_SEG  = 4 * (SEGMENTS - 1);
+  localparam int N_EVT      = N_EVT_ING + 2 + 4 + RING_ENTRIES + 2 + 1 + N_EVT_SEG;
 
   initial begin
     if (PIXELS < 16 || PIXELS > MAX_PIXELS || PIXELS % 4 != 0)
@@ -98,6 +103,12 @@ module ino_rxd_top
       $fatal(1, "BLOCK_LINES out of range");
     if (WINDOW_BLOCKS < 2 || WINDOW_BLOCKS > MAX_WINDOW_BLOCKS)
       $fatal(1, "WINDOW_BLOCKS out of range");
+    if (SEGMENTS < 1 || SEGMENTS > MAX_SEGMENTS)
+      $fatal(1, "SEGMENTS out of range");
+    if (SEGMENTS > SLOTS)
+      $fatal(1, "SEGMENTS exceeds the pixel slots");
+    if (SEGMENTS > BLOCK_LINES * RUNS_PER_LINE)
+      $fatal(1, "SEGMENTS exceeds the run slots of a block");
   end
 
   // ==========================================================================
@@ -106,6 +117,8 @@ module ino_rxd_top
   // Configuration and commands
   logic                   cfg_enable;
   logic                   cfg_host_mode;
+  logic                   cfg_segmented;
+  logic [SEGMENT_W-1:0]   cfg_upload_seg;
   logic [SAMPLE_W-1:0]    cfg_sat_level;
   logic [D_W-1:0]         cfg_flag_thr;
   logic [D_W-1:0]         cfg_excl_thr;
@@ -156,6 +169,7 @@ module ino_rxd_top
 
   // Sequencer
   sched_t                 sched;
+  seg_sched_t             seg;
   seq_ctx_t               seq_ctx;
   logic [31:0]            line_period;
   logic [31:0]            busy_cycles;
@@ -197,6 +211,12 @@ module ino_rxd_top
   logic                   active_bank;
   logic                   bank_pending;
   logic                   upload_open;
+  logic [MAX_SEGMENTS-1:0] seg_valid;
+  logic [MAX_SEGMENTS-1:0] seg_host;
+  logic [MAX_SEGMENTS-1:0] seg_stale;
+  logic [MAX_SEGMENTS-1:0] seg_pending;
+  logic [MAX_SEGMENTS-1:0] seg_bank;
+  logic [MAX_SEGMENTS-1:0][7:0] seg_window;
 
   // Record former
   logic [LANES-1:0]       incl_valid;
@@ -217,15 +237,17 @@ module ino_rxd_top
   // Statistics
   logic                   scat_rd;
   logic                   scat_rd_sel;
-  logic [RING_AW-1:0]     scat_rd_addr;
+  logic [ENTRY_AW-1:0]    scat_rd_addr;
+  logic [SEGMENT_W-1:0]   scat_rd_seg;
   logic [RING_WORD_W-1:0] scat_rdata;
   logic                   scat_wr;
   logic                   scat_wr_sel;
-  logic [RING_AW-1:0]     scat_wr_addr;
+  logic [ENTRY_AW-1:0]    scat_wr_addr;
   logic [RING_WORD_W-1:0] scat_wr_data;
   logic                   block_done;
   logic                   block_sel;
-  logic [COUNT_W-1:0]     block_count;
+  logic [MAX_SEGMENTS-1:0][COUNT_W-1:0] block_count;
+  logic [MAX_SEGMENTS-1:0][3:0] seg_live;
   logic                   win_valid;
   logic [STAT_LANES-1:0][WIN_W-1:0] win_data;
   logic                   win_err;
@@ -248,6 +270,8 @@ module ino_rxd_top
   logic [MAX_WINDOW_BLOCKS-1:0] fact_window;
   logic                   fact_fail;
   logic                   fact_restart;
+  logic                   fact_seg_restart;
+  logic [SEGMENT_W-1:0]   fact_seg;
   logic                   fact_running;
   ino_factor_pkg::fact_outcome_e fact_outcome;
   logic [ino_factor_pkg::CAUSE_W-1:0] fact_cause;
@@ -255,7 +279,7 @@ module ino_rxd_top
   // Error events and log
   edac_evt_t [N_EVT_ING-1:0]    evt_ingest;
   edac_evt_t [1:0]              evt_transp;
-  edac_evt_t [3:0]              evt_coef;
+  edac_evt_t [4*SEGMENTS-1:0]   evt_coef;
   edac_evt_t [RING_ENTRIES-1:0] evt_ring;
   edac_evt_t [1:0]              evt_fifo;
   edac_evt_t                    evt_work;
@@ -264,7 +288,14 @@ module ino_rxd_top
   logic                   err_corr;
   logic [11:0]            line_flags;
 
-  assign evt_all = {evt_work, evt_fifo, evt_ring, evt_coef, evt_transp, evt_ingest};
+  // The RAMs of segments above 0 are logged after every release 1.0 source,
+  // so that the global mode logs exactly as before
+  if (SEGMENTS > 1) begin : g_evt_seg
+    assign evt_all = {evt_coef[4*SEGMENTS-1:4], evt_work, evt_fifo, evt_ring, evt_coef[3:0],
+                      evt_transp, evt_ingest};
+  end else begin : g_evt_one
+    assign evt_all = {evt_work, evt_fifo, evt_ring, evt_coef, evt_transp, evt_ingest};
+  end
 
   // ==========================================================================
   // Ingest
@@ -286,6 +317,7 @@ module ino_rxd_top
     .i_s_axis_tuser   (i_s_axis_tuser[0]),
     .i_time_tag       (i_time_tag),
     .i_enable         (cfg_enable),
+    .i_segmented      (cfg_segmented),
     .i_sat_level      (cfg_sat_level),
     .i_flag_thr       (cfg_flag_thr),
     .i_excl_thr       (cfg_excl_thr),
@@ -325,14 +357,18 @@ module ino_rxd_top
     .DET_BANDS    (DET_BANDS),
     .LANES        (LANES),
     .BLOCK_LINES  (BLOCK_LINES),
-    .WINDOW_BLOCKS(WINDOW_BLOCKS)
+    .WINDOW_BLOCKS(WINDOW_BLOCKS),
+    .SEGMENTS     (SEGMENTS)
   ) u_sequencer (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
     .i_line_acc   (line_acc),
     .i_line_ctx   (line_ctx),
+    .i_seg_restart_req(fact_seg_restart),
+    .i_seg_restart_seg(fact_seg),
     .o_gap_ok     (gap_ok),
     .o_sched      (sched),
+    .o_seg        (seg),
     .o_ctx        (seq_ctx),
     .o_line_period(line_period),
     .o_busy_cycles(busy_cycles),
@@ -376,11 +412,13 @@ module ino_rxd_top
   // Coefficient banks
   // ==========================================================================
   ino_coef_bank #(
-    .DET_BANDS(DET_BANDS)
+    .DET_BANDS(DET_BANDS),
+    .SEGMENTS (SEGMENTS)
   ) u_coef (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
     .i_sched         (sched),
+    .i_seg           (seg),
     .i_ctx           (seq_ctx),
     .i_w_rd          (w_rd),
     .i_w_addr        (w_addr),
@@ -392,6 +430,8 @@ module ino_rxd_top
     .o_mu_rdata      (mu_rdata),
     .o_mu_ok         (mu_ok),
     .i_host_mode     (cfg_host_mode),
+    .i_segmented_cfg (cfg_segmented),
+    .i_upload_seg    (cfg_upload_seg),
     .i_upload_done   (cmd_upload_done),
     .i_host          (coef_req),
     .o_host          (coef_rsp),
@@ -405,6 +445,7 @@ module ino_rxd_top
     .i_fact_exp      (fact_exp),
     .i_fact_window   (fact_window),
     .i_fact_fail     (fact_fail),
+    .i_fact_seg      (fact_seg),
     .o_active_valid  (active_valid),
     .o_active_host   (active_host),
     .o_active_stale  (active_stale),
@@ -412,6 +453,12 @@ module ino_rxd_top
     .o_active_bank   (active_bank),
     .o_pending       (bank_pending),
     .o_upload_open   (upload_open),
+    .o_seg_valid     (seg_valid),
+    .o_seg_host      (seg_host),
+    .o_seg_stale     (seg_stale),
+    .o_seg_pending   (seg_pending),
+    .o_seg_bank      (seg_bank),
+    .o_seg_window    (seg_window),
     .o_evt           (evt_coef)
   );
 
@@ -426,6 +473,7 @@ module ino_rxd_top
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
     .i_sched        (sched),
+    .i_seg          (seg),
     .o_w_rd         (w_rd),
     .o_w_addr       (w_addr),
     .i_w_rdata      (w_rdata),
@@ -454,20 +502,23 @@ module ino_rxd_top
   ino_record_former #(
     .PIXELS   (PIXELS),
     .DET_BANDS(DET_BANDS),
-    .LANES    (LANES)
+    .LANES    (LANES),
+    .SEGMENTS (SEGMENTS)
   ) u_record (
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
     .i_sched        (sched),
+    .i_seg          (seg),
     .i_ctx          (seq_ctx),
     .i_lane_d_valid (lane_d_valid),
     .i_lane_d       (lane_d),
     .i_lane_stat    (lane_stat),
     .i_lane_no_stats(lane_no_stats),
     .i_lane_pix     (lane_pix),
-    .i_active_host  (active_host),
-    .i_active_stale (active_stale),
-    .i_active_window(active_window),
+    .i_seg_valid    (seg_valid),
+    .i_seg_host     (seg_host),
+    .i_seg_stale    (seg_stale),
+    .i_seg_window   (seg_window),
     .i_rec_dropped  (dropped_since),
     .o_sum_taken    (sum_taken),
     .o_incl_valid   (incl_valid),
@@ -488,11 +539,13 @@ module ino_rxd_top
     .DET_BANDS    (DET_BANDS),
     .LANES        (LANES),
     .BLOCK_LINES  (BLOCK_LINES),
-    .WINDOW_BLOCKS(WINDOW_BLOCKS)
+    .WINDOW_BLOCKS(WINDOW_BLOCKS),
+    .SEGMENTS     (SEGMENTS)
   ) u_scatter (
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
     .i_sched       (sched),
+    .i_seg         (seg),
     .i_ctx         (seq_ctx),
     .i_lane_d_valid(lane_d_valid),
     .i_lane_pix    (lane_pix),
@@ -502,6 +555,7 @@ module ino_rxd_top
     .o_scat_rd     (scat_rd),
     .o_scat_rd_sel (scat_rd_sel),
     .o_scat_rd_addr(scat_rd_addr),
+    .o_scat_rd_seg (scat_rd_seg),
     .i_scat_rdata  (scat_rdata),
     .o_scat_wr     (scat_wr),
     .o_scat_wr_sel (scat_wr_sel),
@@ -515,15 +569,18 @@ module ino_rxd_top
   ino_stat_ring #(
     .DET_BANDS    (DET_BANDS),
     .WINDOW_BLOCKS(WINDOW_BLOCKS),
-    .BLOCK_LINES  (BLOCK_LINES)
+    .BLOCK_LINES  (BLOCK_LINES),
+    .SEGMENTS     (SEGMENTS)
   ) u_ring (
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
     .i_sched       (sched),
+    .i_seg         (seg),
     .i_ctx         (seq_ctx),
     .i_scat_rd     (scat_rd),
     .i_scat_rd_sel (scat_rd_sel),
     .i_scat_rd_addr(scat_rd_addr),
+    .i_scat_rd_seg (scat_rd_seg),
     .o_scat_rdata  (scat_rdata),
     .i_scat_wr     (scat_wr),
     .i_scat_wr_sel (scat_wr_sel),
@@ -533,6 +590,7 @@ module ino_rxd_top
     .i_block_sel   (block_sel),
     .i_block_count (block_count),
     .i_win_start   (win_start),
+    .i_win_seg     (fact_seg),
     .i_win_rd      (win_rd),
     .i_win_addr    (win_addr),
     .o_win_valid   (win_valid),
@@ -541,6 +599,7 @@ module ino_rxd_top
     .o_win_count   (win_count),
     .o_win_mask    (win_mask),
     .o_win_blocks  (win_blocks),
+    .o_seg_live    (seg_live),
     .i_host_req    (diag_req),
     .o_host_rsp    (diag_rsp),
     .o_evt         (evt_ring)
@@ -551,16 +610,18 @@ module ino_rxd_top
   // ==========================================================================
   ino_factor_engine #(
     .DET_BANDS    (DET_BANDS),
-    .WINDOW_BLOCKS(WINDOW_BLOCKS)
+    .WINDOW_BLOCKS(WINDOW_BLOCKS),
+    .SEGMENTS     (SEGMENTS)
   ) u_factor (
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
     .i_sched       (sched),
+    .i_seg         (seg),
     .i_ctx         (seq_ctx),
     .i_load_shift  (cfg_load_shift),
     .i_min_count   (cfg_min_count),
     .i_host_mode   (cfg_host_mode),
-    .i_bank_pending(bank_pending),
+    .i_seg_pending (seg_pending),
     .i_upload_open (upload_open),
     .o_win_start   (win_start),
     .o_win_rd      (win_rd),
@@ -581,6 +642,8 @@ module ino_rxd_top
     .o_fact_window (fact_window),
     .o_fact_fail   (fact_fail),
     .o_restart_req (fact_restart),
+    .o_seg_restart_req(fact_seg_restart),
+    .o_run_seg     (fact_seg),
     .o_running     (fact_running),
     .o_outcome     (fact_outcome),
     .o_fact_cause  (fact_cause),
@@ -656,7 +719,8 @@ module ino_rxd_top
     .DET_BANDS    (DET_BANDS),
     .LANES        (LANES),
     .BLOCK_LINES  (BLOCK_LINES),
-    .WINDOW_BLOCKS(WINDOW_BLOCKS)
+    .WINDOW_BLOCKS(WINDOW_BLOCKS),
+    .SEGMENTS     (SEGMENTS)
   ) u_regs (
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
@@ -681,6 +745,8 @@ module ino_rxd_top
     .i_s_axil_rready  (i_s_axil_rready),
     .o_enable         (cfg_enable),
     .o_host_mode      (cfg_host_mode),
+    .o_segmented      (cfg_segmented),
+    .o_upload_seg     (cfg_upload_seg),
     .o_sat_level      (cfg_sat_level),
     .o_flag_thr       (cfg_flag_thr),
     .o_excl_thr       (cfg_excl_thr),
@@ -719,6 +785,15 @@ module ino_rxd_top
     .i_pending        (bank_pending),
     .i_stale          (active_stale),
     .i_upload_open    (upload_open),
+    .i_seg_valid      (seg_valid),
+    .i_seg_host       (seg_host),
+    .i_seg_stale      (seg_stale),
+    .i_seg_pending    (seg_pending),
+    .i_seg_bank       (seg_bank),
+    .i_seg_live       (seg_live),
+    .i_seg_filled     (seg.filled),
+    .i_fact_seg       (fact_seg),
+    .i_mode           (seq_ctx.line.segmented),
     .i_line_acc       (line_acc),
     .i_drop_short     (drop_short),
     .i_drop_long      (drop_long),
