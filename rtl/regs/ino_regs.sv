@@ -12,6 +12,7 @@ module ino_regs
     parameter  int LANES         = 4,
     parameter  int BLOCK_LINES   = 8,
     parameter  int WINDOW_BLOCKS = 8,
+    parameter  int SEGMENTS      = 4,
     localparam int STRB_W        = AXIL_DATA_W / 8,
     localparam int OUTCOME_W     = 4,
     localparam int CAUSE_W       = 3
@@ -47,6 +48,8 @@ module ino_regs
     // Configuration
     output logic                  o_enable,
     output logic                  o_host_mode,
+    output logic                  o_segmented,
+    output logic [ SEGMENT_W-1:0] o_upload_seg,
     output logic [  SAMPLE_W-1:0] o_sat_level,
     output logic [       D_W-1:0] o_flag_thr,
     output logic [       D_W-1:0] o_excl_thr,
@@ -92,6 +95,16 @@ module ino_regs
     input logic i_stale,
     input logic i_upload_open,
     input logic i_fact_running,
+    input logic i_mode,
+
+    // Segment status
+    input logic [MAX_SEGMENTS-1:0]      i_seg_valid,
+    input logic [MAX_SEGMENTS-1:0]      i_seg_host,
+    input logic [MAX_SEGMENTS-1:0]      i_seg_stale,
+    input logic [MAX_SEGMENTS-1:0]      i_seg_pending,
+    input logic [MAX_SEGMENTS-1:0]      i_seg_bank,
+    input logic [MAX_SEGMENTS-1:0]      i_seg_filled,
+    input logic [MAX_SEGMENTS-1:0][3:0] i_seg_live,
 
     // Event pulses
     input logic i_line_acc,
@@ -114,6 +127,7 @@ module ino_regs
     // Factorization run outcome, one cycle
     input logic [OUTCOME_W-1:0] i_fact_outcome,
     input logic [  CAUSE_W-1:0] i_fact_cause,
+    input logic [SEGMENT_W-1:0] i_fact_seg,
 
     output logic o_irq
 );
@@ -151,7 +165,8 @@ module ino_regs
   // ==========================================================================
   ino_regs_config #(
       .PIXELS   (PIXELS),
-      .DET_BANDS(DET_BANDS)
+      .DET_BANDS(DET_BANDS),
+      .SEGMENTS (SEGMENTS)
   ) u_config (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -173,8 +188,11 @@ module ino_regs
       .i_win_grant     (win_grant_wr),
       .i_win_done      (win_done),
       .i_win_err       (win_err),
+      .i_upload_open   (i_upload_open),
       .o_enable        (o_enable),
       .o_host_mode     (o_host_mode),
+      .o_segmented     (o_segmented),
+      .o_upload_seg    (o_upload_seg),
       .o_sat_level     (o_sat_level),
       .o_flag_thr      (o_flag_thr),
       .o_excl_thr      (o_excl_thr),
@@ -202,7 +220,8 @@ module ino_regs
       .DET_BANDS    (DET_BANDS),
       .LANES        (LANES),
       .BLOCK_LINES  (BLOCK_LINES),
-      .WINDOW_BLOCKS(WINDOW_BLOCKS)
+      .WINDOW_BLOCKS(WINDOW_BLOCKS),
+      .SEGMENTS     (SEGMENTS)
   ) u_status (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -223,6 +242,8 @@ module ino_regs
       .i_win_rdata      (win_rdata),
       .i_enable         (o_enable),
       .i_host_mode      (o_host_mode),
+      .i_segmented      (o_segmented),
+      .i_upload_seg     (o_upload_seg),
       .i_sat_level      (o_sat_level),
       .i_flag_thr       (o_flag_thr),
       .i_excl_thr       (o_excl_thr),
@@ -248,6 +269,14 @@ module ino_regs
       .i_stale          (i_stale),
       .i_upload_open    (i_upload_open),
       .i_fact_running   (i_fact_running),
+      .i_mode           (i_mode),
+      .i_seg_valid      (i_seg_valid),
+      .i_seg_host       (i_seg_host),
+      .i_seg_stale      (i_seg_stale),
+      .i_seg_pending    (i_seg_pending),
+      .i_seg_bank       (i_seg_bank),
+      .i_seg_filled     (i_seg_filled),
+      .i_seg_live       (i_seg_live),
       .i_line_acc       (i_line_acc),
       .i_drop_short     (i_drop_short),
       .i_drop_long      (i_drop_long),
@@ -264,6 +293,7 @@ module ino_regs
       .i_ring_head      (i_ring_head),
       .i_fact_outcome   (i_fact_outcome),
       .i_fact_cause     (i_fact_cause),
+      .i_fact_seg       (i_fact_seg),
       .o_irq            (o_irq)
   );
 

@@ -8,6 +8,7 @@ module ino_regs_config
 #(
     parameter  int PIXELS    = 1024,
     parameter  int DET_BANDS = 64,
+    parameter  int SEGMENTS  = 4,
     localparam int STRB_W    = AXIL_DATA_W / 8
 ) (
     input logic i_clk,
@@ -37,9 +38,14 @@ module ino_regs_config
     input  logic                   i_win_done,
     input  logic                   i_win_err,
 
+    // Upload state of the coefficient banks
+    input logic i_upload_open,
+
     // Configuration
     output logic                  o_enable,
     output logic                  o_host_mode,
+    output logic                  o_segmented,
+    output logic [ SEGMENT_W-1:0] o_upload_seg,
     output logic [  SAMPLE_W-1:0] o_sat_level,
     output logic [       D_W-1:0] o_flag_thr,
     output logic [       D_W-1:0] o_excl_thr,
@@ -91,9 +97,11 @@ module ino_regs_config
   logic                                wr_ring_tail;
   logic                                wr_irq_status;
   logic                                wr_irq_enable;
+  logic                                wr_upload_seg;
   logic      [        AXIL_DATA_W-1:0] wr_merge;
+  logic                                upload_seg_refused;
 
-  logic      [                    1:0] ctrl_q;
+  logic      [             CTRL_W-1:0] ctrl_q;
   logic      [           SAMPLE_W-1:0] sat_q;
   logic      [                   31:0] flag_lo_q;
   logic      [                   15:0] flag_hi_q;
@@ -105,6 +113,7 @@ module ino_regs_config
   logic      [                   31:0] size_q;
   logic      [                   31:0] tail_q;
   logic      [              IRQ_W-1:0] irq_enable_q;
+  logic      [          SEGMENT_W-1:0] upload_seg_q;
   logic      [              CMD_W-1:0] cmd_r;
 
   // ==========================================================================
@@ -113,6 +122,7 @@ module ino_regs_config
   ino_regs_decode #(
       .PIXELS   (PIXELS),
       .DET_BANDS(DET_BANDS),
+      .SEGMENTS (SEGMENTS),
       .WRITE    (1'b1)
   ) u_decode (
       .i_addr  (aw_addr_r),
@@ -223,9 +233,15 @@ module ino_regs_config
       REG_RING_SIZE:   wr_merge = merge(size_q, w_data_r, w_strb_r);
       REG_RING_TAIL:   wr_merge = merge(tail_q, w_data_r, w_strb_r);
       REG_IRQ_ENABLE:  wr_merge = merge(32'(irq_enable_q), w_data_r, w_strb_r);
+      REG_UPLOAD_SEG:  wr_merge = merge(32'(upload_seg_q), w_data_r, w_strb_r);
       default:         wr_merge = merge('0, w_data_r, w_strb_r);
     endcase
   end
+
+  // The whole word is compared, so a segment number with high bits set is
+  // refused instead of wrapping onto a valid segment
+  assign upload_seg_refused = (wr_merge >= AXIL_DATA_W'(SEGMENTS)) |
+      (i_upload_open & (wr_merge[SEGMENT_W-1:0] != upload_seg_q));
 
   always_comb begin
     wr_error = 1'b0;
@@ -236,6 +252,7 @@ module ino_regs_config
         REG_RING_BASE, REG_RING_SIZE, REG_RING_TAIL, REG_IRQ_STATUS,
         REG_IRQ_ENABLE:
         wr_error = 1'b0;
+        REG_UPLOAD_SEG: wr_error = upload_seg_refused;
         default: wr_error = 1'b1;
       endcase
     end
@@ -255,18 +272,19 @@ module ino_regs_config
   assign wr_ring_tail  = wr_local & (aw_addr_r == REG_RING_TAIL);
   assign wr_irq_status = wr_local & (aw_addr_r == REG_IRQ_STATUS);
   assign wr_irq_enable = wr_local & (aw_addr_r == REG_IRQ_ENABLE);
+  assign wr_upload_seg = wr_local & (aw_addr_r == REG_UPLOAD_SEG) & ~upload_seg_refused;
 
   // ==========================================================================
   // Configuration registers
   // ==========================================================================
   ino_tmr_reg #(
-      .WIDTH      (2),
+      .WIDTH      (CTRL_W),
       .RESET_VALUE('0)
   ) u_ctrl (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (wr_ctrl),
-      .i_d    (wr_merge[1:0]),
+      .i_d    (wr_merge[CTRL_W-1:0]),
       .o_q    (ctrl_q)
   );
 
@@ -391,8 +409,21 @@ module ino_regs_config
       .o_q    (irq_enable_q)
   );
 
-  assign o_enable     = ctrl_q[0];
-  assign o_host_mode  = ctrl_q[1];
+  ino_tmr_reg #(
+      .WIDTH      (SEGMENT_W),
+      .RESET_VALUE('0)
+  ) u_upload_seg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (wr_upload_seg),
+      .i_d    (wr_merge[SEGMENT_W-1:0]),
+      .o_q    (upload_seg_q)
+  );
+
+  assign o_enable     = ctrl_q[CTRL_ENABLE];
+  assign o_host_mode  = ctrl_q[CTRL_HOST_MODE];
+  assign o_segmented  = ctrl_q[CTRL_SEGMENTED];
+  assign o_upload_seg = upload_seg_q;
   assign o_sat_level  = sat_q;
   assign o_flag_thr   = {flag_hi_q, flag_lo_q};
   assign o_excl_thr   = {excl_hi_q, excl_lo_q};
@@ -440,6 +471,17 @@ module ino_regs_config
   assert property (i_win_grant |-> wr_window);
   a_address_and_data_held :
   assert property (wr_state_r != WR_IDLE |-> aw_have_r && w_have_r);
+  a_upload_seg_in_range :
+  assert property (int'(upload_seg_q) < SEGMENTS);
+  a_upload_seg_held_while_open :
+  assert property ($changed(upload_seg_q) |-> !$past(i_upload_open));
+  a_upload_seg_refused_kept :
+  assert property (wr_local && aw_addr_r == REG_UPLOAD_SEG && upload_seg_refused |=> $stable(
+      upload_seg_q
+  ));
+  a_upload_seg_refused_answered :
+  assert property (wr_local && aw_addr_r == REG_UPLOAD_SEG && upload_seg_refused
+                   |=> o_s_axil_bvalid && o_s_axil_bresp == RESP_SLVERR);
 `endif
 
 endmodule

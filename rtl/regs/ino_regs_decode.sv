@@ -8,6 +8,7 @@ module ino_regs_decode
 #(
     parameter int PIXELS    = 1024,
     parameter int DET_BANDS = 64,
+    parameter int SEGMENTS  = 4,
     parameter bit WRITE     = 1'b0
 ) (
     input  logic    [AXIL_ADDR_W-1:0] i_addr,
@@ -35,6 +36,8 @@ module ino_regs_decode
       o_decode.window = 1'b1;
       o_decode.select[WIN_COEF] = 1'b1;
       o_decode.offset = '0;
+    end else if (i_addr == REG_UPLOAD_SEG || in_range(i_addr, REG_SEG_STATUS, SEGMENTS)) begin
+      o_decode.local_reg = 1'b1;
     end else if (in_range(i_addr, BANDMAP_BASE, DET_BANDS)) begin
       o_decode.window = 1'b1;
       o_decode.select[WIN_BANDMAP] = 1'b1;
@@ -72,6 +75,12 @@ module ino_regs_decode
     else $fatal(1, "ino_regs_decode: mu window overlaps the W window");
     assert (int'(W_BASE) + 4 * TRI <= 2 ** AXIL_ADDR_W)
     else $fatal(1, "ino_regs_decode: W window passes the end of the map");
+  end
+
+  // Segment status words
+  initial begin
+    assert (SEGMENTS >= 1 && SEGMENTS <= MAX_SEGMENTS)
+    else $fatal(1, "ino_regs_decode: SEGMENTS out of range");
   end
 `endif
 

@@ -5,6 +5,7 @@
 package ino_regs_pkg;
 
   import ino_pkg::*;
+  import ino_factor_pkg::fact_outcome_e;
 
   // ==========================================================================
   // Register offsets
@@ -15,6 +16,7 @@ package ino_regs_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_SLOT_CYCLES   = 16'h000C;
   localparam logic [AXIL_ADDR_W-1:0] REG_REC_BASE      = 16'h0010;
   localparam logic [AXIL_ADDR_W-1:0] REG_LINE_MIN      = 16'h0014;
+  localparam logic [AXIL_ADDR_W-1:0] REG_BUILD2        = 16'h0018;
   localparam logic [AXIL_ADDR_W-1:0] REG_CTRL          = 16'h0020;
   localparam logic [AXIL_ADDR_W-1:0] REG_CMD           = 16'h0024;
   localparam logic [AXIL_ADDR_W-1:0] REG_STATUS        = 16'h0028;
@@ -37,6 +39,8 @@ package ino_regs_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_FACT_COUNTERS = 16'h009C;
   localparam logic [AXIL_ADDR_W-1:0] REG_FACT_STATUS   = 16'h00BC;
   localparam logic [AXIL_ADDR_W-1:0] REG_W_EXP         = 16'h0400;
+  localparam logic [AXIL_ADDR_W-1:0] REG_UPLOAD_SEG    = 16'h0404;
+  localparam logic [AXIL_ADDR_W-1:0] REG_SEG_STATUS    = 16'h0500;
 
   // Window bases and ends (exclusive)
   localparam logic [AXIL_ADDR_W-1:0] LOG_BASE          = 16'h0100;
@@ -44,7 +48,7 @@ package ino_regs_pkg;
   localparam logic [AXIL_ADDR_W-1:0] BANDMAP_BASE      = 16'h1000;
   localparam logic [AXIL_ADDR_W-1:0] MASK_BASE         = 16'h1400;
   localparam logic [AXIL_ADDR_W-1:0] DIAG_BASE         = 16'h2000;
-  localparam logic [AXIL_ADDR_W-1:0] DIAG_END          = 16'h2400;
+  localparam logic [AXIL_ADDR_W-1:0] DIAG_END          = 16'h2600;
   localparam logic [AXIL_ADDR_W-1:0] MU_BASE           = 16'h4000;
   localparam logic [AXIL_ADDR_W-1:0] W_BASE            = 16'h8000;
 
@@ -66,7 +70,9 @@ package ino_regs_pkg;
   localparam int FACT_INDEX_W  = $clog2(FACT_COUNTERS);
   localparam int IRQ_W         = 9;
   localparam int CMD_W         = 6;
-  localparam int STATUS_W      = 15;
+  localparam int STATUS_W      = 16;
+  localparam int CTRL_W        = 3;
+  localparam int LIVE_W        = 4;
   localparam int BASE_LSB      = 4;
 
   localparam logic [31:0] ID_VALUE = 32'h494E_5244;
@@ -116,6 +122,13 @@ package ino_regs_pkg;
   localparam int IRQ_LOW_COUNT  = 8;
 
   // ==========================================================================
+  // Register fields
+  // ==========================================================================
+  localparam int CTRL_ENABLE    = 0;
+  localparam int CTRL_HOST_MODE = 1;
+  localparam int CTRL_SEGMENTED = 2;
+
+  // ==========================================================================
   // Channel states and decoded access
   // ==========================================================================
   typedef enum logic [1:0] {
@@ -131,6 +144,19 @@ package ino_regs_pkg;
     RD_WINDOW,
     RD_RESP
   } rd_state_e;
+
+  // SEG_STATUS_g, low half of the word
+  typedef struct packed {
+    fact_outcome_e     outcome;      // last run of the segment
+    logic [LIVE_W-1:0] live_blocks;
+    logic [1:0]        reserved;
+    logic              filled;
+    logic              bank;
+    logic              pending;
+    logic              stale;
+    logic              host;
+    logic              valid;
+  } seg_status_t;
 
   typedef struct packed {
     logic                   local_reg;   // handled in the register file

@@ -13,6 +13,7 @@ module ino_regs_status
     parameter  int LANES         = 4,
     parameter  int BLOCK_LINES   = 8,
     parameter  int WINDOW_BLOCKS = 8,
+    parameter  int SEGMENTS      = 4,
     localparam int OUTCOME_W     = $bits(fact_outcome_e)
 ) (
     input logic i_clk,
@@ -42,6 +43,8 @@ module ino_regs_status
     // Configuration read-back
     input logic                  i_enable,
     input logic                  i_host_mode,
+    input logic                  i_segmented,
+    input logic [ SEGMENT_W-1:0] i_upload_seg,
     input logic [  SAMPLE_W-1:0] i_sat_level,
     input logic [       D_W-1:0] i_flag_thr,
     input logic [       D_W-1:0] i_excl_thr,
@@ -69,6 +72,18 @@ module ino_regs_status
     input logic i_stale,
     input logic i_upload_open,
     input logic i_fact_running,
+    input logic i_mode,
+
+    // Segment status, entries from SEGMENTS up unused
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [MAX_SEGMENTS-1:0]             i_seg_valid,
+    input logic [MAX_SEGMENTS-1:0]             i_seg_host,
+    input logic [MAX_SEGMENTS-1:0]             i_seg_stale,
+    input logic [MAX_SEGMENTS-1:0]             i_seg_pending,
+    input logic [MAX_SEGMENTS-1:0]             i_seg_bank,
+    input logic [MAX_SEGMENTS-1:0]             i_seg_filled,
+    input logic [MAX_SEGMENTS-1:0][LIVE_W-1:0] i_seg_live,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Event pulses
     input logic i_line_acc,
@@ -91,6 +106,7 @@ module ino_regs_status
     // Factorization run outcome, one cycle
     input logic [OUTCOME_W-1:0] i_fact_outcome,
     input logic [  CAUSE_W-1:0] i_fact_cause,
+    input logic [SEGMENT_W-1:0] i_fact_seg,
 
     output logic o_irq
 );
@@ -105,38 +121,46 @@ module ino_regs_status
   localparam logic [31:0] SLOT_VALUE = 32'(slot_cycles(DET_BANDS, LANES));
   localparam logic [31:0] REC_VALUE = 32'(rec_base(DET_BANDS, LANES));
   localparam logic [31:0] LMIN_VALUE = 32'(line_min(PIXELS, DET_BANDS, LANES));
+  localparam int RUNS_PER_LINE = runs_per_line(PIXELS, DET_BANDS, LANES);
+  localparam logic [31:0] BUILD2 = {24'd0, 4'(RUNS_PER_LINE), 4'(SEGMENTS)};
 
   // ==========================================================================
   // Declarations
   // ==========================================================================
-  rd_state_e                     rd_state_r;
-  rd_state_e                     rd_state_nxt;
-  logic      [  AXIL_ADDR_W-1:0] ar_addr_r;
-  logic      [  AXIL_DATA_W-1:0] rdata_r;
-  logic      [              1:0] rresp_r;
-  decode_t                       rd_decode;
-  logic                          rd_window;
-  logic      [  AXIL_DATA_W-1:0] local_rdata;
-  logic                          local_rvalid;
+  rd_state_e                       rd_state_r;
+  rd_state_e                       rd_state_nxt;
+  logic        [  AXIL_ADDR_W-1:0] ar_addr_r;
+  logic        [  AXIL_DATA_W-1:0] rdata_r;
+  logic        [              1:0] rresp_r;
+  decode_t                         rd_decode;
+  logic                            rd_window;
+  logic        [  AXIL_DATA_W-1:0] local_rdata;
+  logic                            local_rvalid;
 
-  logic      [        IRQ_W-1:0] irq_status_r;
-  logic      [        IRQ_W-1:0] irq_status_nxt;
-  logic      [        IRQ_W-1:0] irq_set;
-  logic                          irq_r;
-  logic                          writer_err_r;
-  logic                          table_err_r;
-  logic                          low_count_r;
-  logic                          pivot_event;
-  logic      [    OUTCOME_W-1:0] outcome_r;
-  logic      [      CAUSE_W-1:0] cause_r;
+  logic        [        IRQ_W-1:0] irq_status_r;
+  logic        [        IRQ_W-1:0] irq_status_nxt;
+  logic        [        IRQ_W-1:0] irq_set;
+  logic                            irq_r;
+  logic                            writer_err_r;
+  logic                            table_err_r;
+  logic                            low_count_r;
+  logic                            pivot_event;
+  logic        [    OUTCOME_W-1:0] outcome_r;
+  logic        [      CAUSE_W-1:0] cause_r;
 
-  logic      [             31:0] count_r        [     COUNTERS];
-  logic      [     COUNTERS-1:0] count_inc;
-  logic      [             31:0] fact_count_r   [FACT_COUNTERS];
-  logic      [FACT_COUNTERS-1:0] fact_count_inc;
-  logic      [              3:0] counter_index;
-  logic      [ FACT_INDEX_W-1:0] fact_index;
-  logic      [     STATUS_W-1:0] status;
+  logic        [             31:0] count_r        [     COUNTERS];
+  logic        [     COUNTERS-1:0] count_inc;
+  logic        [             31:0] fact_count_r   [FACT_COUNTERS];
+  logic        [FACT_COUNTERS-1:0] fact_count_inc;
+  logic        [              3:0] counter_index;
+  logic        [ FACT_INDEX_W-1:0] fact_index;
+  logic        [     STATUS_W-1:0] status;
+
+  logic        [    SEGMENT_W-1:0] fact_seg_r;
+  logic        [    OUTCOME_W-1:0] seg_outcome_r  [     SEGMENTS];
+  seg_status_t                     seg_status     [ MAX_SEGMENTS];
+  logic                            seg_read;
+  logic        [    SEGMENT_W-1:0] seg_index;
 
   // ==========================================================================
   // Interrupts
@@ -197,6 +221,46 @@ module ino_regs_status
     end else if (i_fact_outcome != OUTCOME_NONE) begin
       outcome_r <= i_fact_outcome;
       cause_r   <= (i_fact_outcome == OUTCOME_DISCARD) ? i_fact_cause : '0;
+    end
+  end
+
+  // Segment of the last outcome, and the last outcome of each segment
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fact_seg_r <= '0;
+    end else if (i_fact_outcome != OUTCOME_NONE) begin
+      fact_seg_r <= i_fact_seg;
+    end
+  end
+
+  for (genvar g = 0; g < SEGMENTS; g++) begin : g_seg_outcome
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        seg_outcome_r[g] <= OUTCOME_NONE;
+      end else if (i_fact_outcome != OUTCOME_NONE && i_fact_seg == SEGMENT_W'(g)) begin
+        seg_outcome_r[g] <= i_fact_outcome;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Segment status words
+  // ==========================================================================
+  for (genvar g = 0; g < MAX_SEGMENTS; g++) begin : g_seg_status
+    if (g < SEGMENTS) begin : g_used
+      always_comb begin
+        seg_status[g]             = '0;
+        seg_status[g].outcome     = fact_outcome_e'(seg_outcome_r[g]);
+        seg_status[g].live_blocks = i_seg_live[g];
+        seg_status[g].filled      = i_seg_filled[g];
+        seg_status[g].bank        = i_seg_bank[g];
+        seg_status[g].pending     = i_seg_pending[g];
+        seg_status[g].stale       = i_seg_stale[g];
+        seg_status[g].host        = i_seg_host[g];
+        seg_status[g].valid       = i_seg_valid[g];
+      end
+    end else begin : g_unused
+      assign seg_status[g] = '0;
     end
   end
 
@@ -263,6 +327,7 @@ module ino_regs_status
   ino_regs_decode #(
       .PIXELS   (PIXELS),
       .DET_BANDS(DET_BANDS),
+      .SEGMENTS (SEGMENTS),
       .WRITE    (1'b0)
   ) u_decode (
       .i_addr  (ar_addr_r),
@@ -287,6 +352,7 @@ module ino_regs_status
   end
 
   assign status = {
+    i_mode,
     low_count_r,
     i_fact_running,
     i_upload_open,
@@ -304,6 +370,11 @@ module ino_regs_status
     i_ready
   };
 
+  // Segment status words past SEGMENTS - 1 are unmapped
+  assign seg_index = ar_addr_r[2+:SEGMENT_W];
+  assign seg_read = (ar_addr_r >= REG_SEG_STATUS) &&
+      ({1'b0, ar_addr_r} < {1'b0, REG_SEG_STATUS} + (AXIL_ADDR_W + 1)'(4 * SEGMENTS));
+
   always_comb begin
     local_rvalid = 1'b1;
     local_rdata  = '0;
@@ -311,6 +382,8 @@ module ino_regs_status
       local_rdata = count_read[counter_index];
     end else if (ar_addr_r >= REG_FACT_COUNTERS && ar_addr_r < REG_FACT_STATUS) begin
       local_rdata = fact_count_r[fact_index];
+    end else if (seg_read) begin
+      local_rdata = 32'(seg_status[seg_index]);
     end else begin
       unique case (ar_addr_r)
         REG_ID:          local_rdata = ID_VALUE;
@@ -319,7 +392,8 @@ module ino_regs_status
         REG_SLOT_CYCLES: local_rdata = SLOT_VALUE;
         REG_REC_BASE:    local_rdata = REC_VALUE;
         REG_LINE_MIN:    local_rdata = LMIN_VALUE;
-        REG_CTRL:        local_rdata = 32'({i_host_mode, i_enable});
+        REG_BUILD2:      local_rdata = BUILD2;
+        REG_CTRL:        local_rdata = 32'({i_segmented, i_host_mode, i_enable});
         REG_CMD:         local_rdata = '0;
         REG_STATUS:      local_rdata = 32'(status);
         REG_SAT_LEVEL:   local_rdata = 32'(i_sat_level);
@@ -337,7 +411,8 @@ module ino_regs_status
         REG_IRQ_ENABLE:  local_rdata = 32'(i_irq_enable);
         REG_BUSY_CYCLES: local_rdata = i_busy_cycles;
         REG_LINE_PERIOD: local_rdata = i_line_period;
-        REG_FACT_STATUS: local_rdata = 32'({cause_r, outcome_r});
+        REG_FACT_STATUS: local_rdata = 32'({fact_seg_r, 1'b0, cause_r, outcome_r});
+        REG_UPLOAD_SEG:  local_rdata = 32'(i_upload_seg);
         default:         local_rvalid = 1'b0;
       endcase
     end
@@ -411,6 +486,19 @@ module ino_regs_status
   assert property (i_win_grant |-> rd_window);
   a_irq_set_wins :
   assert property ((|irq_set) |=> ((irq_status_r & $past(irq_set)) == $past(irq_set)));
+  a_fact_seg_in_range :
+  assert property (i_fact_outcome != OUTCOME_NONE |-> int'(i_fact_seg) < SEGMENTS);
+  a_seg_outcome_matches_last :
+  assert property (seg_status[fact_seg_r].outcome == fact_outcome_e'(outcome_r));
+  a_unused_segment_unmapped :
+  assert property (rd_state_r == RD_DECODE && ar_addr_r >= REG_SEG_STATUS &&
+                   ar_addr_r < REG_SEG_STATUS + AXIL_ADDR_W'(4 * MAX_SEGMENTS) &&
+                   int'(seg_index) >= SEGMENTS |=> rresp_r == RESP_SLVERR);
+
+  initial begin
+    assert (RUNS_PER_LINE < 16)
+    else $fatal(1, "ino_regs_status: RUNS_PER_LINE does not fit BUILD2");
+  end
 `endif
 
 endmodule

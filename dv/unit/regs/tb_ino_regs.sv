@@ -10,7 +10,8 @@ module tb_ino_regs
     parameter int DET_BANDS = 12,
     parameter int LANES = 3,
     parameter int BLOCK_LINES = 3,
-    parameter int WINDOW_BLOCKS = 3
+    parameter int WINDOW_BLOCKS = 3,
+    parameter int SEGMENTS = 3
 ) (
     input  logic                   clk,
     input  logic                   rst_n,
@@ -83,6 +84,14 @@ module tb_ino_regs
     input  logic                   stale,
     input  logic                   upload_open,
     input  logic                   fact_running,
+    input  logic                   mode,
+    input  logic [            7:0] seg_valid,
+    input  logic [            7:0] seg_host,
+    input  logic [            7:0] seg_stale,
+    input  logic [            7:0] seg_pending,
+    input  logic [            7:0] seg_bank,
+    input  logic [            7:0] seg_filled,
+    input  logic [           31:0] seg_live,
     input  logic                   line_acc,
     input  logic                   drop_short,
     input  logic                   drop_long,
@@ -94,6 +103,7 @@ module tb_ino_regs
     input  logic                   fact_start,
     input  logic [            3:0] fact_outcome,
     input  logic [            2:0] fact_cause,
+    input  logic [            2:0] fact_seg,
     input  logic                   line_done,
     input  logic                   log_uncorr,
     input  logic [           31:0] line_period,
@@ -101,6 +111,8 @@ module tb_ino_regs
     input  logic [           31:0] ring_head,
     output logic                   enable,
     output logic                   host_mode,
+    output logic                   segmented,
+    output logic [            2:0] upload_seg,
     output logic [           15:0] sat_level,
     output logic [           47:0] flag_thr,
     output logic [           47:0] excl_thr,
@@ -135,7 +147,8 @@ module tb_ino_regs
       .DET_BANDS(DET_BANDS),
       .LANES(LANES),
       .BLOCK_LINES(BLOCK_LINES),
-      .WINDOW_BLOCKS(WINDOW_BLOCKS)
+      .WINDOW_BLOCKS(WINDOW_BLOCKS),
+      .SEGMENTS(SEGMENTS)
   ) u_regs (
       .i_clk(clk),
       .i_rst_n(rst_n),
@@ -160,6 +173,8 @@ module tb_ino_regs
       .o_s_axil_rvalid(s_axil_rvalid),
       .o_enable(enable),
       .o_host_mode(host_mode),
+      .o_segmented(segmented),
+      .o_upload_seg(upload_seg),
       .o_sat_level(sat_level),
       .o_flag_thr(flag_thr),
       .o_excl_thr(excl_thr),
@@ -199,6 +214,14 @@ module tb_ino_regs
       .i_stale(stale),
       .i_upload_open(upload_open),
       .i_fact_running(fact_running),
+      .i_mode(mode),
+      .i_seg_valid(seg_valid),
+      .i_seg_host(seg_host),
+      .i_seg_stale(seg_stale),
+      .i_seg_pending(seg_pending),
+      .i_seg_bank(seg_bank),
+      .i_seg_filled(seg_filled),
+      .i_seg_live(seg_live),
       .i_line_acc(line_acc),
       .i_drop_short(drop_short),
       .i_drop_long(drop_long),
@@ -215,6 +238,7 @@ module tb_ino_regs
       .i_ring_head(ring_head),
       .i_fact_outcome(fact_outcome),
       .i_fact_cause(fact_cause),
+      .i_fact_seg(fact_seg),
       .o_irq(irq)
   );
 

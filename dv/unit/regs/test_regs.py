@@ -49,6 +49,8 @@ PIN_COUNTERS = tuple(name for name in COUNTERS if name not in OUTCOME_CODES)
 PULSES = PIN_COUNTERS + ("line_done", "log_uncorr", "bandmap_refuse")
 REG_FACT_STATUS = 0xBC
 
+REG_BUILD2     = 0x18
+REG_CTRL       = 0x20
 REG_STATUS     = 0x28
 REG_IRQ_STATUS = 0x60
 REG_IRQ_ENABLE = 0x64
@@ -59,18 +61,29 @@ IRQ_LOW_COUNT  = 1 << 8
 IRQ_ALL        = 0x1FF
 HANDSHAKE_LIMIT = 20
 
+MAX_SEGMENTS    = 8
+REG_UPLOAD_SEG  = 0x404
+REG_SEG_STATUS  = 0x500
+CTRL_SEGMENTED  = 1 << 2
+ST_SEGMENTED    = 1 << 15
+SEG_FLAGS       = ("valid", "host", "stale", "pending", "bank", "filled")  # SEG_STATUS bits 0 to 5
+SEG_INPUTS      = tuple(f"seg_{name}" for name in SEG_FLAGS) + ("seg_live",)
+DIAG_SEL        = 0x2100
+
 
 # ============================================================================
 # Build constants, from the model
 # ============================================================================
 def build(dut):
     p = {name: int(getattr(dut, name).value) for name in
-         ("PIXELS", "IN_BANDS", "DET_BANDS", "LANES", "BLOCK_LINES", "WINDOW_BLOCKS")}
+         ("PIXELS", "IN_BANDS", "DET_BANDS", "LANES", "BLOCK_LINES", "WINDOW_BLOCKS",
+          "SEGMENTS")}
     b = rm.Build(pixels=p["PIXELS"], in_bands=p["IN_BANDS"], det_bands=p["DET_BANDS"],
                  lanes=p["LANES"], block_lines=p["BLOCK_LINES"],
                  window_blocks=p["WINDOW_BLOCKS"])
     p.update(TRI=b.tri, SC=b.slot_cycles, REC_BASE=b.rec_base, LINE_MIN=b.line_min,
-             MASK_WORDS=rm.ceil_div(b.pixels, 32))
+             MASK_WORDS=rm.ceil_div(b.pixels, 32),
+             RUNS_PER_LINE=b.line_min // b.factor_cycles)
     return p
 
 
@@ -94,7 +107,8 @@ class Env:
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
         dut.rst_n.value = 0
-        for name in STATUS_BITS + PULSES + ("fact_outcome", "fact_cause"):
+        for name in (STATUS_BITS + PULSES + SEG_INPUTS
+                     + ("mode", "fact_outcome", "fact_cause", "fact_seg")):
             getattr(dut, name).value = 0
         for name in ("line_period", "busy_cycles", "ring_head"):
             getattr(dut, name).value = 0
@@ -285,7 +299,7 @@ OKAY = AxiResp.OKAY
 SLVERR = AxiResp.SLVERR
 
 RW_REGS = {  # offset: (reset, mask)
-    0x20: (0, 0x3),
+    0x20: (0, 0x7),
     0x30: (0x3FFF, 0xFFFF),
     0x34: (0, 0xFFFFFFFF),
     0x38: (0xFFFF, 0xFFFF),
@@ -324,6 +338,8 @@ async def test_reset_values(dut):
     expected.update({offset: reset for offset, (reset, _) in RW_REGS.items()})
     expected.update({offset: 0 for offset in COUNTERS.values()})
     expected.update({0x94: 0, 0x98: 0, REG_FACT_STATUS: 0})
+    expected.update({REG_BUILD2: p["SEGMENTS"] | p["RUNS_PER_LINE"] << 4, REG_UPLOAD_SEG: 0})
+    expected.update({REG_SEG_STATUS + 4 * g: 0 for g in range(p["SEGMENTS"])})
     for offset, value in expected.items():
         data, resp = await env.read(offset)
         assert resp == OKAY, hex(offset)
@@ -368,7 +384,7 @@ async def test_read_write_access(dut):
     dut.busy_cycles.value = 77
     dut.line_period.value = 99
     for offset in (0x00, 0x04, 0x0C, 0x28, 0x58, 0x70, 0x94, 0x98, 0x9C, 0xA0, 0xA4, 0xA8,
-                   0xB8, REG_FACT_STATUS, 0x100, 0x200):
+                   0xB8, REG_FACT_STATUS, 0x100, 0x200, REG_BUILD2, REG_SEG_STATUS):
         before = await env.read(offset)
         assert await env.write(offset, 0xFFFFFFFF) == SLVERR, hex(offset)
         assert await env.read(offset) == before
@@ -376,7 +392,8 @@ async def test_read_write_access(dut):
     assert (await env.read(0x94)) == (77, OKAY)
     assert (await env.read(0x98)) == (99, OKAY)
     assert not env.requests["log"][-1][0]
-    for offset in (0x18, 0x2C, 0x4C, 0x68, 0xC0, 0xFC, 0x404, 0x0800, 0x3000, 0xFFFC):
+    for offset in (0x1C, 0x2C, 0x4C, 0x68, 0xC0, 0xFC, 0x408, 0x4FC, 0x520, 0x0800, 0x2600,
+                   0x3000, 0xFFFC):
         assert await env.read(offset) == (0, SLVERR), hex(offset)
         assert await env.write(offset, 1) == SLVERR, hex(offset)
 
@@ -691,6 +708,7 @@ async def test_windows(dut):
         (0x1000 + 4 * 3, "bandmap", 12),
         (0x1400, "mask", 0),
         (0x2000 + 0x3FC, "diag", 0x3FC),
+        (0x2000 + 0x5FC, "diag", 0x5FC),
         (0x0100, "log", 0x000),
         (0x0240 + 8 * 15 + 4, "log", 0x240 + 8 * 15 + 4 - 0x100),
     ]
@@ -793,3 +811,359 @@ async def test_reset_mid_run(dut):
     assert int(dut.irq.value) == 1
     assert await env.read(REG_STATUS) == (ST_LOW_COUNT, OKAY)
     assert await env.read(reg_low) == (1, OKAY)
+
+
+# ============================================================================
+# Segmented statistics
+# ============================================================================
+def seg_word(fields, outcome=0):
+    """SEG_STATUS value of one segment from its input bits and last outcome."""
+    word = sum(fields[name] << bit for bit, name in enumerate(SEG_FLAGS))
+    return word | fields["live"] << 8 | outcome << 12
+
+
+def drive_segments(dut, fields):
+    """Drives the per-segment inputs from a list of MAX_SEGMENTS field dicts."""
+    for name in SEG_FLAGS:
+        getattr(dut, f"seg_{name}").value = sum(f[name] << g for g, f in enumerate(fields))
+    dut.seg_live.value = sum(f["live"] << 4 * g for g, f in enumerate(fields))
+
+
+def random_segments():
+    return [dict({name: random.getrandbits(1) for name in SEG_FLAGS},
+                 live=random.getrandbits(4)) for _ in range(MAX_SEGMENTS)]
+
+
+async def check_seg_status(env, fields, outcomes):
+    segments = build(env.dut)["SEGMENTS"]
+    for g in range(MAX_SEGMENTS):
+        data = await env.read(REG_SEG_STATUS + 4 * g)
+        if g < segments:
+            assert data == (seg_word(fields[g], outcomes[g]), OKAY), f"segment {g}"
+        else:
+            assert data == (0, SLVERR), f"segment {g}"
+
+
+@cocotb.test()
+async def test_build2(dut):
+    """BUILD2 gives SEGMENTS and the run slots of a line, and is read-only."""
+    env = Env(dut)
+    await env.start()
+    p = build(dut)
+    value = p["SEGMENTS"] | p["RUNS_PER_LINE"] << 4
+    dut._log.info("SEGMENTS %d, RUNS_PER_LINE %d", p["SEGMENTS"], p["RUNS_PER_LINE"])
+    assert await env.read(REG_BUILD2) == (value, OKAY)
+    assert await env.write(REG_BUILD2, 0xFFFFFFFF) == SLVERR
+    assert await env.read(REG_BUILD2) == (value, OKAY)
+
+
+@cocotb.test()
+async def test_ctrl_segmented(dut):
+    """CTRL.SEGMENTED reaches its output, takes byte strobes and outvotes an upset copy."""
+    env = Env(dut)
+    await env.start()
+    assert int(dut.segmented.value) == 0
+    for value in (CTRL_SEGMENTED, CTRL_SEGMENTED | 1, 0x3, 0x0, 0xFFFFFFFF, 0xFFFFFFFB):
+        assert await env.write(REG_CTRL, value) == OKAY
+        assert await env.read(REG_CTRL) == (value & 0x7, OKAY), hex(value)
+        assert int(dut.segmented.value) == (value >> 2) & 1
+        assert int(dut.enable.value) == value & 1
+        assert int(dut.host_mode.value) == (value >> 1) & 1
+
+    # a write without byte 0 keeps the field
+    assert await env.write(REG_CTRL, CTRL_SEGMENTED) == OKAY
+    assert await env.write(REG_CTRL, 0, strobe_bytes=(1, 2)) == OKAY
+    assert await env.read(REG_CTRL) == (CTRL_SEGMENTED, OKAY)
+
+    # the bit does not move the mode in force, which comes from the sequencer
+    assert await env.read(REG_STATUS) == (0, OKAY)
+
+    # one upset copy of the bit is outvoted and repaired
+    victim = dut.u_regs.u_config.u_ctrl.u_copy_1.q_r
+    await FallingEdge(dut.clk)
+    victim.value = int(victim.value) ^ CTRL_SEGMENTED
+    await FallingEdge(dut.clk)
+    assert int(dut.segmented.value) == 1
+    await ClockCycles(dut.clk, 2)
+    assert int(victim.value) == CTRL_SEGMENTED
+    assert await env.read(REG_CTRL) == (CTRL_SEGMENTED, OKAY)
+
+
+@cocotb.test()
+async def test_upload_seg(dut):
+    """UPLOAD_SEG takes a segment below SEGMENTS and holds while an upload is open."""
+    env = Env(dut)
+    await env.start()
+    segments = build(dut)["SEGMENTS"]
+    assert await env.read(REG_UPLOAD_SEG) == (0, OKAY)
+    assert int(dut.upload_seg.value) == 0
+
+    # every segment of the build, in a shuffled order
+    order = list(range(segments)) * 2
+    random.shuffle(order)
+    for g in order:
+        assert await env.write(REG_UPLOAD_SEG, g) == OKAY, g
+        assert await env.read(REG_UPLOAD_SEG) == (g, OKAY), g
+        assert int(dut.upload_seg.value) == g
+
+    # values from SEGMENTS up, high bits included, are refused
+    held = segments - 1
+    assert await env.write(REG_UPLOAD_SEG, held) == OKAY
+    for value in list(range(segments, MAX_SEGMENTS + 1)) + [0x10, 0x100, 0x80000000,
+                                                            0xFFFFFFF8 | held]:
+        assert await env.write(REG_UPLOAD_SEG, value) == SLVERR, hex(value)
+        assert await env.read(REG_UPLOAD_SEG) == (held, OKAY), hex(value)
+        assert int(dut.upload_seg.value) == held
+
+    # byte strobes merge with the held value before the check
+    assert await env.write(REG_UPLOAD_SEG, 0x0100, strobe_bytes=(1, 2)) == SLVERR
+    assert await env.write(REG_UPLOAD_SEG, 0, strobe_bytes=(1, 2)) == OKAY
+    assert await env.read(REG_UPLOAD_SEG) == (held, OKAY)
+
+    # while an upload is open only the held value is taken
+    dut.upload_open.value = 1
+    for g in range(segments):
+        resp = await env.write(REG_UPLOAD_SEG, g)
+        assert resp == (OKAY if g == held else SLVERR), g
+        assert await env.read(REG_UPLOAD_SEG) == (held, OKAY), g
+    assert await env.write(REG_UPLOAD_SEG, MAX_SEGMENTS) == SLVERR
+    assert int(dut.upload_seg.value) == held
+
+    # after the upload ends the register takes a new segment again
+    dut.upload_open.value = 0
+    assert await env.write(REG_UPLOAD_SEG, 0) == OKAY
+    assert await env.read(REG_UPLOAD_SEG) == (0, OKAY)
+
+    # a refusal reaches no window and pulses no command
+    total = sum(len(v) for v in env.requests.values())
+    pulses = dict(env.pulses)
+    assert await env.write(REG_UPLOAD_SEG, MAX_SEGMENTS) == SLVERR
+    assert sum(len(v) for v in env.requests.values()) == total
+    assert env.pulses == pulses
+
+    # one upset copy is outvoted and repaired
+    if segments > 1:
+        assert await env.write(REG_UPLOAD_SEG, 1) == OKAY
+        victim = dut.u_regs.u_config.u_upload_seg.u_copy_2.q_r
+        await FallingEdge(dut.clk)
+        victim.value = 0
+        await FallingEdge(dut.clk)
+        assert int(dut.upload_seg.value) == 1
+        await ClockCycles(dut.clk, 2)
+        assert int(victim.value) == 1
+
+
+@cocotb.test()
+async def test_upload_open_edge(dut):
+    """An upload that opens or closes next to the write's decode cycle."""
+    env = Env(dut)
+    await env.start()
+    segments = build(dut)["SEGMENTS"]
+    if segments == 1:
+        # nothing else to write: a different value is always out of range
+        dut.upload_open.value = 1
+        assert await env.write(REG_UPLOAD_SEG, 0) == OKAY
+        assert await env.write(REG_UPLOAD_SEG, 1) == SLVERR
+        return
+    for open_at_decode in (1, 0):
+        dut.upload_open.value = 0
+        assert await env.write(REG_UPLOAD_SEG, 0) == OKAY
+        dut.upload_open.value = 1 - open_at_decode
+        write = cocotb.start_soon(env.write(REG_UPLOAD_SEG, 1))
+        while True:
+            await FallingEdge(dut.clk)
+            if int(dut.u_regs.u_config.wr_state_r.value) == 1:
+                break
+        # the decode cycle samples upload_open
+        dut.upload_open.value = open_at_decode
+        await FallingEdge(dut.clk)
+        dut.upload_open.value = 1 - open_at_decode
+        resp = await write
+        dut.upload_open.value = 0
+        held = 0 if open_at_decode else 1
+        assert resp == (SLVERR if open_at_decode else OKAY), open_at_decode
+        assert await env.read(REG_UPLOAD_SEG) == (held, OKAY), open_at_decode
+
+
+@cocotb.test()
+async def test_mode_status(dut):
+    """STATUS.SEGMENTED follows the mode in force, not CTRL."""
+    env = Env(dut)
+    await env.start()
+    for mode, ctrl in ((1, 0), (1, CTRL_SEGMENTED), (0, CTRL_SEGMENTED), (0, 0)):
+        assert await env.write(REG_CTRL, ctrl) == OKAY
+        dut.mode.value = mode
+        await RisingEdge(dut.clk)
+        assert await env.read(REG_STATUS) == (ST_SEGMENTED * mode, OKAY), (mode, ctrl)
+
+    # the other bits keep their places beside it
+    dut.mode.value = 1
+    for bit, name in enumerate(STATUS_BITS):
+        getattr(dut, name).value = 1
+        await RisingEdge(dut.clk)
+        assert await env.read(REG_STATUS) == (ST_SEGMENTED | 1 << bit, OKAY), name
+        getattr(dut, name).value = 0
+    dut.mode.value = 0
+
+
+@cocotb.test()
+async def test_seg_status(dut):
+    """SEG_STATUS_g fields for every segment, unmapped words and read-only access."""
+    env = Env(dut)
+    await env.start()
+    segments = build(dut)["SEGMENTS"]
+    none = [0] * MAX_SEGMENTS
+    quiet = [dict({name: 0 for name in SEG_FLAGS}, live=0) for _ in range(MAX_SEGMENTS)]
+    await check_seg_status(env, quiet, none)
+
+    # one input bit at a time, so that a swapped bit or segment shows
+    for g in range(MAX_SEGMENTS):
+        for name in SEG_FLAGS + ("live",):
+            values = [1 << k for k in range(4)] if name == "live" else [1]
+            for value in values:
+                fields = [dict(f) for f in quiet]
+                fields[g][name] = value
+                drive_segments(dut, fields)
+                await RisingEdge(dut.clk)
+                await check_seg_status(env, fields, none)
+
+    # random fields in every segment at once
+    for _ in range(6):
+        fields = random_segments()
+        drive_segments(dut, fields)
+        await RisingEdge(dut.clk)
+        await check_seg_status(env, fields, none)
+
+    # read-only, and nothing unmapped reaches a window
+    total = sum(len(v) for v in env.requests.values())
+    for g in range(MAX_SEGMENTS + 2):
+        before = await env.read(REG_SEG_STATUS + 4 * g)
+        assert await env.write(REG_SEG_STATUS + 4 * g, 0xFFFFFFFF) == SLVERR, g
+        assert await env.read(REG_SEG_STATUS + 4 * g) == before, g
+        if g >= segments:
+            assert before == (0, SLVERR), g
+    assert sum(len(v) for v in env.requests.values()) == total
+
+
+@cocotb.test()
+async def test_segment_outcomes(dut):
+    """FACT_STATUS.SEGMENT and the outcome of each segment's last run."""
+    env = Env(dut)
+    await env.start()
+    segments = build(dut)["SEGMENTS"]
+    fields = random_segments()
+    drive_segments(dut, fields)
+    outcomes = [0] * MAX_SEGMENTS
+    counts = {name: 0 for name in OUTCOME_CODES}
+    order = [(name, random.randrange(segments)) for name in list(OUTCOME_CODES) * 3]
+    random.shuffle(order)
+    for name, g in order:
+        cause = random.randrange(1, 8)
+        await FallingEdge(dut.clk)
+        env.set_event(name, True, cause)
+        dut.fact_seg.value = g
+        await FallingEdge(dut.clk)
+        env.set_event(name, False)
+        # the segment is taken with the outcome only
+        dut.fact_seg.value = (g + 1) % segments
+        counts[name] += 1
+        outcomes[g] = OUTCOME_CODES[name]
+        field = cause if name == "discard" else 0
+        await RisingEdge(dut.clk)
+        expected = OUTCOME_CODES[name] | field << 4 | g << 8
+        assert await env.read(REG_FACT_STATUS) == (expected, OKAY), (name, g)
+        await check_seg_status(env, fields, outcomes)
+    dut.fact_seg.value = 0
+
+    # counted as before, whatever the segment
+    for name, count in counts.items():
+        extra = counts["range_fail"] if name == "pivot_fail" else 0
+        assert await env.read(COUNTERS[name]) == (count + extra, OKAY), name
+
+    # a segment without an outcome changes nothing
+    last = await env.read(REG_FACT_STATUS)
+    await FallingEdge(dut.clk)
+    dut.fact_seg.value = segments - 1
+    await ClockCycles(dut.clk, 3, rising=False)
+    dut.fact_seg.value = 0
+    assert await env.read(REG_FACT_STATUS) == last
+    await check_seg_status(env, fields, outcomes)
+
+    # a reset clears the segment and every outcome
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 3, rising=False)
+    dut.rst_n.value = 1
+    await RisingEdge(dut.clk)
+    assert await env.read(REG_FACT_STATUS) == (0, OKAY)
+    await check_seg_status(env, fields, [0] * MAX_SEGMENTS)
+
+
+@cocotb.test()
+async def test_global_reads_unchanged(dut):
+    """With the segment inputs busy and the global mode in force, every release 1.0 register
+    reads as with them quiet."""
+    env = Env(dut)
+    await env.start()
+    p = build(dut)
+    offsets = ([0x00, 0x04, 0x08, 0x0C, 0x10, 0x14, 0x24, 0x28, 0x58, 0x60, 0x94, 0x98]
+               + list(RW_REGS) + list(COUNTERS.values()) + [REG_FACT_STATUS])
+    for offset, (_, mask) in RW_REGS.items():
+        value = random.getrandbits(32) & mask
+        if offset == REG_CTRL:
+            value &= 0x3
+        assert await env.write(offset, value) == OKAY
+    for name in COUNTERS:
+        for _ in range(random.randrange(1, 4)):
+            await env.pulse(name, cause=random.randrange(1, 8))
+    for bit, name in enumerate(STATUS_BITS):
+        getattr(dut, name).value = random.getrandbits(1)
+
+    quiet = {}
+    for offset in offsets:
+        quiet[offset] = await env.read(offset)
+
+    # only segment 0 runs in the global mode, so outcomes carry segment 0
+    drive_segments(dut, random_segments())
+    dut.fact_seg.value = 0
+    await env.pulse("fact_run_done")
+    await RisingEdge(dut.clk)
+    quiet[COUNTERS["fact_run_done"]] = (quiet[COUNTERS["fact_run_done"]][0] + 1, OKAY)
+    quiet[REG_FACT_STATUS] = (OUTCOME_CODES["fact_run_done"], OKAY)
+    for offset in offsets:
+        assert await env.read(offset) == quiet[offset], hex(offset)
+    assert await env.read(REG_BUILD2) == (p["SEGMENTS"] | p["RUNS_PER_LINE"] << 4, OKAY)
+
+
+@cocotb.test()
+async def test_diag_window_extent(dut):
+    """The ring diagnostic window reaches offset 0x5FC and passes the ring's refusal."""
+    env = Env(dut)
+    await env.start()
+    reads = [0x000, 0x03C, 0x040, 0x104, 0x11C, 0x180, 0x1A4, 0x400, 0x41C, 0x420, 0x5E0,
+             0x5FC]
+    for offset in reads:
+        expected = env.data["diag"].get(offset, 0x5A000000 | offset)
+        assert await env.read(0x2000 + offset) == (expected, OKAY), hex(offset)
+        assert env.requests["diag"][-1][:2] == (0, offset), hex(offset)
+
+    # DIAG_SEL with a word field up to bit 27
+    for value in (0x0FFF000F, 0x08590003):
+        assert await env.write(DIAG_SEL, value) == OKAY
+        assert env.requests["diag"][-1] == (1, 0x100, value)
+
+    # a select or offset that the ring refuses ends with SLVERR
+    env.refuse["diag"] = True
+    assert await env.write(DIAG_SEL, 0x0FFF000F) == SLVERR
+    assert env.requests["diag"][-1] == (1, 0x100, 0x0FFF000F)
+    for offset in (0x5FC, 0x180, 0x400):
+        assert await env.read(0x2000 + offset) == (0, SLVERR), hex(offset)
+        assert env.requests["diag"][-1][:2] == (0, offset), hex(offset)
+    env.refuse["diag"] = False
+
+    # past the window nothing is forwarded
+    total = len(env.requests["diag"])
+    for addr in (0x2600, 0x2604, 0x27FC):
+        assert await env.read(addr) == (0, SLVERR), hex(addr)
+        assert await env.write(addr, 1) == SLVERR, hex(addr)
+    assert len(env.requests["diag"]) == total

@@ -1,0 +1,31 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run.sh : register file unit tests over segment counts
+# ============================================================================
+# Usage: dv/unit/regs/run.sh [PIXELS:IN_BANDS:DET_BANDS:LANES:BLOCK_LINES:WINDOW_BLOCKS:SEGMENTS ...]
+set -euo pipefail
+
+here="$(cd "$(dirname "$0")" && pwd)"
+root="$(cd "$here/../../.." && pwd)"
+build_root="$root/build/regs"
+
+# Every build is legal at the top level: SEGMENTS is at most the slot count
+# and BLOCK_LINES x RUNS_PER_LINE (3 run slots a line in the last build)
+builds=("$@")
+if [[ ${#builds[@]} -eq 0 ]]; then
+  builds=(20:13:12:3:3:3:3 20:13:12:3:3:3:1 1024:256:64:4:8:8:4 1024:16:8:1:4:2:8)
+fi
+
+failed=0
+for b in "${builds[@]}"; do
+  IFS=: read -r pixels in_bands bands lanes block window segments <<< "$b"
+  echo "== register file PIXELS=$pixels IN_BANDS=$in_bands DET_BANDS=$bands LANES=$lanes" \
+    "BLOCK_LINES=$block WINDOW_BLOCKS=$window SEGMENTS=$segments"
+  INO_ROOT="$root" "$root/tools/run-cocotb.sh" \
+    -b "$build_root/p${pixels}_d${bands}_l${lanes}_s${segments}" \
+    -t tb_ino_regs -f "$here/tb.f" -m test_regs -p "$here" \
+    -G "PIXELS=$pixels" -G "IN_BANDS=$in_bands" -G "DET_BANDS=$bands" -G "LANES=$lanes" \
+    -G "BLOCK_LINES=$block" -G "WINDOW_BLOCKS=$window" -G "SEGMENTS=$segments" \
+    | grep -E "run-cocotb" || failed=1
+done
+exit "$failed"
