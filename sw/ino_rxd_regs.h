@@ -18,6 +18,7 @@
 #define INO_SLOT_CYCLES         0x000Cu
 #define INO_REC_BASE            0x0010u
 #define INO_LINE_MIN            0x0014u
+#define INO_BUILD2              0x0018u
 #define INO_CTRL                0x0020u
 #define INO_CMD                 0x0024u
 #define INO_STATUS              0x0028u
@@ -70,11 +71,23 @@
 
 /* Windows */
 #define INO_W_EXP               0x0400u
+#define INO_UPLOAD_SEG          0x0404u
+#define INO_SEG_STATUS(g)       (0x0500u + 4u * (uint32_t)(g))
 #define INO_BANDMAP(b)          (0x1000u + 4u * (uint32_t)(b))
 #define INO_MASK(w)             (0x1400u + 4u * (uint32_t)(w))
 #define INO_RING_DIAG(e)        (0x2000u + 4u * (uint32_t)(e))
 #define INO_MU(b)               (0x4000u + 4u * (uint32_t)(b))
 #define INO_W(e)                (0x8000u + 4u * (uint32_t)(e))
+
+/* Ring diagnostic window */
+#define INO_RING_DIAG_COUNT(e)        (0x2040u + 4u * (uint32_t)(e))
+#define INO_RING_DIAG_SEL             0x2100u
+#define INO_RING_DIAG_STATUS          0x2104u
+#define INO_RING_DIAG_WORD(i)         (0x2108u + 4u * (uint32_t)(i))
+#define INO_RING_DIAG_DEAD(e)         (0x2180u + 4u * (uint32_t)(e))
+#define INO_RING_DIAG_SEG_COUNT(e, g) (0x2400u + 32u * (uint32_t)(e) + 4u * (uint32_t)(g))
+
+#define INO_SEGMENTS_MAX        8u
 
 #define INO_ID_VALUE            0x494E5244u
 
@@ -100,9 +113,16 @@
 #define INO_BUILD1_IN_BANDS_MASK       0x01FF0000u
 #define INO_BUILD1_IN_BANDS_SHIFT      16u
 
+/* BUILD2 */
+#define INO_BUILD2_SEGMENTS_MASK       0x0000000Fu
+#define INO_BUILD2_SEGMENTS_SHIFT      0u
+#define INO_BUILD2_RUNS_PER_LINE_MASK  0x000000F0u
+#define INO_BUILD2_RUNS_PER_LINE_SHIFT 4u
+
 /* CTRL */
 #define INO_CTRL_ENABLE                (1u << 0)
 #define INO_CTRL_HOST_MODE             (1u << 1)
+#define INO_CTRL_SEGMENTED             (1u << 2)
 
 /* CMD, write 1 to pulse */
 #define INO_CMD_STATS_RESTART          (1u << 0)
@@ -128,6 +148,7 @@
 #define INO_STATUS_UPLOAD_OPEN         (1u << 12)
 #define INO_STATUS_FACT_RUN            (1u << 13)
 #define INO_STATUS_LOW_COUNT           (1u << 14)
+#define INO_STATUS_SEGMENTED           (1u << 15)
 
 /* FACT_STATUS */
 #define INO_FACT_OUTCOME_MASK          0x0000000Fu
@@ -137,6 +158,8 @@
 #define INO_FACT_CAUSE_HOST_MODE       (1u << 4)
 #define INO_FACT_CAUSE_UPLOAD          (1u << 5)
 #define INO_FACT_CAUSE_PENDING         (1u << 6)
+#define INO_FACT_SEGMENT_MASK          0x00000700u
+#define INO_FACT_SEGMENT_SHIFT         8u
 
 /* FACT_STATUS OUTCOME codes */
 #define INO_OUTCOME_NONE               0u
@@ -160,6 +183,36 @@
 #define INO_RING_BASE_SHIFT            0u
 #define INO_W_EXP_MASK                 0x000000FFu
 #define INO_W_EXP_SHIFT                0u
+#define INO_UPLOAD_SEG_MASK            0x00000007u
+#define INO_UPLOAD_SEG_SHIFT           0u
+
+/* SEG_STATUS_g */
+#define INO_SEG_VALID                  (1u << 0)
+#define INO_SEG_HOST                   (1u << 1)
+#define INO_SEG_STALE                  (1u << 2)
+#define INO_SEG_PENDING                (1u << 3)
+#define INO_SEG_ACTIVE_BANK            (1u << 4)
+#define INO_SEG_FILLED                 (1u << 5)
+#define INO_SEG_LIVE_BLOCKS_MASK       0x00000F00u
+#define INO_SEG_LIVE_BLOCKS_SHIFT      8u
+#define INO_SEG_OUTCOME_MASK           0x0000F000u
+#define INO_SEG_OUTCOME_SHIFT          12u
+
+/* Ring diagnostic window: entry word, DIAG_SEL and DIAG_STATUS */
+#define INO_DIAG_STATE_MASK            0xC0000000u
+#define INO_DIAG_STATE_SHIFT           30u
+#define INO_DIAG_EPOCH_MASK            0x3C000000u
+#define INO_DIAG_EPOCH_SHIFT           26u
+#define INO_DIAG_BLOCK_MASK            0x0000FFFFu
+#define INO_DIAG_BLOCK_SHIFT           0u
+#define INO_DIAG_SEL_ENTRY_MASK        0x0000000Fu
+#define INO_DIAG_SEL_ENTRY_SHIFT       0u
+#define INO_DIAG_SEL_WORD_MASK         0x0FFF0000u
+#define INO_DIAG_SEL_WORD_SHIFT        16u
+#define INO_DIAG_DONE                  (1u << 0)
+#define INO_DIAG_UNCORR                (1u << 1)
+#define INO_DIAG_DEAD_MASK             0x000000FFu
+#define INO_DIAG_DEAD_SHIFT            0u
 
 /* IRQ_STATUS (write 1 to clear) and IRQ_ENABLE */
 #define INO_IRQ_LINE_DONE              (1u << 0)
