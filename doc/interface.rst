@@ -141,7 +141,8 @@ Offset     Name           Access Reset        Fields
 0x000C     SLOT_CYCLES    RO     build        SC
 0x0010     REC_BASE       RO     build        REC_BASE
 0x0014     LINE_MIN       RO     build        LINE_MIN
-0x0020     CTRL           RW     0            [0] ENABLE, [1] HOST_MODE
+0x0018     BUILD2         RO     build        [3:0] SEGMENTS, [7:4] RUNS_PER_LINE
+0x0020     CTRL           RW     0            [0] ENABLE, [1] HOST_MODE, [2] SEGMENTED
 0x0024     CMD            WO     ---          write-one pulses: [0] STATS_RESTART, [1] BANDMAP_COMMIT, [2] MASK_COMMIT, [3] UPLOAD_DONE, [4] WRITER_CLEAR, [5] LOG_CLEAR
 0x0028     STATUS         RO     ---          see 4.3
 0x0030     SAT_LEVEL      RW     0x3FFF       [15:0]
@@ -176,11 +177,13 @@ Offset     Name           Access Reset        Fields
 0x00B0     FACT_STOPS     RO     0            runs ended in step 5 by HOST_MODE or an open upload
 0x00B4     FACT_ABANDONS  RO     0            runs abandoned by a statistics restart
 0x00B8     FACT_STARTS    RO     0            runs started
-0x00BC     FACT_STATUS    RO     0            [3:0] OUTCOME, [6:4] CAUSE, see 4.6
+0x00BC     FACT_STATUS    RO     0            [3:0] OUTCOME, [6:4] CAUSE, [10:8] SEGMENT, see 4.6
 0x0100     ERR_m          RO     0            for memory m at 0x0100 + 16m: +0 corrected, +4 uncorrectable events, +8 not written back
 0x0200     LOG_STATUS     RO     0            [4:0] entries, [8] overflow
 0x0240     LOG_i          RO     0            entry i at 0x0240 + 8i: +0 {[31] dbl, [30] lost, [29] sweep, [27:24] memory, [23:20] instance, [9:0] syndrome}, +4 address
 0x0400     W_EXP          RW     0            host upload exponent, signed [7:0]
+0x0404     UPLOAD_SEG     RW     0            [2:0] segment of the next host upload
+0x0500     SEG_STATUS_g   RO     ---          segment g at 0x0500 + 4g, for g < SEGMENTS, see 4.3
 0x1000     BANDMAP_b      RW     identity     shadow entry b at 0x1000 + 4b: [7:0] first input band, [9:8] width - 1
 0x1400     MASK_w         RW     0            shadow word w at 0x1400 + 4w: bit i masks pixel 32w + i
 0x2000     RING_DIAG      ---    ---          ring diagnostic window, see 4.5
@@ -188,8 +191,26 @@ Offset     Name           Access Reset        Fields
 0x8000     W_e            WO     ---          host W entry e at 0x8000 + 4e, [23:0]
 ========== ============== ====== ============ =================================================
 
+RUNS_PER_LINE is floor(LINE_MIN / FACTOR_CYCLES), the number of
+factorization run slots in a line. CTRL.SEGMENTED selects the segmented mode,
+in which each of the SEGMENTS segments of the swath keeps its own statistics
+and coefficients. With the bit clear, the registers of release 1.0 read as
+they did there. The mode in force changes only at a restart line, as section
+6 states, and STATUS.SEGMENTED reports it.
+
+UPLOAD_SEG names the segment whose inactive bank the next host upload fills.
+The coefficient banks take its value at the first W, mu or W_EXP write of an
+upload, and CMD.UPLOAD_DONE completes the upload for that segment. A write is
+refused with SLVERR, and the register keeps its value, when the written word
+after the byte strobes is SEGMENTS or more, or when it differs from the held
+value while STATUS.UPLOAD_OPEN is set. An upload to a segment that the mode
+in force does not use is accepted, and its bank is not swapped in while that
+mode lasts.
+
 Memory identifiers m are: 0 row accumulator, 1 transposer, 2 ring, 3 W bank,
-4 mu bank, 5 work RAM, 6 event FIFO, 7 band map, 8 mask. A swept memory
+4 mu bank, 5 work RAM, 6 event FIFO, 7 band map, 8 mask. The W bank RAM of
+bank b and segment g logs instance 2g + b, and the mu bank RAM likewise, so
+segment 0 keeps instances 0 and 1. A swept memory
 reports a bad word once until its owner rewrites it, and holds up to four
 such words at once, released by their own rewrites in any order. ERR_m +4
 and the log therefore count bad words rather than reads for the ring, the
@@ -220,7 +241,27 @@ Bit Name             Meaning
 12  UPLOAD_OPEN      a host upload has started and not ended
 13  FACT_RUN         a factorization run is in progress
 14  LOW_COUNT        the last run ended on a low window count, until the next run starts
+15  SEGMENTED        mode in force, that of the last scheduled line, 0 after reset
 === ================ ============================================================
+
+Bits 7 to 12 report segment 0, which is the whole swath in the global mode.
+The state of every segment is read in SEG_STATUS_g, whose fields are listed
+below. The words of segments SEGMENTS to 7 are unmapped and return SLVERR.
+
+====== ============ ==============================================================
+Bits   Field        Meaning
+====== ============ ==============================================================
+0      VALID        the active bank of the segment holds valid coefficients
+1      HOST         the active bank of the segment came from the host
+2      STALE        the active coefficients of the segment are stale
+3      PENDING      the inactive bank of the segment waits for its swap
+4      ACTIVE_BANK  index of the active bank of the segment
+5      FILLED       WINDOW_BLOCKS complete blocks since the segment's last restart
+11:8   LIVE_BLOCKS  ring entries that are complete, of the current epoch, in the
+                    window of the current block and not dead in the segment
+15:12  OUTCOME      outcome code of the segment's last run (4.6), 0 when none
+                    since reset
+====== ============ ==============================================================
 
 4.4 Interrupts
 --------------
@@ -248,18 +289,24 @@ Bit Name             Set by
 The ring diagnostic window reads the entry table and any ring word. Offsets
 are relative to 0x2000.
 
-========== ========= ===============================================================
-Offset     Access    Content
-========== ========= ===============================================================
-0x000+4e   RO        entry e: [31:30] state (0 free, 1 accumulating, 2 complete, 3 dead), [29:26] epoch, [15:0] block number
-0x040+4e   RO        entry e: pixel count
-0x100      WO        DIAG_SEL: [3:0] entry, [25:16] word; starts a read
-0x104      RO        DIAG_STATUS: [0] done, [1] uncorrectable
-0x108      RO        word bits 31:0, then 0x10C to 0x11C for bits 63:32 to 191:160
-========== ========= ===============================================================
+============ ====== ===============================================================
+Offset       Access Content
+============ ====== ===============================================================
+0x000+4e     RO     entry e: [31:30] state (0 free, 1 accumulating, 2 complete, 3 dead), [29:26] epoch, [15:0] block number
+0x040+4e     RO     entry e: pixel count of segment 0
+0x100        WO     DIAG_SEL: [3:0] entry, [27:16] word; starts a read
+0x104        RO     DIAG_STATUS: [0] done, [1] uncorrectable
+0x108        RO     word bits 31:0, then 0x10C to 0x11C for bits 63:32 to 191:160
+0x180+4e     RO     entry e: [7:0] dead flag of each segment's region
+0x400+32e+4g RO     entry e: pixel count of segment g
+============ ====== ===============================================================
 
-A diagnostic read of an entry is performed in the next cycle without a
-scatter or window access to the entry, ahead of the walker.
+Region g of an entry starts at word g x RING_WORDS, so the word field of
+DIAG_SEL reaches every word of every region. A select whose word is
+ENTRY_WORDS or more, or whose entry is ENTRIES or more, is refused with
+SLVERR and starts no read. A diagnostic read of an entry is performed in the
+next cycle without a scatter or window access to the entry, ahead of the
+walker.
 
 4.6 Factorization outcomes
 --------------------------
@@ -277,7 +324,7 @@ end cycle is 6 + P + C + I + O.
 Code Outcome   Condition                                                       Counters                  Other effects
 ==== ========= =============================================================== ========================= ===================================
 1    GOOD      step 5 completed and the inactive bank took the result          FACT_RUNS                 bank valid and pending
-2    LOW_COUNT window count n < MIN_COUNT or n = 0 after step 1                LOW_COUNTS                STATUS.LOW_COUNT, LOW_COUNT interrupt, statistics restart
+2    LOW_COUNT window count n < MIN_COUNT or n = 0 after step 1                LOW_COUNTS                STATUS.LOW_COUNT, LOW_COUNT interrupt, statistics restart, or in the segmented mode a restart of the run's segment
 3    PIVOT     a pivot P_j <= 0 in step 3                                      PIVOT_FAILS               PIVOT interrupt
 4    RANGE     an Lq entry in step 3 or a Wq entry in step 4 out of range      PIVOT_FAILS, RANGE_FAILS  PIVOT interrupt
 5    ABORT     a ring error in the repeated pass, or an uncorrectable work     FACT_ABORTS               none
@@ -294,7 +341,11 @@ After a repeated pass of steps 1 and 2 every cycle above moves by P + 1. The
 effects on the banks and the stale flag are those of the specification,
 section 10.9.
 
-The FACT_STATUS fields are listed below. Both fields are written with every
+In the segmented mode each run belongs to one segment. Its outcome is counted
+as above, and the bank effects, the pending bank of a DISCARD and the stale
+flag concern that segment only.
+
+The FACT_STATUS fields are listed below. All fields are written with every
 outcome and hold until the next one.
 
 ====== ======= ================================================================
@@ -304,6 +355,7 @@ Bits   Field   Content
 4      CAUSE   HOST_MODE was set, for OUTCOME = DISCARD, else 0
 5      CAUSE   an upload was open, for OUTCOME = DISCARD, else 0
 6      CAUSE   the inactive bank was pending, for OUTCOME = DISCARD, else 0
+10:8   SEGMENT segment of the run, 0 in the global mode
 ====== ======= ================================================================
 
 A run always ends before the next line begins (Inowroclaw-RXD
@@ -407,6 +459,14 @@ Upload started while the inactive bank is pending       the pending and valid fl
 CMD.UPLOAD_DONE in the cycle of a swap                  the upload's bank is swapped in at the next block
 STATS_RESTART and BANDMAP_COMMIT in one write           one restart, at the first line under the new band map, when both leads are met at the same first beat, else the line that meets only the restart's lead restarts under the old band map and the first line under the new one restarts again
 Statistics restart while a factorization run is going   the run is abandoned at the first line under the new configuration, nothing is written, FACT_ABANDONS counts
+CTRL.SEGMENTED change with a lead of 2 cycles or more   the first accepted line whose first beat meets the lead of CMD.STATS_RESTART sees the new value, and restarts in the new mode if it differs from the mode in force
+CTRL.SEGMENTED change 0 or 1 cycle before a first beat  that first beat sees the old value, and the following first beat sees the change
+CTRL.SEGMENTED written back before a line saw it        no restart, the mode in force is unchanged
+CTRL.SEGMENTED change seen by a line that is dropped    the mode in force is unchanged, and the next accepted line that sees the change restarts
+CTRL.SEGMENTED change and STATS_RESTART at one line     one restart line, in the new mode
+UPLOAD_DONE before a CTRL.SEGMENTED change              the host bank of that upload is invalidated at the restart line of the change, and a host bank whose UPLOAD_DONE follows the CTRL write is kept
+UPLOAD_SEG change while an upload is open               refused with SLVERR, the register and the upload's segment are unchanged
+UPLOAD_SEG write just before the first upload write     the upload takes the new segment, because the register port takes one write at a time
 HOST_MODE set while a run writes the inactive bank      the remaining writes and the end of the run are ignored, the bank stays invalid, FACT_STOPS counts
 HOST_MODE, an open upload or a pending bank at step 5   the run result is discarded without a failure, FACT_DISCARDS counts (specification, section 10.9)
 Register access in the first cycle after reset          accepted at the end of that cycle and answered normally
