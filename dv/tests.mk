@@ -19,9 +19,7 @@ UNIT_RUN_stats      := dv/unit/stats/run.sh
 UNIT_RUN_writer     := INO_ROOT=$(ROOT) $(SIM_COCOTB) -b $(BUILD)/writer/sim \
                        -t tb_ino_event_writer -f dv/unit/writer/tb.f \
                        -m test_event_writer -p $(ROOT)/dv/unit/writer -G FIFO_WORDS=16
-UNIT_RUN_regs       := INO_ROOT=$(ROOT) $(SIM_COCOTB) -b $(BUILD)/regs/sim \
-                       -t tb_ino_regs -f dv/unit/regs/tb.f \
-                       -m test_regs -p $(ROOT)/dv/unit/regs
+UNIT_RUN_regs       := dv/unit/regs/run.sh
 
 .PHONY: test-units test-top test-top-default test-top-long test-factor test-factor-small \
         $(addprefix test-,$(UNITS))
