@@ -65,5 +65,5 @@ bind ino_factor_engine ino_factor_cover u_cover (
     .i_abandon        (abandon),
     .i_host_mode      (i_host_mode),
     .i_upload_open    (i_upload_open),
-    .i_bank_pending   (i_bank_pending)
+    .i_bank_pending   (discard_cause[ino_factor_pkg::CAUSE_PENDING])
 );

@@ -8,20 +8,22 @@ module ino_factor_engine
 #(
     parameter  int DET_BANDS     = 64,
     parameter  int WINDOW_BLOCKS = 8,
+    parameter  int SEGMENTS      = 4,
     localparam int RING_AW       = $clog2(ring_words(DET_BANDS)),
     localparam int W_AW          = $clog2(w_words(DET_BANDS))
 ) (
-    input logic     i_clk,
-    input logic     i_rst_n,
-    input sched_t   i_sched,
-    input seq_ctx_t i_ctx,
+    input logic       i_clk,
+    input logic       i_rst_n,
+    input sched_t     i_sched,
+    input seq_ctx_t   i_ctx,
+    input seg_sched_t i_seg,
 
     // Configuration and bank state
-    input logic [SHIFT_W-1:0] i_load_shift,
-    input logic [       31:0] i_min_count,
-    input logic               i_host_mode,
-    input logic               i_bank_pending,
-    input logic               i_upload_open,
+    input logic [     SHIFT_W-1:0] i_load_shift,
+    input logic [            31:0] i_min_count,
+    input logic                    i_host_mode,
+    input logic [MAX_SEGMENTS-1:0] i_seg_pending,
+    input logic                    i_upload_open,
 
     // Ring window
     output logic                                    o_win_start,
@@ -46,11 +48,13 @@ module ino_factor_engine
     output logic                         o_fact_fail,
 
     // Outcomes and status
-    output logic                        o_restart_req,
-    output logic                        o_running,
-    output fact_outcome_e               o_outcome,
-    output logic          [CAUSE_W-1:0] o_fact_cause,
-    output edac_evt_t                   o_evt
+    output logic          [SEGMENT_W-1:0] o_run_seg,
+    output logic                          o_restart_req,
+    output logic                          o_seg_restart_req,
+    output logic                          o_running,
+    output fact_outcome_e                 o_outcome,
+    output logic          [  CAUSE_W-1:0] o_fact_cause,
+    output edac_evt_t                     o_evt
 );
 
   // ==========================================================================
@@ -60,7 +64,6 @@ module ino_factor_engine
   localparam int WORK_AW = $clog2(WORK_WORDS);
   localparam int CACHE_WORDS = 64;
   localparam int CACHE_AW = $clog2(CACHE_WORDS);
-  localparam int BLOCKS_W = $clog2(MAX_WINDOW_BLOCKS + 1);
 
   // Step units
   localparam int UNITS = 4;
@@ -108,13 +111,19 @@ module ino_factor_engine
     logic [CAUSE_W-1:0] cause;        // of a discard
   } run_t;
 
+  typedef struct packed {
+    logic                 segmented;
+    logic [SEGMENT_W-1:0] seg;
+  } run_tag_t;
+
   // ==========================================================================
   // Run state (TMR)
   // ==========================================================================
-  run_t                run_r;
-  run_t                run_nxt;
-  logic [BLOCKS_W-1:0] blocks_r;
-  logic [BLOCKS_W-1:0] blocks_nxt;
+  run_t     run_r;
+  run_t     run_nxt;
+  run_tag_t tag_r;
+  run_tag_t tag_nxt;
+  logic     run_start;
 
   ino_tmr_reg #(
       .WIDTH      ($bits(run_t)),
@@ -127,15 +136,19 @@ module ino_factor_engine
       .o_q    (run_r)
   );
 
+  // Segment and mode of the current or last run
+  assign tag_nxt.segmented = i_seg.segmented;
+  assign tag_nxt.seg       = i_seg.run_seg;
+
   ino_tmr_reg #(
-      .WIDTH      (BLOCKS_W),
+      .WIDTH      ($bits(run_tag_t)),
       .RESET_VALUE('0)
-  ) u_blocks_reg (
+  ) u_tag_reg (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_en   (1'b1),
-      .i_d    (blocks_nxt),
-      .o_q    (blocks_r)
+      .i_en   (run_start),
+      .i_d    (tag_nxt),
+      .o_q    (tag_r)
   );
 
   // ==========================================================================
@@ -221,48 +234,44 @@ module ino_factor_engine
   end
 
   // ==========================================================================
-  // Run start, abandon and block count
+  // Run start and abandon
   // ==========================================================================
-  logic                block_start;
-  logic                restart_line;
-  logic [BLOCKS_W-1:0] blocks_base;
-  logic                running;
-  logic                run_start;
-  logic                abandon;
-  logic                ram_error;
-  logic                unit_abort;
-  logic                discard;
-  logic [ CAUSE_W-1:0] discard_cause;
-  logic                out_abort;
+  logic               restart_line;
+  logic               running;
+  logic               abandon;
+  logic               ram_error;
+  logic               unit_abort;
+  logic               discard;
+  logic [CAUSE_W-1:0] discard_cause;
+  logic               out_abort;
 
+  // The pending flag is picked by the latched segment, a registered select
+  // that settles long before step 4 ends
   always_comb begin
     discard_cause                = '0;
     discard_cause[CAUSE_HOST]    = i_host_mode;
     discard_cause[CAUSE_UPLOAD]  = i_upload_open;
-    discard_cause[CAUSE_PENDING] = i_bank_pending;
+    discard_cause[CAUSE_PENDING] = i_seg_pending[tag_r.seg];
   end
 
-  // The count saturates at WINDOW_BLOCKS, so the block number can wrap
-  // without holding runs back
+  // The sequencer decides when a segment is filled, and a request that
+  // comes while a run is in progress is ignored
   always_comb begin
-    block_start  = i_sched.line_start & i_ctx.block_first;
     restart_line = i_sched.line_start & i_ctx.line.restart;
-    blocks_base  = restart_line ? '0 : blocks_r;
-    blocks_nxt   = blocks_base;
-    if (block_start && (int'(blocks_base) < WINDOW_BLOCKS)) begin
-      blocks_nxt = blocks_base + 1'b1;
-    end
-
-    running    = run_r.step != STEP_IDLE;
-    run_start  = block_start & ~i_ctx.line.restart & (int'(blocks_r) >= WINDOW_BLOCKS) & ~running;
-    abandon    = restart_line & running;
-    ram_error  = running & ram_rvalid & ram_rerr[0] & ~run_r.stopped;
-    unit_abort = abandon | ram_error;
-    discard    = |discard_cause;
-    out_abort  = unit_abort | run_r.stopped;
+    running      = run_r.step != STEP_IDLE;
+    run_start    = i_seg.run_start & ~running;
+    abandon      = restart_line & running;
+    ram_error    = running & ram_rvalid & ram_rerr[0] & ~run_r.stopped;
+    unit_abort   = abandon | ram_error;
+    discard      = |discard_cause;
+    out_abort    = unit_abort | run_r.stopped;
   end
 
   assign o_win_start = run_start;
+
+  // The ring needs the segment in the snapshot cycle, so the start cycle
+  // bypasses the latch
+  assign o_run_seg   = run_start ? i_seg.run_seg : tag_r.seg;
 
   // ==========================================================================
   // Step sequence
@@ -390,7 +399,8 @@ module ino_factor_engine
   assign o_running = running;
   assign o_fact_done = run_r.done & ~run_r.stopped;
   assign o_fact_fail = run_r.pivot_fail | run_r.aborted;
-  assign o_restart_req = run_r.low_count;
+  assign o_restart_req = run_r.low_count & ~tag_r.segmented;
+  assign o_seg_restart_req = run_r.low_count & tag_r.segmented;
 
   // The bank ignores a run end while HOST_MODE is set, so the run counts as
   // stopped in step 5
@@ -502,20 +512,20 @@ module ino_factor_engine
       .SWEEP     (0),
       .SPLIT     (1)
   ) u_work_ram (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (ram_req),
-      .i_we       (ram_we),
-      .i_addr     (ram_addr),
-      .i_wdata    (ram_wdata),
-      .i_free     (~ram_req),
-      .i_sweep_en (1'b1),
-      .i_sweep_last (addr_bits(WORK_WORDS)'(WORK_WORDS - 1)),
-      .o_rvalid   (ram_rvalid),
-      .o_rdata    (ram_rdata),
-      .o_rerr     (ram_rerr),
-      .o_evt      (ram_evt),
-      .o_sweep_dbl()
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_req       (ram_req),
+      .i_we        (ram_we),
+      .i_addr      (ram_addr),
+      .i_wdata     (ram_wdata),
+      .i_free      (~ram_req),
+      .i_sweep_en  (1'b1),
+      .i_sweep_last(WORK_AW'(WORK_WORDS - 1)),
+      .o_rvalid    (ram_rvalid),
+      .o_rdata     (ram_rdata),
+      .o_rerr      (ram_rerr),
+      .o_evt       (ram_evt),
+      .o_sweep_dbl ()
   );
 
   assign o_evt = ram_evt[0];
@@ -694,6 +704,10 @@ module ino_factor_engine
     $error("ino_factor_engine: WINDOW_BLOCKS %0d out of range", WINDOW_BLOCKS);
   end
 
+  if (SEGMENTS < 1 || SEGMENTS > MAX_SEGMENTS) begin : g_segments_check
+    $error("ino_factor_engine: SEGMENTS %0d out of range", SEGMENTS);
+  end
+
 `ifndef SYNTHESIS
   default clocking cb @(posedge i_clk);
   endclocking
@@ -723,9 +737,43 @@ module ino_factor_engine
   assert property (running |-> run_age < FACTOR_CYCLES)
   else $error("run longer than %0d cycles", FACTOR_CYCLES);
 
+  logic block_start;
+
+  assign block_start = i_sched.line_start & i_ctx.block_first;
+
   a_no_block_start_in_run :
   assert property (running && block_start |-> i_ctx.line.restart)
   else $error("block start while a run is in progress");
+
+  // Run requests from the sequencer
+  a_start_segment_used :
+  assert property (i_seg.run_start |-> int'(i_seg.run_seg) < SEGMENTS)
+  else $error("run requested for segment %0d of %0d", i_seg.run_seg, SEGMENTS);
+
+  a_start_global_segment :
+  assert property (i_seg.run_start && !i_seg.segmented |-> i_seg.run_seg == '0);
+
+  a_start_not_on_restart_line :
+  assert property (i_seg.run_start |-> !i_ctx.line.restart)
+  else $error("run requested in a restart line");
+
+  // Run segment and mode
+  a_run_seg_held :
+  assert property (!run_start |-> $stable(o_run_seg));
+
+  a_run_seg_used :
+  assert property (int'(o_run_seg) < SEGMENTS);
+
+  a_outcome_not_at_start :
+  assert property (run_r.outcome != OUTCOME_NONE |-> !run_start)
+  else $error("run start in the outcome cycle of the previous run");
+
+  a_one_restart_kind :
+  assert property ((o_restart_req || o_seg_restart_req)
+                   |-> (o_restart_req != o_seg_restart_req) && o_outcome == OUTCOME_LOW);
+
+  a_seg_restart_in_mode :
+  assert property (o_seg_restart_req |-> tag_r.segmented);
 
   a_bank_write_in_output :
   assert property ((o_fact_wr || o_fact_mu_wr) |-> run_r.step == STEP_OUT)

@@ -36,12 +36,16 @@ CLOCK_PS    = 1876
 JUNK        = int("a5" * 26, 16)
 
 SEQ_CTX_FIELDS = [
-    ("time_tag", 64), ("flag_thr", 48), ("excl_thr", 48), ("restart", 1),
+    ("time_tag", 64), ("flag_thr", 48), ("excl_thr", 48), ("segmented", 1),
+    ("mode_change", 1), ("restart", 1),
     ("line_num", 32), ("block_num", 16), ("line_in_block", 4),
     ("block_first", 1), ("block_last", 1), ("epoch", 4),
 ]
 SCHED_FIELDS = [("run", 1), ("line_start", 1), ("slot_start", 1),
                 ("slot", 12), ("cyc", 10)]
+SEG_FIELDS = [("segmented", 1), ("last_seg", 3), ("feed_seg", 3), ("score_seg", 3),
+              ("scat_seg", 3), ("scat_first", 1), ("scat_last", 1), ("scat_odd", 1),
+              ("run_start", 1), ("run_seg", 3), ("seg_restart", 8), ("filled", 8)]
 
 
 def pack(fields, **values):
@@ -162,6 +166,7 @@ class Ring:
         self.det_bands = det_bands
         self.window_blocks = window_blocks
         self.prepared = {}
+        self.regions = None
         self.snap = {}
         self.dead = set()
         self.count = 0
@@ -171,6 +176,7 @@ class Ring:
     def prepare(self, entries):
         """entries: {age: Entry} for the next snapshot"""
         self.prepared = dict(entries)
+        self.regions = None
         self.dead = set()
 
     def live(self):
@@ -183,8 +189,16 @@ class Ring:
             mask |= 1 << (self.window_blocks - age)
         return sum(e.count for e in live.values()), mask
 
-    def snapshot(self, cycle):
-        # A dead entry stays dead, as in the ring, whose snapshot skips it
+    def prepare_regions(self, regions):
+        """regions: {segment: {age: Entry}}, the snapshot takes the run's own"""
+        self.regions = {seg: dict(entries) for seg, entries in regions.items()}
+
+    def snapshot(self, cycle, seg=0):
+        # A dead entry stays dead, as in the ring, whose snapshot skips it.
+        # Regions of other segments have dead flags of their own.
+        if self.regions is not None:
+            self.prepared = self.regions.get(seg, {})
+            self.dead = set()
         self.snap = dict(self.prepared)
         self.updates.append((cycle + WIN_SUM_LAT, self.summary()))
 
@@ -219,6 +233,7 @@ class Ring:
 @dataclass
 class Run:
     start: int
+    seg: int = 0
     end: int = -1
     reads: int = 0
     w_words: dict = field(default_factory=dict)
@@ -237,7 +252,7 @@ class Run:
         return len(self.pulses.get(name, []))
 
 
-PULSES = ["o_fact_done", "o_fact_fail", "o_restart_req", "o_win_start"]
+PULSES = ["o_fact_done", "o_fact_fail", "o_restart_req", "o_seg_restart_req", "o_win_start"]
 
 # o_outcome codes, as the register FACT_STATUS gives them, and the discard
 # cause bits of o_fact_cause
@@ -260,6 +275,11 @@ class FactorBench:
         except AttributeError:
             self.window_blocks = 8
             dut._log.warning("no WINDOW_BLOCKS parameter, taking 8")
+        try:
+            self.segments = int(dut.SEGMENTS.value)
+        except AttributeError:
+            self.segments = 4
+            dut._log.warning("no SEGMENTS parameter, taking 4")
         self.tri = tri_entries(self.det_bands)
         self.ring = Ring(self.det_bands, self.window_blocks)
         self.cycle = 0
@@ -279,6 +299,13 @@ class FactorBench:
         self.sched = 0
         self.ctx = 0
         self.sched_next = None
+        self.seg_next = None
+        self.seg_driven = False
+        self.seg_idle = 0
+        self.segmented = False
+        self.blocks = 0
+        self.start_seg = 0
+        self.held_seg = 0
         self.driven_summary = (0, 0)
         self.pending = {}
         self.data_valid = False
@@ -289,7 +316,7 @@ class FactorBench:
     async def start(self):
         dut = self.dut
         cocotb.start_soon(Clock(dut.i_clk, CLOCK_PS, unit="ps").start())
-        for name in ["i_sched", "i_ctx", "i_host_mode", "i_bank_pending",
+        for name in ["i_sched", "i_ctx", "i_seg", "i_host_mode", "i_seg_pending",
                      "i_upload_open", "i_win_valid", "i_win_data", "i_win_err",
                      "i_win_count", "i_win_mask"]:
             getattr(dut, name).value = 0
@@ -303,6 +330,8 @@ class FactorBench:
         await self.step(cycles)
         self.put("i_rst_n", 1)
         self.block = 0
+        self.blocks = 0
+        self.held_seg = 0
         self.line_num = 0
         self.reads.clear()
         self.err_reads.clear()
@@ -335,6 +364,15 @@ class FactorBench:
             elif self.sched:
                 dut.i_sched.value = pack(SCHED_FIELDS, run=1, cyc=1)
                 self.sched = 0
+
+            # Run request for this cycle, then back to the idle segment view
+            if self.seg_next is not None:
+                dut.i_seg.value = self.seg_next
+                self.seg_next = None
+                self.seg_driven = True
+            elif self.seg_driven:
+                dut.i_seg.value = self.seg_idle
+                self.seg_driven = False
 
             # Ring answers and live set
             for age in [a for a, c in self.kill_at.items() if c == cycle]:
@@ -373,11 +411,12 @@ class FactorBench:
             return
 
         if int(dut.o_win_start.value):
-            self.ring.snapshot(cycle)
+            self.ring.snapshot(cycle, int(dut.o_run_seg.value))
             if run is None or run.end >= 0:
-                run = Run(start=cycle)
+                run = Run(start=cycle, seg=self.start_seg)
                 self.run = run
                 self.runs.append(run)
+                self.held_seg = self.start_seg
             run.pulses.setdefault("o_win_start", []).append(cycle)
 
         if int(dut.o_win_rd.value):
@@ -397,6 +436,13 @@ class FactorBench:
 
         target = run if run is not None and (run.end < 0 or cycle <= run.end + TAIL) \
             else None
+
+        # The run segment holds from the start until the next start
+        if int(dut.o_run_seg.value) != self.held_seg:
+            if target is None:
+                self.stray.append((cycle, f"o_run_seg {int(dut.o_run_seg.value)}"))
+            else:
+                target.pulses.setdefault("o_run_seg moved", []).append(cycle)
         for name in PULSES[:-1]:
             if int(getattr(dut, name).value):
                 if target is None:
@@ -456,14 +502,38 @@ class FactorBench:
     def drive_line(self, block_first, restart=False, line_in_block=0, block_last=False):
         if restart:
             self.epoch = (self.epoch + 1) % 16
-        self.ctx = pack(SEQ_CTX_FIELDS, restart=int(restart), line_num=self.line_num,
-                        block_num=self.block, line_in_block=line_in_block,
-                        block_first=int(block_first), block_last=int(block_last),
-                        epoch=self.epoch)
+        self.ctx = pack(SEQ_CTX_FIELDS, segmented=int(self.segmented), restart=int(restart),
+                        line_num=self.line_num, block_num=self.block,
+                        line_in_block=line_in_block, block_first=int(block_first),
+                        block_last=int(block_last), epoch=self.epoch)
         self.put("i_ctx", self.ctx)
         self.sched_next = pack(SCHED_FIELDS, run=1, line_start=1, slot_start=1)
         self.sched = 1
         self.line_num += 1
+
+        # Global window fill, counted as the sequencer does from reset or the
+        # last restart line and saturating at WINDOW_BLOCKS
+        if block_first:
+            base = 0 if restart else self.blocks
+            due = not restart and self.blocks >= self.window_blocks
+            self.blocks = min(base + 1, self.window_blocks)
+            if due and not self.segmented:
+                self.request_run(0)
+
+    def set_mode(self, segmented):
+        """segment view of the lines from the next one on"""
+        self.segmented = bool(segmented)
+        self.seg_idle = pack(SEG_FIELDS, segmented=int(segmented),
+                             last_seg=self.segments - 1 if segmented else 0)
+        self.put("i_seg", self.seg_idle)
+
+    def request_run(self, seg, segmented=None):
+        """i_seg.run_start for segment seg in the next cycle"""
+        segmented = self.segmented if segmented is None else segmented
+        self.seg_next = pack(SEG_FIELDS, segmented=int(segmented),
+                             last_seg=self.segments - 1 if segmented else 0,
+                             run_start=1, run_seg=seg)
+        self.start_seg = seg
 
     async def line(self, block_first, restart=False, line_in_block=0, gap=6):
         self.drive_line(block_first, restart, line_in_block,
@@ -508,7 +578,8 @@ class FactorBench:
         if host_mode is not None:
             self.put("i_host_mode", int(host_mode))
         if pending is not None:
-            self.put("i_bank_pending", int(pending))
+            # True is segment 0, whose flag the global mode reads
+            self.put("i_seg_pending", int(pending) & ((1 << 8) - 1))
         if upload is not None:
             self.put("i_upload_open", int(upload))
 
@@ -529,6 +600,12 @@ class FactorBench:
         assert len(self.runs) == before + 1, f"no run start at block {self.block}"
         run = self.runs[-1]
         assert run.start == self.cycle, "o_win_start not in the line start cycle"
+        await self.wait_run(run, limit, during)
+        await self.rest_of_block()
+        return run
+
+    async def wait_run(self, run, limit=None, during=None):
+        """steps until the run ends, then TAIL cycles more"""
         limit = limit or factor_cycles(self.det_bands) + 2000
         while run.end < 0 and self.cycle - run.start < limit:
             if during is not None:
@@ -538,8 +615,43 @@ class FactorBench:
             await self.step()
         assert run.end >= 0, f"run still going after {limit} cycles"
         await self.step(TAIL)
-        await self.rest_of_block()
-        return run
+
+    async def run_lines(self, plan, regions, runs_per_line=1, during=None, gap=6):
+        """one block in the segmented mode, the runs of plan in its run slots
+
+        Run slot r of a line starts at cycle r x FACTOR_CYCLES of the line.
+        regions maps each segment to its window; during(bench, run, seg) is
+        awaited once in every run.
+        """
+        self.ring.prepare_regions(regions)
+        lines = max(BLOCK_LINES, -(-len(plan) // runs_per_line))
+        if self.first_line:
+            self.block = 0
+        else:
+            self.block += 1
+        self.first_line = False
+        runs = []
+        for k in range(lines):
+            self.drive_line(k == 0, line_in_block=k, block_last=(k == lines - 1))
+            line_start = self.cycle + 1
+            for r, seg in enumerate(plan[k * runs_per_line:(k + 1) * runs_per_line]):
+                target = line_start + r * factor_cycles(self.det_bands)
+                assert self.cycle < target, f"run slot {r} of line {k} already passed"
+                await self.step(target - 1 - self.cycle)
+                before = len(self.runs)
+                self.request_run(seg)
+                await self.step()
+                assert len(self.runs) == before + 1, f"no run start for segment {seg}"
+                run = self.runs[-1]
+                assert run.start == target, f"segment {seg} started in cycle {run.start}"
+                hook = None
+                if during is not None:
+                    async def hook(b, current, seg=seg):
+                        await during(b, current, seg)
+                await self.wait_run(run, during=hook)
+                runs.append(run)
+            await self.step(gap)
+        return runs
 
     # ------------------------------------------------------------------------
     # Expected results

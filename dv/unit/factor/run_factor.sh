@@ -38,6 +38,16 @@ mapfile -t tests < <(awk '/^@cocotb\.test/ { want = 1; next }
   print; want = 0 }' "$here/$module.py")
 [[ ${#tests[@]} -gt 0 ]] || { echo "run_factor: no test found in $module.py" >&2; exit 2; }
 
+# SEGMENTS of each triangle, 3 at D 8 (not a power of two) and the largest
+# at D 12
+segments_of() {
+  case "$1" in
+    8) echo 3 ;;
+    12) echo 8 ;;
+    *) echo 4 ;;
+  esac
+}
+
 job_names() {
   local bands test
   for bands in $bands_list; do
@@ -62,7 +72,7 @@ run_job() {
   local name="$1" bands="${1%%.*}" rest="" status=0
   [[ "$1" == *.* ]] && rest="${1#*.}"
   local opts=(-t ino_factor_engine -f "$here/factor.f" -p "$here:$root/dv/model"
-              -G DET_BANDS="${bands#d}")
+              -G DET_BANDS="${bands#d}" -G SEGMENTS="$(segments_of "${bands#d}")")
   local cache="$build/$bands/cache"
   mkdir -p "$build"
   rm -f "$build/$name.status"

@@ -655,3 +655,191 @@ async def test_review_lq_range(dut):
     bench.set_controls(load_shift=8)
     await good_run(bench, window(bench, np.random.default_rng(17), 100.0), "after Lq range")
     no_stray(bench)
+
+
+# ============================================================================
+# Segments
+# ============================================================================
+def segment_plan(bench):
+    """every segment on the small triangles, the first and last on the large"""
+    if bench.det_bands <= 12 or bench.segments <= 2:
+        return list(range(bench.segments))
+    return [0, bench.segments - 1]
+
+
+def segment_windows(bench, rng, plan, pixels=PIXELS_PER_BLOCK):
+    """a window of its own for every segment, segment g without block age g"""
+    regions = {}
+    for k, seg in enumerate(plan):
+        ages = [a for a in range(1, bench.window_blocks + 1) if a != seg or seg == 0]
+        regions[seg] = window(bench, rng, [10.0, 100.0][k % 2], pixels=pixels, ages=ages)
+    return regions
+
+
+async def segmented_setup(dut):
+    """the bench in the segmented mode after a restart and a window fill"""
+    bench = FactorBench(dut)
+    await bench.start()
+    bench.set_mode(True)
+    await bench.fill(restart=True)
+    return bench
+
+
+def check_segment_runs(bench, runs, plan, regions, what):
+    errors = []
+    for run, seg in zip(runs, plan):
+        if run.seg != seg:
+            errors.append(f"run of segment {seg} started as segment {run.seg}")
+        res = bench.expect(regions[seg])
+        assert res.status == "ok", f"{what}: model gives {res.status} for segment {seg}"
+        errors += [f"segment {seg}: {e}" for e in bench.check_ok(run, res,
+                                                                 bench.mask_of(regions[seg]))]
+    fail_on(errors, what)
+
+
+@cocotb.test()
+async def test_segment_runs(dut):
+    """runs of several segments in one block, each on its own region"""
+    bench = await segmented_setup(dut)
+    rng = np.random.default_rng(20)
+    plan = segment_plan(bench)
+
+    regions = segment_windows(bench, rng, plan)
+    runs = await bench.run_lines(plan, regions)
+    check_segment_runs(bench, runs, plan, regions, "one run a line")
+
+    # Two run slots a line, the segments in reverse order
+    plan = plan[::-1]
+    regions = segment_windows(bench, rng, plan)
+    runs = await bench.run_lines(plan, regions, runs_per_line=2)
+    check_segment_runs(bench, runs, plan, regions, "two runs a line")
+    dut._log.info(f"segments {plan}, runs of line 0 at cycles "
+                  f"{[r.start - runs[0].start for r in runs[:2]]}")
+    no_stray(bench)
+
+
+@cocotb.test()
+async def test_segment_low_count(dut):
+    """a low count in the segmented mode requests a segment restart alone"""
+    bench = await segmented_setup(dut)
+    rng = np.random.default_rng(21)
+    last = bench.segments - 1
+    plan = [last, 0] if last else [0]
+    regions = segment_windows(bench, rng, plan, pixels=32)
+    n = sum(e.count for e in regions[last].values())
+    other = sum(e.count for e in regions[0].values())
+
+    # Segment last below MIN_COUNT, segment 0 above it
+    min_count = n + 1 if other > n else other + 1
+    low_seg = last if other > n else 0
+    bench.set_controls(min_count=min_count)
+    runs = await bench.run_lines(plan, regions)
+    low_run = runs[plan.index(low_seg)]
+    errors = bench.check_nothing_written(low_run)
+    errors += bench.check_pulses(low_run, {"low_count": 1, "o_seg_restart_req": 1})
+    if low_run.pulses.get("o_seg_restart_req") != [low_run.end]:
+        errors.append(f"o_seg_restart_req in cycles {low_run.pulses.get('o_seg_restart_req')}, "
+                      f"outcome cycle {low_run.end}")
+    fail_on(errors, f"segment {low_seg} below MIN_COUNT")
+    if len(plan) > 1:
+        good = [r for r in runs if r is not low_run][0]
+        res = bench.expect(regions[good.seg])
+        fail_on(bench.check_ok(good, res, bench.mask_of(regions[good.seg])),
+                f"segment {good.seg} beside the low count")
+    seg_offset = low_run.end - low_run.start
+
+    # The mode is the one latched at the start, whatever i_seg shows later
+    async def flip_mode(b, run, seg):
+        await b.step(5)
+        b.put("i_seg", 0)
+
+    runs = await bench.run_lines([low_seg], {low_seg: regions[low_seg]}, during=flip_mode)
+    fail_on(bench.check_pulses(runs[0], {"low_count": 1, "o_seg_restart_req": 1}),
+            "segmented low count with i_seg in the global mode during the run")
+
+    # The global mode pulses o_restart_req in the same cycle of the run
+    bench.set_mode(False)
+
+    async def flip_global(b, run):
+        await b.step(5)
+        b.put("i_seg", b.seg_idle | (1 << 35))
+
+    run = await bench.run_block(regions[low_seg], during=flip_global)
+    errors = bench.check_pulses(run, {"low_count": 1, "o_restart_req": 1})
+    if run.pulses.get("o_restart_req") != [run.start + seg_offset]:
+        errors.append(f"o_restart_req in cycle {run.pulses.get('o_restart_req')}, expected "
+                      f"{run.start + seg_offset}")
+    fail_on(errors, "global low count with i_seg in the segmented mode during the run")
+    no_stray(bench)
+
+
+@cocotb.test()
+async def test_segment_discard_pending(dut):
+    """the discard at the end of step 4 reads the pending flag of the run segment"""
+    bench = await segmented_setup(dut)
+    rng = np.random.default_rng(22)
+    every = (1 << 8) - 1
+    for seg in segment_plan(bench):
+        regions = segment_windows(bench, rng, [seg])
+        bench.set_controls(pending=every & ~(1 << seg))
+        runs = await bench.run_lines([seg], regions)
+        res = bench.expect(regions[seg])
+        fail_on(bench.check_ok(runs[0], res, bench.mask_of(regions[seg])),
+                f"segment {seg} with every other segment pending")
+
+        bench.set_controls(pending=1 << seg)
+        runs = await bench.run_lines([seg], regions)
+        fail_on(bench.check_nothing_written(runs[0])
+                + bench.check_pulses(runs[0], DISCARD_PULSES, cause=CAUSE_PENDING),
+                f"segment {seg} pending")
+    bench.set_controls(pending=0)
+
+    # The global mode reads segment 0 alone
+    bench.set_mode(False)
+    bench.set_controls(pending=every & ~1)
+    await good_run(bench, window(bench, rng, 100.0), "global mode, segments 1 to 7 pending")
+    bench.set_controls(pending=1)
+    run = await bench.run_block(window(bench, rng, 100.0))
+    fail_on(bench.check_nothing_written(run)
+            + bench.check_pulses(run, DISCARD_PULSES, cause=CAUSE_PENDING),
+            "global mode, segment 0 pending")
+    bench.set_controls(pending=0)
+    no_stray(bench)
+
+
+@cocotb.test()
+async def test_segment_start_guard(dut):
+    """a run request while running is ignored, and a restart line abandons"""
+    bench = await segmented_setup(dut)
+    rng = np.random.default_rng(23)
+    first, second = (1, bench.segments - 1) if bench.segments > 1 else (0, 0)
+    regions = segment_windows(bench, rng, [first, second])
+
+    async def request(b, run, seg):
+        await b.step(run_schedule(b.det_bands)["step3"])
+        b.request_run(second)
+        await b.step()
+        b.start_seg = seg
+
+    runs = await bench.run_lines([first], regions, during=request)
+    res = bench.expect(regions[first])
+    errors = bench.check_ok(runs[0], res, bench.mask_of(regions[first]))
+    if runs[0].count("o_win_start") != 1:
+        errors.append(f"o_win_start in cycles {runs[0].pulses['o_win_start']}")
+    fail_on(errors, f"segment {first} with a request for segment {second} in step 3")
+    runs = await bench.run_lines([second], regions)
+    res = bench.expect(regions[second])
+    fail_on(bench.check_ok(runs[0], res, bench.mask_of(regions[second])),
+            f"segment {second} after the ignored request")
+
+    # A restart line in the run abandons it, and no segment restart is asked for
+    async def restart_line(b, run, seg):
+        await b.step(run_schedule(b.det_bands)["step4"])
+        b.block = 0
+        b.drive_line(True, restart=True)
+        await b.step(1)
+
+    runs = await bench.run_lines([second], regions, during=restart_line)
+    fail_on(bench.check_nothing_written(runs[0]) + bench.check_pulses(runs[0], {"abandon": 1}),
+            f"restart line in the run of segment {second}")
+    no_stray(bench)
