@@ -702,9 +702,11 @@ restart, and so does the mask, after its commit lead.
 ---------
 
 The factorization engine turns the window of the statistics ring into W and
-mu for the inactive coefficient bank. Blocks are counted from reset or the last
-statistics restart, by a counter that stops at WINDOW_BLOCKS. A run starts at
-cycle 0 of the first line of block k when k >= WINDOW_BLOCKS, in the cycle of the bank swap, and reads the window of
+mu for the inactive coefficient bank. The sequencer counts blocks from reset or
+the last statistics restart, with a fill count that stops at WINDOW_BLOCKS
+(section 11.3), and starts the runs. A run starts at cycle 0 of the first
+line of block k when k >= WINDOW_BLOCKS, in the cycle of the bank swap, and
+reads the window of
 blocks k - WINDOW_BLOCKS to k - 1. Its result is swapped in at the first line
 of block k + 1, so block k is scored with W from blocks k - WINDOW_BLOCKS - 1
 to k - 2. LOAD_SHIFT and MIN_COUNT are sampled when a run starts.
