@@ -7,37 +7,40 @@ module ino_record_former
 #(
   parameter int PIXELS    = 1024,
   parameter int DET_BANDS = 64,
-  parameter int LANES     = 4
+  parameter int LANES     = 4,
+  parameter int SEGMENTS  = 4
 ) (
-  input  logic                        i_clk,
-  input  logic                        i_rst_n,
-  input  sched_t                      i_sched,
-  input  seq_ctx_t                    i_ctx,
+  input  logic                          i_clk,
+  input  logic                          i_rst_n,
+  input  sched_t                        i_sched,
+  input  seq_ctx_t                      i_ctx,
+  input  seg_sched_t                    i_seg,
 
   // Score lanes
-  input  logic [LANES-1:0]            i_lane_d_valid,
-  input  logic [LANES-1:0][D_W-1:0]   i_lane_d,
-  input  pix_status_t [LANES-1:0]     i_lane_stat,
-  input  logic [LANES-1:0]            i_lane_no_stats,
-  input  logic [LANES-1:0]            i_lane_pix,
+  input  logic [LANES-1:0]              i_lane_d_valid,
+  input  logic [LANES-1:0][D_W-1:0]     i_lane_d,
+  input  pix_status_t [LANES-1:0]       i_lane_stat,
+  input  logic [LANES-1:0]              i_lane_no_stats,
+  input  logic [LANES-1:0]              i_lane_pix,
 
-  // Bank status
-  input  logic                        i_active_host,
-  input  logic                        i_active_stale,
-  input  logic [7:0]                  i_active_window,
+  // Bank status by segment
+  input  logic [MAX_SEGMENTS-1:0]       i_seg_valid,
+  input  logic [MAX_SEGMENTS-1:0]       i_seg_host,
+  input  logic [MAX_SEGMENTS-1:0]       i_seg_stale,
+  input  logic [MAX_SEGMENTS-1:0][7:0]  i_seg_window,
 
   // Event writer
-  input  logic [7:0]                  i_rec_dropped,
-  output logic                        o_sum_taken,
+  input  logic [7:0]                    i_rec_dropped,
+  output logic                          o_sum_taken,
 
   // Scatter lanes
-  output logic [LANES-1:0]            o_incl_valid,
-  output logic [LANES-1:0]            o_incl,
+  output logic [LANES-1:0]              o_incl_valid,
+  output logic [LANES-1:0]              o_incl,
 
   // Record tap
-  output logic                        o_rec_valid,
-  output logic [REC_W-1:0]            o_rec_data,
-  output logic [11:0]                 o_line_flags
+  output logic                          o_rec_valid,
+  output logic [REC_W-1:0]              o_rec_data,
+  output logic [11:0]                   o_line_flags
 );
 
   // ==========================================================================
@@ -54,30 +57,92 @@ module ino_record_former
   localparam int SUM_SLOT  = SUM_DET / SC;
   localparam int SUM_CYC   = SUM_DET % SC;
 
+  // Lane 0 presents the d of pixel slot s at REC_D_OFF cycles into schedule
+  // slot s + 2, where scat_seg names that slot's segment. The d can fall in a
+  // later slot, so scat_seg is kept for SEG_LAG slots and taken at that cycle.
+  localparam int REC_D_OFF = LANE_BASE + lane_d_cycle(DET_BANDS);
+  localparam int SEG_LAG   = REC_D_OFF / SC;
+  localparam int SEG_CYC   = REC_D_OFF % SC;
+
+  // Window field weight of a segment outside the active set, above any mask
+  localparam int WEIGHT_W    = 4;
+  localparam int WEIGHT_NONE = 15;
+  localparam int TREE_LEVELS = $clog2(MAX_SEGMENTS);
+
   // ==========================================================================
   // Line state
   // ==========================================================================
-  logic                   line_start_d_r;
-  logic                   host_line_r;
-  logic                   stale_line_r;
-  logic [7:0]             window_line_r;
+  logic                         line_start_d_r;
+  logic [MAX_SEGMENTS-1:0]      host_line_r;
+  logic [MAX_SEGMENTS-1:0]      stale_line_r;
+  logic [MAX_SEGMENTS-1:0]      zero_line_r;
+  logic [MAX_SEGMENTS-1:0]      active_line_r;
+  logic [MAX_SEGMENTS-1:0][7:0] window_line_r;
+  logic [MAX_SEGMENTS-1:0]      seg_active;
+  logic [MAX_SEGMENTS-1:0]      seg_zero;
+
+  // A segment's window counts as empty when its half is invalid, or in the
+  // segmented mode when the host loaded it
+  always_comb begin
+    for (int g = 0; g < MAX_SEGMENTS; g++) begin
+      seg_active[g] = (g < SEGMENTS) && (SEGMENT_W'(g) <= i_seg.last_seg);
+      seg_zero[g]   = !i_seg_valid[g] || (i_seg.segmented && i_seg_host[g]);
+    end
+  end
 
   // Sample bank status after the line start, so a swap there is seen
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       line_start_d_r <= 1'b0;
-      host_line_r    <= 1'b0;
-      stale_line_r   <= 1'b0;
+      host_line_r    <= '0;
+      stale_line_r   <= '0;
+      zero_line_r    <= '0;
+      active_line_r  <= '0;
       window_line_r  <= '0;
     end else begin
       line_start_d_r <= i_sched.line_start;
       if (line_start_d_r) begin
-        host_line_r   <= i_active_host;
-        stale_line_r  <= i_active_stale;
-        window_line_r <= i_active_window;
+        host_line_r   <= i_seg_host & seg_active;
+        stale_line_r  <= i_seg_stale & seg_active;
+        zero_line_r   <= seg_zero | ~seg_active;
+        active_line_r <= seg_active;
+        for (int g = 0; g < MAX_SEGMENTS; g++) begin
+          window_line_r[g] <= (seg_active[g] && !seg_zero[g]) ? i_seg_window[g] : '0;
+        end
       end
     end
   end
+
+  // ==========================================================================
+  // Segment of the records
+  // ==========================================================================
+  localparam int HIST_W = (SEG_LAG + 1) * SEGMENT_W;
+
+  logic                 hist_en;
+  logic [   HIST_W-1:0] hist_nxt;
+  logic [   HIST_W-1:0] hist_r;
+  logic [SEGMENT_W-1:0] rec_seg;
+
+  assign hist_en = i_sched.run && (i_sched.cyc == CYC_W'(SEG_CYC));
+
+  if (SEG_LAG == 0) begin : g_hist_now
+    assign hist_nxt = i_seg.scat_seg;
+  end else begin : g_hist_shift
+    assign hist_nxt = {hist_r[HIST_W-SEGMENT_W-1:0], i_seg.scat_seg};
+  end
+
+  ino_tmr_reg #(
+    .WIDTH      (HIST_W),
+    .RESET_VALUE('0)
+  ) u_rec_seg (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_en   (hist_en),
+    .i_d    (hist_nxt),
+    .o_q    (hist_r)
+  );
+
+  assign rec_seg = hist_r[HIST_W-1-:SEGMENT_W];
 
   // ==========================================================================
   // Lane select
@@ -189,6 +254,11 @@ module ino_record_former
   rec_status_t         s3_status_r;
   logic [PIX_W-1:0]    s3_index_r;
   logic [31:0]         score;
+  logic                s1_stale;
+  logic                s1_host;
+
+  assign s1_stale = stale_line_r[rec_seg];
+  assign s1_host  = host_line_r[rec_seg] & ~s1_no_stats_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -201,8 +271,8 @@ module ino_record_former
     s2_status_r.sat      <= s1_stat_r.sat;
     s2_status_r.uncorr   <= s1_stat_r.uncorr;
     s2_status_r.no_stats <= s1_no_stats_r;
-    s2_status_r.stale    <= stale_line_r;
-    s2_status_r.host     <= host_line_r & ~s1_no_stats_r;
+    s2_status_r.stale    <= s1_stale;
+    s2_status_r.host     <= s1_host;
     s2_index_r           <= s1_index_r;
     s3_status_r          <= s2_status_r;
     s3_index_r           <= s2_index_r;
@@ -260,7 +330,53 @@ module ino_record_former
       excluded_r     <= excluded_r + COUNT_W'(s1_excl);
       saturated_r    <= saturated_r + COUNT_W'(s1_stat_r.sat);
       any_no_stats_r <= any_no_stats_r | s1_no_stats_r;
-      any_host_r     <= any_host_r | (host_line_r & ~s1_no_stats_r);
+      any_host_r     <= any_host_r | s1_host;
+    end
+  end
+
+  // ==========================================================================
+  // Summary window field
+  // ==========================================================================
+  // The mask with the fewest blocks wins, the lower segment on a tie. The
+  // pick is a registered tree, node n taking the lighter of nodes 2n and
+  // 2n + 1, with segment g at leaf MAX_SEGMENTS + g. It settles PICK_CYCLES
+  // after the line start, long before the summary.
+  typedef struct packed {
+    logic [WEIGHT_W-1:0] weight;
+    logic [7:0]          window;
+  } window_pick_t;
+
+  localparam int PICK_NODES  = 2 * MAX_SEGMENTS;
+  localparam int PICK_CYCLES = TREE_LEVELS + 3;
+
+  window_pick_t pick_r      [1:PICK_NODES-1];
+  logic         stale_any_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int n = 1; n < PICK_NODES; n++) begin
+        pick_r[n] <= '0;
+      end
+      stale_any_r <= 1'b0;
+    end else begin
+      for (int n = 1; n < MAX_SEGMENTS; n++) begin
+        if (pick_r[2*n+1].weight < pick_r[2*n].weight) begin
+          pick_r[n] <= pick_r[2*n+1];
+        end else begin
+          pick_r[n] <= pick_r[2*n];
+        end
+      end
+      for (int g = 0; g < MAX_SEGMENTS; g++) begin
+        pick_r[MAX_SEGMENTS+g].window <= window_line_r[g];
+        if (!active_line_r[g]) begin
+          pick_r[MAX_SEGMENTS+g].weight <= WEIGHT_W'(WEIGHT_NONE);
+        end else if (zero_line_r[g]) begin
+          pick_r[MAX_SEGMENTS+g].weight <= '0;
+        end else begin
+          pick_r[MAX_SEGMENTS+g].weight <= WEIGHT_W'($countones(window_line_r[g]));
+        end
+      end
+      stale_any_r <= |stale_line_r;
     end
   end
 
@@ -284,10 +400,10 @@ module ino_record_former
         sum_rec_r.rtype           <= REC_SUMMARY;
         sum_rec_r.line_low        <= i_ctx.line_num[6:0];
         sum_rec_r.status.no_stats <= any_no_stats_r;
-        sum_rec_r.status.stale    <= stale_line_r;
+        sum_rec_r.status.stale    <= stale_any_r;
         sum_rec_r.status.host     <= any_host_r;
         sum_rec_r.dropped         <= i_rec_dropped;
-        sum_rec_r.window          <= window_line_r;
+        sum_rec_r.window          <= pick_r[1].window;
         sum_rec_r.saturated       <= saturated_r;
         sum_rec_r.excluded        <= excluded_r;
         sum_rec_r.flagged         <= flagged_r;
@@ -335,5 +451,44 @@ module ino_record_former
   a_summary_after_pixels : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     sum_form_r |-> !any_valid && !s1_valid_r)
   else $error("summary formed while a pixel is in flight");
+
+  if (SEGMENTS < 1 || SEGMENTS > MAX_SEGMENTS) begin : g_segments_range
+    $error("SEGMENTS %0d outside 1 to %0d", SEGMENTS, MAX_SEGMENTS);
+  end
+
+  if (SUM_DET < PICK_CYCLES + 2) begin : g_pick_late
+    $error("summary at cycle %0d comes before the window pick settles", SUM_DET);
+  end
+
+  // Every record belongs to an active segment, and the lanes of a slot
+  // share one
+  a_rec_seg_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_valid_r |-> active_line_r[rec_seg])
+  else $error("record of segment %0d outside the active segments", rec_seg);
+
+  a_rec_seg_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s1_valid_r && (s1_lane_r != '0) |-> rec_seg == $past(
+      rec_seg
+  ))
+  else $error("segment changed inside a slot");
+
+`ifndef SYNTHESIS
+  logic [SEGMENT_W-1:0] seen_seg_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_sched.line_start) begin
+      seen_seg_r <= '0;
+    end else if (s1_valid_r) begin
+      seen_seg_r <= rec_seg;
+    end
+  end
+
+  // Segments follow each other across the line, one step at a slot
+  a_rec_seg_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s1_valid_r |-> (rec_seg == seen_seg_r) || (rec_seg == seen_seg_r + 1'b1))
+  else $error("record segment %0d after segment %0d", rec_seg, seen_seg_r);
+`endif
 
 endmodule

@@ -15,6 +15,7 @@ module ino_score_engine
   input  logic                                               i_clk,
   input  logic                                               i_rst_n,
   input  sched_t                                             i_sched,
+  input  seg_sched_t                                         i_seg,
   // Coefficient bank
   output logic                                               o_w_rd,
   output logic        [W_ADDR_W-1:0]                         o_w_addr,
@@ -236,6 +237,7 @@ module ino_score_engine
       w_r[0].valid    <= rd_d2_r;
       w_r[0].first    <= rd_first_d2_r;
       w_r[0].ok       <= i_w_ok;
+      w_r[0].exp      <= i_w_exp;
       w_r[0].mant     <= (rd_d2_r && i_w_ok) ? i_w_rdata : '0;
       feed_r[0].valid <= i_feed_valid;
       feed_r[0].band  <= i_feed_band;
@@ -274,7 +276,6 @@ module ino_score_engine
       .i_rst_n   (i_rst_n),
       .i_ctl     (ctl_r[k]),
       .i_w       (w_r[k]),
-      .i_w_exp   (i_w_exp),
       .i_feed    (feed_r[k]),
       .i_sample  (sample_r[k]),
       .o_d_valid (o_lane_d_valid[k]),
@@ -309,6 +310,20 @@ module ino_score_engine
   a_line_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_sched.line_start |-> i_sched.run && i_sched.slot_start && (i_sched.slot == '0));
+
+  // A slot reads the W words of one segment, and each word of the slot
+  // returns the exponent that word 0 brought
+  a_seg_steady :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_w_rd && (o_w_addr != '0) |-> i_seg.score_seg == $past(
+      i_seg.score_seg
+  ));
+
+  a_exp_steady :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd_d2_r && !rd_first_d2_r |-> i_w_exp == $past(
+      i_w_exp
+  ));
 
   // Feed bands stay inside the vector
   a_feed_band :

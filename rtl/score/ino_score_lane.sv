@@ -12,7 +12,6 @@ module ino_score_lane
   input  logic                                        i_rst_n,
   input  score_ctl_t                                  i_ctl,
   input  score_w_t                                    i_w,
-  input  logic signed        [     WE_W-1:0]          i_w_exp,
   input  score_feed_common_t                          i_feed,
   input  score_sample_t                               i_sample,
   output logic                                        o_d_valid,
@@ -172,12 +171,14 @@ module ino_score_lane
   // ==========================================================================
   // Slot start, z and shift of the pixel to transform
   // ==========================================================================
-  logic signed [Z_W-1:0] z_act_r      [DET_BANDS];
-  logic        [S_W-1:0] s_act_r;
-  logic        [S_W-1:0] s_norm_r;
-  logic                  mu_bad_act_r;
-  logic                  w_bad_r;
-  logic                  bad_norm_r;
+  logic signed [ Z_W-1:0] z_act_r      [DET_BANDS];
+  logic        [ S_W-1:0] s_act_r;
+  logic        [ S_W-1:0] s_norm_r;
+  logic                   mu_bad_act_r;
+  logic                   w_bad_r;
+  logic                   bad_norm_r;
+  logic signed [WE_W-1:0] exp_act_r;
+  logic signed [WE_W-1:0] exp_norm_r;
 
   always_ff @(posedge i_clk) begin
     if (i_ctl.start) begin
@@ -200,6 +201,22 @@ module ino_score_lane
       w_bad_r      <= 1'b0;
     end else if (i_w.valid && !i_w.ok) begin
       w_bad_r <= 1'b1;
+    end
+  end
+
+  // The exponent of the slot's own segment comes with W word 0 and follows
+  // the pixel to its norm, because the next slot may read another segment
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      exp_act_r  <= '0;
+      exp_norm_r <= '0;
+    end else begin
+      if (i_ctl.start) begin
+        exp_norm_r <= exp_act_r;
+      end
+      if (i_w.valid && i_w.first) begin
+        exp_act_r <= i_w.exp;
+      end
     end
   end
 
@@ -599,7 +616,7 @@ module ino_score_lane
 
   // e = 2 * (t + ew + s) - 16, decoded into shift controls one stage ahead
   // of the square
-  assign e_base = E_W'(2) * (E_W'(i_w_exp) + E_W'(s_norm_r)) - E_W'(16);
+  assign e_base = E_W'(2) * (E_W'(exp_norm_r) + E_W'(s_norm_r)) - E_W'(16);
 
   always_comb begin
     for (int n = 0; n < WORD_ENTRIES; n++) begin
@@ -779,6 +796,12 @@ module ino_score_lane
   a_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(held_valid_r && close1_valid_r && close2_valid_r));
+
+  // The slot start moves the exponent and shift of the norm, and never
+  // falls between a norm load and the scale stage of that term
+  a_norm_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ctl.start |-> !i_ctl.norm && (norm_pipe_r[MUL_LAT-1:1] == '0));
 
   // Loading never meets the slot start
   a_load_start :

@@ -37,10 +37,12 @@ package ino_score_pkg;
     logic [WORD_ENTRIES-1:0]            acc_live;
   } score_ctl_t;
 
+  // The exponent rides with every word, and a lane takes it with word 0
   typedef struct packed {
     logic                              valid;
     logic                              first;
     logic                              ok;
+    logic signed [WE_W-1:0]            exp;
     logic [WORD_ENTRIES-1:0][WM_W-1:0] mant;
   } score_w_t;
 

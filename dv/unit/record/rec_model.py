@@ -20,6 +20,7 @@ D_MAX = (1 << 48) - 1
 
 REC_PIXEL = 1
 REC_SUMMARY = 2
+MAX_SEGMENTS = 8
 
 
 def ceil_div(num, den):
@@ -60,6 +61,50 @@ def summary_cycle(pixels, det_bands, lanes):
             + lanes + SUM_GAP)
 
 
+def seg_slots(slots, segments, seg):
+    return slots // segments + int(seg < slots % segments)
+
+
+def slot_segments(slots, segments):
+    """Segment of every pixel slot, segments cut in order across the swath."""
+    owner = []
+    for seg in range(segments):
+        owner += [seg] * seg_slots(slots, segments, seg)
+    return owner
+
+
+class SegFlags:
+    """Bank flags by segment as they stand in schedule cycle 1 of a line."""
+
+    def __init__(self, valid, host, stale, window, segmented=False, last_seg=0):
+        self.valid = list(valid)
+        self.host = list(host)
+        self.stale = list(stale)
+        self.window = list(window)
+        self.segmented = segmented
+        self.last_seg = last_seg
+
+    def pixel_bits(self, seg, no_stats):
+        """Stale and host bits of a pixel of segment seg."""
+        return self.stale[seg], int(self.host[seg] and not no_stats)
+
+    def summary_stale(self):
+        return int(any(self.stale[g] for g in range(self.last_seg + 1)))
+
+    def summary_window(self):
+        """Fewest blocks among the active segments, the lowest on a tie. An
+        invalid half, or in the segmented mode a host half, counts as none
+        and gives 0."""
+        best = None
+        for g in range(self.last_seg + 1):
+            empty = not self.valid[g] or (self.segmented and self.host[g])
+            weight = 0 if empty else bin(self.window[g]).count("1")
+            field = 0 if empty else self.window[g]
+            if best is None or weight < best[0]:
+                best = (weight, field)
+        return best[1]
+
+
 def to_binary32(d):
     """Score bits: d * 2^-16 rounded to nearest even by the host's float cast."""
     return struct.unpack(">I", struct.pack(">f", d / 65536.0))[0]
@@ -81,7 +126,7 @@ class Line:
     """One scheduled line: lane inputs and the expected outputs by cycle."""
 
     def __init__(self, pixels, det_bands, lanes, line_num, time_tag,
-                 flag_thr, excl_thr, host, stale, window, dropped, pixel_data):
+                 flag_thr, excl_thr, flags, dropped, pixel_data, segments=1):
         self.pixels = pixels
         self.lanes = lanes
         self.sc = slot_cycles(det_bands, lanes)
@@ -90,6 +135,8 @@ class Line:
         self.inputs = {}
         self.records = {}
         self.includes = {}
+        self.owner = slot_segments(self.slots, segments) if flags.segmented \
+            else [0] * self.slots
 
         flagged = excluded = saturated = 0
         any_no_stats = any_host = False
@@ -106,7 +153,7 @@ class Line:
                 self.includes[cycle + EXCL_LAT] = (lane, incl)
                 if not exists:
                     continue
-                host_bit = host and not no_stats
+                stale, host_bit = flags.pixel_bits(self.owner[q - 2], no_stats)
                 if flag:
                     status = ((sat << 4) | (uncorr << 3) | (no_stats << 2)
                               | (stale << 1) | host_bit)
@@ -117,8 +164,8 @@ class Line:
                 saturated += sat
                 any_no_stats |= bool(no_stats)
                 any_host |= bool(host_bit)
-        status = (any_no_stats << 2) | (stale << 1) | any_host
+        status = (any_no_stats << 2) | (flags.summary_stale() << 1) | any_host
         self.records[self.summary_at] = summary_record(
-            line_num, status, dropped, window, saturated, excluded, flagged,
-            time_tag)
+            line_num, status, dropped, flags.summary_window(), saturated,
+            excluded, flagged, time_tag)
         self.end = self.summary_at + 4

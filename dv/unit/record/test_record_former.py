@@ -8,15 +8,19 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
-from rec_model import D_MAX, Line
+from rec_model import D_MAX, MAX_SEGMENTS, Line, SegFlags, slot_segments
 
 SEQ_CTX_FIELDS = [
-    ("time_tag", 64), ("flag_thr", 48), ("excl_thr", 48), ("restart", 1),
+    ("time_tag", 64), ("flag_thr", 48), ("excl_thr", 48), ("segmented", 1),
+    ("mode_change", 1), ("restart", 1),
     ("line_num", 32), ("block_num", 16), ("line_in_block", 4),
     ("block_first", 1), ("block_last", 1), ("epoch", 4),
 ]
 SCHED_FIELDS = [("run", 1), ("line_start", 1), ("slot_start", 1),
                 ("slot", 12), ("cyc", 10)]
+SEG_FIELDS = [("segmented", 1), ("last_seg", 3), ("feed_seg", 3), ("score_seg", 3),
+              ("scat_seg", 3), ("scat_first", 1), ("scat_last", 1), ("scat_odd", 1),
+              ("run_start", 1), ("run_seg", 3), ("seg_restart", 8), ("filled", 8)]
 STAT_W = 3  # pix_status_t: masked, uncorr, sat
 
 
@@ -47,7 +51,18 @@ def random_d(rng, flag_thr, excl_thr):
     return rng.getrandbits(rng.randrange(1, 49))
 
 
-def random_line(rng, pixels, det_bands, lanes, line_num, mode):
+def global_flags(rng):
+    """Segment 0 carries the bank flags, the other segments noise."""
+    flags = SegFlags([rng.randrange(2) for _ in range(MAX_SEGMENTS)],
+                     [rng.randrange(2) for _ in range(MAX_SEGMENTS)],
+                     [rng.randrange(2) for _ in range(MAX_SEGMENTS)],
+                     [rng.getrandbits(8) for _ in range(MAX_SEGMENTS)])
+    flags.valid[0] = 1
+    return flags
+
+
+def random_line(rng, pixels, det_bands, lanes, line_num, mode, flags=None,
+                segments=1):
     flag_thr = rng.getrandbits(rng.randrange(16, 44))
     excl_thr = rng.getrandbits(rng.randrange(16, 44))
     if mode == "flag_all":
@@ -65,12 +80,15 @@ def random_line(rng, pixels, det_bands, lanes, line_num, mode):
             int(rng.random() < 0.15),
             int(line_no_stats or rng.random() < 0.1),
         ))
-    bank = (rng.randrange(2), rng.randrange(2), rng.getrandbits(8), rng.getrandbits(8))
+    if flags is None:
+        flags = global_flags(rng)
+    dropped = rng.getrandbits(8)
     ctx = {"time_tag": rng.getrandbits(64), "flag_thr": flag_thr,
-           "excl_thr": excl_thr, "line_num": line_num}
+           "excl_thr": excl_thr, "line_num": line_num,
+           "segmented": int(flags.segmented)}
     line = Line(pixels, det_bands, lanes, line_num, ctx["time_tag"], flag_thr,
-                excl_thr, *bank, pixel_data=pixel_data)
-    return line, ctx, bank
+                excl_thr, flags, dropped, pixel_data, segments)
+    return line, ctx, flags, dropped
 
 
 # ============================================================================
@@ -82,14 +100,16 @@ class RecordBench:
         self.pixels = int(dut.PIXELS.value)
         self.det_bands = int(dut.DET_BANDS.value)
         self.lanes = int(dut.LANES.value)
+        self.segments = int(dut.SEGMENTS.value)
+        self.slots = -(-self.pixels // self.lanes)
         self.records_seen = 0
 
     async def start(self):
         dut = self.dut
         cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start())
-        for name in ["i_sched", "i_ctx", "i_lane_d_valid", "i_lane_d",
+        for name in ["i_sched", "i_ctx", "i_seg", "i_lane_d_valid", "i_lane_d",
                      "i_lane_stat", "i_lane_no_stats", "i_lane_pix",
-                     "i_active_host", "i_active_stale", "i_active_window",
+                     "i_seg_valid", "i_seg_host", "i_seg_stale", "i_seg_window",
                      "i_rec_dropped"]:
             getattr(dut, name).value = 0
         dut.i_rst_n.value = 0
@@ -98,12 +118,39 @@ class RecordBench:
         dut.i_rst_n.value = 1
         await FallingEdge(dut.i_clk)
 
-    async def run_line(self, rng, line, ctx, bank):
+    def seg_word(self, rng, flags, slot):
+        """Segment broadcast of a schedule slot. In the global mode every
+        field is 0. Fields the former does not read, and scat_seg outside the
+        line, carry noise."""
+        if not flags.segmented:
+            return 0
+        owner = slot_segments(self.slots, flags.last_seg + 1)
+        fields = {name: rng.getrandbits(width) for name, width in SEG_FIELDS}
+        fields["segmented"] = 1
+        fields["last_seg"] = flags.last_seg
+        if 2 <= slot < self.slots + 2:
+            fields["scat_seg"] = owner[slot - 2]
+        return pack(SEG_FIELDS, **fields)
+
+    def drive_flags(self, flags, sampled):
+        """Flags in the sample cycle, their complement in every other."""
+        dut = self.dut
+        bits = [(dut.i_seg_valid, flags.valid, 1), (dut.i_seg_host, flags.host, 1),
+                (dut.i_seg_stale, flags.stale, 1), (dut.i_seg_window, flags.window, 8)]
+        for handle, values, width in bits:
+            word = 0
+            for g in reversed(range(MAX_SEGMENTS)):
+                word = (word << width) | values[g]
+            if not sampled:
+                word ^= (1 << (width * MAX_SEGMENTS)) - 1
+            handle.value = word
+
+    async def run_line(self, rng, line, ctx, flags, dropped):
         dut = self.dut
         lanes = self.lanes
         line_num = ctx["line_num"]
-        host, stale, window, dropped = bank
         dut.i_ctx.value = pack(SEQ_CTX_FIELDS, **ctx)
+        seg_words = {}
         for cycle in range(line.end):
             # Outputs of this cycle
             valid = int(dut.o_rec_valid.value)
@@ -131,15 +178,13 @@ class RecordBench:
             dut.i_sched.value = pack(SCHED_FIELDS, run=1, line_start=int(cycle == 0),
                                      slot_start=int(cycle % line.sc == 0),
                                      slot=cycle // line.sc, cyc=cycle % line.sc)
+            # The segment fields hold for a whole slot
+            slot = cycle // line.sc
+            if slot not in seg_words:
+                seg_words[slot] = self.seg_word(rng, flags, slot)
+            dut.i_seg.value = seg_words[slot]
             # Status is taken in the cycle after the line start only
-            if cycle == 1:
-                dut.i_active_host.value = host
-                dut.i_active_stale.value = stale
-                dut.i_active_window.value = window
-            else:
-                dut.i_active_host.value = 1 - host
-                dut.i_active_stale.value = 1 - stale
-                dut.i_active_window.value = window ^ 0xFF
+            self.drive_flags(flags, cycle == 1)
             dut.i_rec_dropped.value = dropped if cycle == line.summary_at - 1 else dropped ^ 0x5A
             d_valid = d_word = stat_word = no_stats_word = pix_word = 0
             entry = line.inputs.get(cycle)
@@ -167,15 +212,17 @@ class RecordBench:
             await FallingEdge(dut.i_clk)
 
 
-async def run_lines(dut, seed, modes):
+async def run_lines(dut, seed, modes, make_flags=None):
     bench = RecordBench(dut)
     await bench.start()
     rng = random.Random(seed)
     line_num = rng.getrandbits(20)
-    for mode in modes:
-        line, ctx, bank = random_line(rng, bench.pixels, bench.det_bands,
-                                      bench.lanes, line_num, mode)
-        await bench.run_line(rng, line, ctx, bank)
+    for index, mode in enumerate(modes):
+        flags = make_flags(rng, bench, index) if make_flags else None
+        line, ctx, flags, dropped = random_line(rng, bench.pixels, bench.det_bands,
+                                                bench.lanes, line_num, mode, flags,
+                                                bench.segments)
+        await bench.run_line(rng, line, ctx, flags, dropped)
         line_num += 1
     return bench
 
@@ -194,3 +241,82 @@ async def test_random_lines(dut):
 async def test_flag_all_and_none(dut):
     """Zero threshold flags every unmasked pixel, the top threshold none."""
     await run_lines(dut, 22, ["flag_all", "flag_none", "flag_all"])
+
+
+# ============================================================================
+# Segmented mode
+# ============================================================================
+def random_seg_flags(rng, bench, _index):
+    """Every segment with flags of its own, often valid and run-loaded."""
+    segments = bench.segments
+    flags = SegFlags([int(rng.random() < 0.8) for _ in range(MAX_SEGMENTS)],
+                     [int(rng.random() < 0.3) for _ in range(MAX_SEGMENTS)],
+                     [rng.randrange(2) for _ in range(MAX_SEGMENTS)],
+                     [rng.getrandbits(8) for _ in range(MAX_SEGMENTS)],
+                     segmented=True, last_seg=segments - 1)
+    return flags
+
+
+@cocotb.test()
+async def test_segment_flags(dut):
+    """Each pixel takes stale and host from its own segment, the summary the
+    OR over the line and the window of the lightest segment."""
+    bench = await run_lines(dut, 31, ["random", "flag_all", "random", "flag_all"],
+                            random_seg_flags)
+    assert bench.records_seen > 4
+
+
+def window_case(rng, bench, index):
+    """Window rule corners, one a line: ties, invalid and host halves,
+    noise above the last segment, and the global mode beside them."""
+    segments = bench.segments
+    valid = [1] * MAX_SEGMENTS
+    host = [0] * MAX_SEGMENTS
+    stale = [0] * MAX_SEGMENTS
+    window = [0xFF] * MAX_SEGMENTS
+    for g in range(segments, MAX_SEGMENTS):
+        # outside the active set: light masks that must lose
+        window[g] = 0x01
+        host[g] = rng.randrange(2)
+        valid[g] = rng.randrange(2)
+        stale[g] = 1
+    last = segments - 1
+    segmented = True
+    if index == 0:
+        # equal weights everywhere, the lowest segment wins
+        for g in range(segments):
+            window[g] = [0x0F, 0xF0, 0x33, 0x3C, 0x55, 0xAA, 0x66, 0x99][g]
+    elif index == 1:
+        # the last segment is the lightest
+        window[last] = 0x80
+        stale[last] = 1
+    elif index == 2:
+        # an invalid half weighs nothing and gives 0
+        window[last] = 0x01
+        valid[last] = 0
+    elif index == 3:
+        # a host half weighs nothing and gives 0
+        host[last] = 1
+        window[0] = 0x03
+    elif index == 4:
+        # two light segments of equal weight, the lower one wins
+        window[last] = 0x11
+        if segments > 1:
+            window[segments // 2] = 0x06
+    else:
+        # global mode: segment 0 alone, a host half keeps its mask
+        segmented = False
+        last = 0
+        host[0] = 1
+        window[0] = 0x5A
+        for g in range(1, MAX_SEGMENTS):
+            window[g] = 0x01
+            stale[g] = 1
+    return SegFlags(valid, host, stale, window, segmented=segmented, last_seg=last)
+
+
+@cocotb.test()
+async def test_summary_window(dut):
+    """Summary window field for ties, invalid and host halves, inactive
+    segments and the global mode."""
+    await run_lines(dut, 32, ["random"] * 6, window_case)

@@ -53,6 +53,22 @@ def sched_word(run, line_start, slot_start, slot, cyc):
     return (run << 24) | (line_start << 23) | (slot_start << 22) | (slot << 10) | cyc
 
 
+SEG_FIELDS = [("segmented", 1), ("last_seg", 3), ("feed_seg", 3), ("score_seg", 3),
+              ("scat_seg", 3), ("scat_first", 1), ("scat_last", 1), ("scat_odd", 1),
+              ("run_start", 1), ("run_seg", 3), ("seg_restart", 8), ("filled", 8)]
+
+
+def seg_word(fields):
+    word = 0
+    for name, width in SEG_FIELDS:
+        word = (word << width) | (fields.get(name, 0) & ((1 << width) - 1))
+    return word
+
+
+def seg_slots(slots, segments, seg):
+    return slots // segments + int(seg < slots % segments)
+
+
 # ============================================================================
 # Stimulus
 # ============================================================================
@@ -129,6 +145,20 @@ class Line:
             return rng.choice([0, 0xFFFF, 0x8000, 0xFFFE])
         return rng.randrange(1 << 16)
 
+    # Bank and feed as the bench plays them, one bank for the whole line
+    exp_noise = False
+
+    def seg_fields(self, rng, q):
+        return 0
+
+    def w_read(self, q, addr):
+        ok = int((q, addr) not in self.w_bad)
+        data = self.words[addr] if addr < len(self.words) else 0
+        return data, ok, None
+
+    def mu_read(self, q, band):
+        return self.mu[band], int((q, band) not in self.mu_bad)
+
     def pixel_exists(self, p):
         return p < self.build.pixels
 
@@ -144,6 +174,118 @@ class Line:
         bad = self.slot_bad(q)
         if exists and not bad:
             d = sm.norm(*self.parts[p], self.w_exp)
+        else:
+            d = 0
+        return d, self.stat[p], int(bad), int(exists), self.x[p]
+
+
+class SegLine:
+    """One line cut into segments of contiguous slots, each with its own W,
+    mu and exponent, read from a bank that plays per-segment halves.
+
+    Bad reads are (slot, word) for W and (slot, band) for mu. A bad word
+    turns its segment's half invalid from the cycle of the read on, so every
+    later read of that segment in the line comes back not ok.
+    """
+
+    exp_noise = True
+
+    def __init__(self, build, rng, segments, exps=None, w_bad=(), mu_bad=()):
+        self.build = build
+        b = build
+        self.segments = segments
+        self.owner = []
+        for g in range(segments):
+            self.owner += [g] * seg_slots(b.slots, segments, g)
+        self.coef = [Line(build, rng, w_exp=0) for _ in range(segments)]
+        base = self.coef[0]
+        self.x = base.x
+        self.stat = base.stat
+        self.parts = [sm.transform(self.x[p], self.coef[self.owner[p // b.lanes]].mu,
+                                   self.coef[self.owner[p // b.lanes]].w_rows)
+                      for p in range(b.pixels)]
+        if exps is None:
+            exps = self._aim(rng)
+        self.exps = exps
+        self.w_bad = set(w_bad)
+        self.mu_bad = set(mu_bad)
+        # Line cycle of every read, with its segment
+        self.invalid_from = {}
+        for q, w in self.w_bad:
+            self._invalidate(self.owner[q - 1], self.w_cycle(q, w))
+        for q, band in self.mu_bad:
+            self._invalidate(self.owner[q], self.mu_cycle(q, band))
+
+    def _aim(self, rng):
+        """Exponents that leave most d of each segment unsaturated, made
+        different from the neighbour's so a boundary shows."""
+        exps = []
+        for g in range(self.segments):
+            pixels = [p for p in range(self.build.pixels)
+                      if self.owner[p // self.build.lanes] == g]
+
+            def mid(e, pixels=pixels):
+                return sum(0 < sm.norm(*self.parts[p], e) < sm.D_MAX for p in pixels)
+            best = max(range(-40, 11), key=mid)
+            if exps and best == exps[-1]:
+                best += rng.choice([-3, -2, 2])
+            exps.append(best)
+        return exps
+
+    def _invalidate(self, seg, cycle):
+        self.invalid_from[seg] = min(cycle, self.invalid_from.get(seg, cycle))
+
+    def w_cycle(self, q, w):
+        return q * self.build.sc + w
+
+    def mu_cycle(self, q, band):
+        return q * self.build.sc + band * self.build.wpb
+
+    def _ok(self, seg, cycle):
+        return int(cycle < self.invalid_from.get(seg, cycle + 1))
+
+    def seg_fields(self, rng, q):
+        b = self.build
+        fields = {name: rng.getrandbits(width) for name, width in SEG_FIELDS}
+        fields["segmented"] = 1
+        fields["last_seg"] = self.segments - 1
+        if q < b.slots:
+            fields["feed_seg"] = self.owner[q]
+        if 1 <= q <= b.slots:
+            fields["score_seg"] = self.owner[q - 1]
+        if 2 <= q < b.slots + 2:
+            fields["scat_seg"] = self.owner[q - 2]
+        return seg_word(fields)
+
+    def w_read(self, q, addr):
+        seg = self.owner[q - 1]
+        words = self.coef[seg].words
+        data = words[addr] if addr < len(words) else 0
+        return data, self._ok(seg, self.w_cycle(q, addr)), self.exps[seg]
+
+    def mu_read(self, q, band):
+        seg = self.owner[q]
+        return self.coef[seg].mu[band], self._ok(seg, self.mu_cycle(q, band))
+
+    def pixel_exists(self, p):
+        return p < self.build.pixels
+
+    def slot_bad(self, q):
+        """Pixel slot q uses W reads of slot q + 1 and mu reads of slot q,
+        all of its own segment. It keeps its statistics only when every one
+        of them comes before the segment's half turned invalid."""
+        b = self.build
+        seg = self.owner[q]
+        cycles = [self.w_cycle(q + 1, w) for w in range(b.w_words)]
+        cycles += [self.mu_cycle(q, band) for band in range(b.bands)]
+        return not all(self._ok(seg, c) for c in cycles)
+
+    def expected(self, p):
+        q = p // self.build.lanes
+        exists = self.pixel_exists(p)
+        bad = self.slot_bad(q)
+        if exists and not bad:
+            d = sm.norm(*self.parts[p], self.exps[self.owner[q]])
         else:
             d = 0
         return d, self.stat[p], int(bad), int(exists), self.x[p]
@@ -171,6 +313,7 @@ class Bench:
         dut.i_w_rdata.value = 0
         dut.i_w_ok.value = 0
         dut.i_w_exp.value = 0
+        dut.i_seg.value = 0
         self._feed_idle()
         for _ in range(4):
             await RisingEdge(dut.i_clk)
@@ -241,8 +384,9 @@ class Bench:
         dut.i_feed_first.value = int(band == 0)
         dut.i_feed_last.value = int(last)
         dut.i_feed_x.value = x_word
-        dut.i_feed_mu.value = line.mu[band]
-        dut.i_feed_mu_ok.value = int((q, band) not in line.mu_bad)
+        mu, mu_ok = line.mu_read(q, band)
+        dut.i_feed_mu.value = mu
+        dut.i_feed_mu_ok.value = mu_ok
         dut.i_feed_stat.value = stat_word
         dut.i_feed_pix.value = pix_word
 
@@ -301,12 +445,19 @@ class Bench:
         sched, feed, reads, expect = self._plan(lines, gap)
         returns = {}
         exp_line = None
+        seg_slot = None
         for cycle, (word, line) in enumerate(sched):
             await FallingEdge(dut.i_clk)
             dut.i_sched.value = word
-            if line is not None and line is not exp_line:
+            if line is not None and line is not exp_line and not line.exp_noise:
                 dut.i_w_exp.value = line.w_exp & 0xFF
                 exp_line = line
+            if line is not None and line.exp_noise:
+                dut.i_w_exp.value = self.rng.randrange(256)
+            slot = (word >> 10) & 0xFFF if line is not None else None
+            if (line, slot) != seg_slot:
+                dut.i_seg.value = line.seg_fields(self.rng, slot) if line is not None else 0
+                seg_slot = (line, slot)
             beat = feed.get(cycle)
             if beat is not None:
                 self._drive_feed(*beat)
@@ -316,6 +467,8 @@ class Bench:
             if ret is not None:
                 dut.i_w_rdata.value = ret[0]
                 dut.i_w_ok.value = ret[1]
+                if ret[2] is not None:
+                    dut.i_w_exp.value = ret[2] & 0xFF
             else:
                 dut.i_w_rdata.value = self.rng.randrange(1 << 96)
                 dut.i_w_ok.value = self.rng.randrange(2)
@@ -329,11 +482,10 @@ class Bench:
                     r_line, q, w = planned
                     if addr != w:
                         self._error(f"cycle {cycle}: w_addr {addr}, expected {w}")
-                    ok = int((q, addr) not in r_line.w_bad)
-                    data = r_line.words[addr] if addr < len(r_line.words) else 0
+                    data, ok, exp = r_line.w_read(q, addr)
                     if not ok:
                         data = self.rng.randrange(1 << 96)
-                    returns[cycle + sm.EDAC_RD_LAT] = (data, ok)
+                    returns[cycle + sm.EDAC_RD_LAT] = (data, ok, exp)
             self._check_outputs(cycle, int(dut.o_lane_d_valid.value), expect)
 
     def finish(self, min_checked):
@@ -444,3 +596,83 @@ async def test_saturation(dut):
     await bench.run(lines)
     bench.finish(bench.build.pixels * 2)
     assert bench.saturated > 0, "no saturated d"
+
+
+# ============================================================================
+# Segmented mode
+# ============================================================================
+def segment_counts(build):
+    """Two segments, and up to four where the slots allow, one of them a
+    count that leaves the slots unevenly split where possible."""
+    counts = [2, min(4, build.slots)]
+    if build.slots % 3 and build.slots >= 3:
+        counts.append(3)
+    return sorted(set(counts))
+
+
+@cocotb.test()
+async def test_segments(dut):
+    """Each segment with its own W, mu and exponent, lines back to back.
+    The bank exponent is noise outside the return of W word 0 and the words
+    after it, so a slot must keep the exponent its reads brought."""
+    bench = Bench(dut, seed_of("segments"))
+    await bench.reset()
+    b = bench.build
+    lines = [SegLine(b, bench.rng, count) for count in segment_counts(b)]
+    lines.append(SegLine(b, bench.rng, 2, exps=[-40, 10]))
+    await bench.run(lines, gap=0)
+    bench.finish(b.pixels * len(lines))
+    assert bench.mid > b.pixels, "too few d between zero and saturation"
+
+
+@cocotb.test()
+async def test_segment_errors(dut):
+    """A bad W or mu word takes the statistics from its own segment only."""
+    bench = Bench(dut, seed_of("segment_errors"))
+    await bench.reset()
+    b = bench.build
+    rng = bench.rng
+    first = [sum(seg_slots(b.slots, 2, g) for g in range(s)) for s in range(2)]
+    q1 = first[1]
+    lines = []
+
+    # mu word of the first slot of segment 1, band 0: the last slot of
+    # segment 0 still reads W in that slot and keeps its statistics
+    line = SegLine(b, rng, 2, mu_bad=[(q1, 0)])
+    assert not line.slot_bad(q1 - 1) and line.slot_bad(q1)
+    assert all(line.slot_bad(q) for q in range(q1, b.slots))
+    lines.append(line)
+
+    # last W word read for the last slot of segment 0: segment 1 keeps its
+    # statistics although its mu reads run past the finding read
+    line = SegLine(b, rng, 2, w_bad=[(q1, b.w_words - 1)])
+    assert line.slot_bad(q1 - 1) and not any(line.slot_bad(q) for q in range(q1, b.slots))
+    assert not any(line.slot_bad(q) for q in range(q1 - 1))
+    lines.append(line)
+
+    # mu word inside a segment: the slot before it, in the same segment,
+    # loses its statistics too, while the other segments keep theirs
+    count = min(4, b.slots)
+    owner = SegLine(b, rng, count).owner
+    q = next((s for s in range(1, b.slots) if owner[s] == owner[s - 1]), None)
+    if q is not None:
+        line = SegLine(b, rng, count, mu_bad=[(q, 0)])
+        assert line.slot_bad(q - 1) and line.slot_bad(q)
+        assert not any(line.slot_bad(s) for s in range(b.slots) if owner[s] != owner[q])
+        lines.append(line)
+
+    # one bad word in every segment, at random
+    line = SegLine(b, rng, count)
+    w_bad = []
+    mu_bad = []
+    for g in range(count):
+        slots = [s for s in range(b.slots) if line.owner[s] == g]
+        if rng.randrange(2):
+            w_bad.append((rng.choice(slots) + 1, rng.randrange(b.w_words)))
+        else:
+            mu_bad.append((rng.choice(slots), rng.randrange(b.bands)))
+    lines.append(SegLine(b, rng, count, w_bad=w_bad, mu_bad=mu_bad))
+
+    await bench.run(lines)
+    bench.finish(b.pixels * len(lines))
+    assert bench.zero >= 2 * b.lanes, "bad-bank pixels not seen"
