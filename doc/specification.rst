@@ -330,9 +330,19 @@ Each scatter lane forms the T products x_i x_j of its pixel, four per cycle,
 in ring word order. The products of all lanes are summed in carry-save
 form, and the sum is added to the block's running entry word in two halves,
 followed by the band sums in the last D/4 words. An excluded pixel contributes zero. The block is
-accumulated by reading every word once per slot from one ring entry and
-writing the new word to a second entry, and the two entries swap roles each
-slot.
+accumulated in the accumulating pair of ring entries. A slot reads every
+word of its segment's region once from one entry of the pair and writes the
+new word to the same region of the other entry. Each active segment has a
+chain of its own, and the global mode has one chain over the whole line.
+
+A slot writes entry F = (BLOCK_LINES x SLOTS - 1) mod 2 of the pair when its
+segment has an odd number of slots left in the block, counting this one,
+and the other entry when the number is even. Every segment's last slot of
+the block therefore writes entry F, and in the global mode the slots of a
+block write entries 0, 1, 0, ... in turn. The first slot of each segment in
+the first line of a block reads nothing and adds to zero. The scatter keeps
+the block's count of included pixels per segment, and the segments that the
+global mode leaves idle count zero.
 
 The ring has WINDOW_BLOCKS + 2 entries of RING_WORDS words of four 48-bit
 values. At cycle 0 of the first line of block k, every entry that holds a
@@ -572,9 +582,11 @@ Band map and mask     state, reset sweep address, copy selects, write enables an
                       copy, the host access and the owner read
 Statistics ring       entry table, accumulating pair, epoch, early window test, scatter
                       read entry, live set of a run
-Scatter accumulator   block position of the line, word counter (run flag, word address,
-                      triangle position, entry select, fresh and block end flags), the
-                      read-modify-write control of every word, block end report
+Scatter accumulator   block position of the line, segment fields of the next slot
+                      (segment, first slot and parity flags), word counter (run flag,
+                      segment, word and entry addresses, triangle position, entry
+                      select, fresh and block end flags), the read-modify-write control
+                      of every word with its segment, block end report
 Row accumulator       valid flag, bin end flag, bank, RAM select and address of a beat,
                       with its transposer bank and address, from the read to the write
 Transposer            bank requests, write enables and addresses

@@ -19,4 +19,5 @@
 ../../rtl/stats/ino_stat_ring_window.sv
 ../../rtl/stats/ino_stat_ring_host.sv
 ../../rtl/stats/ino_stat_ring.sv
+../unit/stats/tb_seg_model.sv
 ../unit/stats/tb_stats.sv

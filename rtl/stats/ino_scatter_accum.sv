@@ -10,31 +10,35 @@ module ino_scatter_accum
     parameter  int LANES         = 4,
     parameter  int BLOCK_LINES   = 8,
     parameter  int WINDOW_BLOCKS = 8,
+    parameter  int SEGMENTS      = 4,
     localparam int RING_WORDS    = ring_words(DET_BANDS),
     localparam int RING_AW       = $clog2(RING_WORDS),
+    localparam int ENTRY_AW      = addr_bits(entry_words(DET_BANDS, SEGMENTS)),
     localparam int COUNT_W       = $clog2(MAX_BLOCK_LINES * MAX_PIXELS + 1)
 ) (
-    input  logic                                               i_clk,
-    input  logic                                               i_rst_n,
-    input  sched_t                                             i_sched,
-    input  seq_ctx_t                                           i_ctx,
-    input  logic     [      LANES-1:0]                         i_lane_d_valid,
-    input  logic     [      LANES-1:0]                         i_lane_pix,
-    input  logic     [      LANES-1:0][DET_BANDS-1:0][X_W-1:0] i_lane_x,
-    input  logic     [      LANES-1:0]                         i_incl_valid,
-    input  logic     [      LANES-1:0]                         i_incl,
+    input  logic                                                  i_clk,
+    input  logic                                                  i_rst_n,
+    input  sched_t                                                i_sched,
+    input  seq_ctx_t                                              i_ctx,
+    input  seg_sched_t                                            i_seg,
+    input  logic       [       LANES-1:0]                         i_lane_d_valid,
+    input  logic       [       LANES-1:0]                         i_lane_pix,
+    input  logic       [       LANES-1:0][DET_BANDS-1:0][X_W-1:0] i_lane_x,
+    input  logic       [       LANES-1:0]                         i_incl_valid,
+    input  logic       [       LANES-1:0]                         i_incl,
     // ring pair access
-    output logic                                               o_scat_rd,
-    output logic                                               o_scat_rd_sel,
-    output logic     [    RING_AW-1:0]                         o_scat_rd_addr,
-    input  logic     [RING_WORD_W-1:0]                         i_scat_rdata,
-    output logic                                               o_scat_wr,
-    output logic                                               o_scat_wr_sel,
-    output logic     [    RING_AW-1:0]                         o_scat_wr_addr,
-    output logic     [RING_WORD_W-1:0]                         o_scat_wr_data,
-    output logic                                               o_block_done,
-    output logic                                               o_block_sel,
-    output logic     [    COUNT_W-1:0]                         o_block_count
+    output logic                                                  o_scat_rd,
+    output logic                                                  o_scat_rd_sel,
+    output logic       [    ENTRY_AW-1:0]                         o_scat_rd_addr,
+    output logic       [   SEGMENT_W-1:0]                         o_scat_rd_seg,
+    input  logic       [ RING_WORD_W-1:0]                         i_scat_rdata,
+    output logic                                                  o_scat_wr,
+    output logic                                                  o_scat_wr_sel,
+    output logic       [    ENTRY_AW-1:0]                         o_scat_wr_addr,
+    output logic       [ RING_WORD_W-1:0]                         o_scat_wr_data,
+    output logic                                                  o_block_done,
+    output logic                                                  o_block_sel,
+    output logic       [MAX_SEGMENTS-1:0][  COUNT_W-1:0]          o_block_count
 );
 
   // ==========================================================================
@@ -56,6 +60,24 @@ module ino_scatter_accum
   localparam int LOW_W = STAT_W / 2 - 2;
   localparam int HIGH_W = STAT_W - LOW_W;
   localparam int FRESH_COPIES = 8;
+
+  // Entry that a single chain over the whole block writes last, where every
+  // segment's chain ends as well
+  localparam logic FINAL_SEL = 1'((BLOCK_LINES * SLOTS - 1) % 2);
+
+  // Region base address of each segment
+  typedef logic [MAX_SEGMENTS-1:0][ENTRY_AW-1:0] region_table_t;
+
+  function automatic region_table_t region_bases();
+    region_table_t bases;
+    bases = '0;
+    for (int g = 0; g < SEGMENTS; g++) begin
+      bases[g] = ENTRY_AW'(g * RING_WORDS);
+    end
+    return bases;
+  endfunction
+
+  localparam region_table_t REGION_BASE = region_bases();
 
   // Pipeline taps, counted from the word counter stage. The word counter is
   // followed by the index register, the operand register, MUL_LAT
@@ -90,19 +112,51 @@ module ino_scatter_accum
       .o_q    (line_pos_r)
   );
 
-  logic slot_go;
-  logic slot_first;
-  logic slot_last;
-  logic slot_fresh;
+  // Segment fields of the slot (TMR)
+  typedef struct packed {
+    logic [SEGMENT_W-1:0] seg;
+    logic                 first;
+    logic                 odd;
+  } slot_seg_t;
+
+  slot_seg_t slot_seg_nxt;
+  slot_seg_t slot_seg_r;
+  logic      slot_capture;
+  logic      slot_go;
+  logic      slot_last;
+  logic      slot_fresh;
+  logic      slot_sel;
+
+  // The sequencer holds the fields of pixel slot q - 2 through schedule
+  // slot q only, and the scatter of that pixel slot starts one slot later,
+  // so they are taken at the same slot cycle one slot ahead.
+  always_comb begin
+    slot_capture = i_sched.run && !i_sched.line_start
+                   && int'(i_sched.cyc) == START_CYC
+                   && int'(i_sched.slot) >= FIRST_Q - START_SLOT
+                   && int'(i_sched.slot) <= LAST_Q - START_SLOT;
+    slot_seg_nxt = '{seg: i_seg.scat_seg, first: i_seg.scat_first, odd: i_seg.scat_odd};
+  end
+
+  ino_tmr_reg #(
+      .WIDTH      ($bits(slot_seg_t)),
+      .RESET_VALUE('0)
+  ) u_slot_seg_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (slot_capture),
+      .i_d    (slot_seg_nxt),
+      .o_q    (slot_seg_r)
+  );
 
   always_comb begin
-    slot_first = int'(i_sched.slot) == FIRST_Q;
     slot_last = int'(i_sched.slot) == LAST_Q;
     slot_go    = i_sched.run && !i_sched.line_start
                  && int'(i_sched.cyc) == START_CYC
                  && int'(i_sched.slot) >= FIRST_Q
                  && int'(i_sched.slot) <= LAST_Q;
-    slot_fresh = line_pos_r.block_first && slot_first;
+    slot_fresh = line_pos_r.block_first && slot_seg_r.first;
+    slot_sel = slot_seg_r.odd ? FINAL_SEL : !FINAL_SEL;
   end
 
   // ==========================================================================
@@ -112,14 +166,16 @@ module ino_scatter_accum
   // written, and most are held for a whole slot, so the counter is
   // triplicated and loaded from its next state every cycle.
   typedef struct packed {
-    logic               run;
-    logic [RING_AW-1:0] word;
-    logic [IDX_W-1:0]   row0;
-    logic [IDX_W-1:0]   col0;
-    logic [IDX_W-1:0]   band;
-    logic               fresh;
-    logic               sel;
-    logic               block_end;
+    logic                 run;
+    logic [SEGMENT_W-1:0] seg;
+    logic [RING_AW-1:0]   word;
+    logic [ENTRY_AW-1:0]  addr;
+    logic [IDX_W-1:0]     row0;
+    logic [IDX_W-1:0]     col0;
+    logic [IDX_W-1:0]     band;
+    logic                 fresh;
+    logic                 sel;
+    logic                 block_end;
   } counter_t;
 
   counter_t                           counter_nxt;
@@ -157,15 +213,18 @@ module ino_scatter_accum
     counter_nxt = counter_r;
     if (slot_go) begin
       counter_nxt.run       = 1'b1;
+      counter_nxt.seg       = slot_seg_r.seg;
       counter_nxt.word      = '0;
+      counter_nxt.addr      = REGION_BASE[slot_seg_r.seg];
       counter_nxt.row0      = '0;
       counter_nxt.col0      = '0;
       counter_nxt.band      = '0;
       counter_nxt.fresh     = slot_fresh;
-      counter_nxt.sel       = slot_fresh ? 1'b0 : ~counter_r.sel;
+      counter_nxt.sel       = slot_sel;
       counter_nxt.block_end = line_pos_r.block_last && slot_last;
     end else if (counter_r.run) begin
       counter_nxt.word = counter_r.word + 1'b1;
+      counter_nxt.addr = counter_r.addr + 1'b1;
       if (int'(counter_r.word) == RING_WORDS - 1) begin
         counter_nxt.run = 1'b0;
       end
@@ -269,8 +328,8 @@ module ino_scatter_accum
   // ==========================================================================
   // Block count
   // ==========================================================================
-  logic [LANE_CNT_W-1:0] slot_count;
-  logic [COUNT_W-1:0]    count_r;
+  logic [LANE_CNT_W-1:0]              slot_count;
+  logic [  SEGMENTS-1:0][COUNT_W-1:0] count_r;
 
   always_comb begin
     slot_count = '0;
@@ -279,11 +338,19 @@ module ino_scatter_accum
     end
   end
 
+  // The first slot of a block clears every count, so the segments that the
+  // global mode leaves idle report 0.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r <= '0;
     end else if (counter_r.run && counter_r.word == '0) begin
-      count_r <= (counter_r.fresh ? '0 : count_r) + COUNT_W'(slot_count);
+      for (int g = 0; g < SEGMENTS; g++) begin
+        if (counter_r.seg == SEGMENT_W'(g)) begin
+          count_r[g] <= (counter_r.fresh ? '0 : count_r[g]) + COUNT_W'(slot_count);
+        end else if (counter_r.fresh && counter_r.seg == '0) begin
+          count_r[g] <= '0;
+        end
+      end
     end
   end
 
@@ -291,11 +358,12 @@ module ino_scatter_accum
   // Read-modify-write pipeline
   // ==========================================================================
   typedef struct packed {
-    logic               valid;
-    logic               fresh;
-    logic               sel;
-    logic               block_end;
-    logic [RING_AW-1:0] addr;
+    logic                 valid;
+    logic                 fresh;
+    logic                 sel;
+    logic                 block_end;
+    logic [SEGMENT_W-1:0] seg;
+    logic [ENTRY_AW-1:0]  addr;
   } word_ctl_t;
 
   word_ctl_t                 ctl_head;
@@ -306,7 +374,8 @@ module ino_scatter_accum
     ctl_head.fresh     = counter_r.fresh;
     ctl_head.sel       = counter_r.sel;
     ctl_head.block_end = counter_r.block_end && int'(counter_r.word) == RING_WORDS - 1;
-    ctl_head.addr      = counter_r.word;
+    ctl_head.seg       = counter_r.seg;
+    ctl_head.addr      = counter_r.addr;
   end
 
   // Triplicated, because an upset would send a read or a write to another
@@ -371,6 +440,7 @@ module ino_scatter_accum
   assign o_scat_rd      = ctl_r[READ_DELAY].valid && !ctl_r[READ_DELAY].fresh;
   assign o_scat_rd_sel  = ~ctl_r[READ_DELAY].sel;
   assign o_scat_rd_addr = ctl_r[READ_DELAY].addr;
+  assign o_scat_rd_seg  = ctl_r[READ_DELAY].seg;
   assign o_scat_wr      = ctl_r[WRITE_DELAY].valid;
   assign o_scat_wr_sel  = ctl_r[WRITE_DELAY].sel;
   assign o_scat_wr_addr = ctl_r[WRITE_DELAY].addr;
@@ -403,11 +473,17 @@ module ino_scatter_accum
       .o_q    (block_end_r)
   );
 
-  assign o_block_done  = block_end_r.done;
-  assign o_block_sel   = block_end_r.sel;
-  assign o_block_count = count_r;
+  assign o_block_done = block_end_r.done;
+  assign o_block_sel  = block_end_r.sel;
 
-  // ==========================================================================
+  for (genvar g = 0; g < MAX_SEGMENTS; g++) begin : g_count_out
+    if (g < SEGMENTS) begin : g_used
+      assign o_block_count[g] = count_r[g];
+    end else begin : g_idle
+      assign o_block_count[g] = '0;
+    end
+  end
+
   // Assertions
   // ==========================================================================
   if (SC < RING_WORDS + SCAT_RMW_LAT) begin : g_slot_too_short
@@ -420,45 +496,138 @@ module ino_scatter_accum
     $error("scatter read-to-write distance differs from SCAT_RMW_LAT - 1");
   end
 
+  if (START_SLOT != 1) begin : g_start_slot
+    $error("scatter start %0d is not in the schedule slot after its segment fields", SCAT_OFFSET);
+  end
+
+  if (SEGMENTS < 1 || SEGMENTS > MAX_SEGMENTS) begin : g_segments
+    $error("SEGMENTS %0d outside 1 to %0d", SEGMENTS, MAX_SEGMENTS);
+  end
+
 `ifndef SYNTHESIS
+  // Region of the read and write stages
+  logic              a_rd_first;
+  logic              a_wr_first;
+  logic              a_wr_end;
+  logic              a_tail_busy;
+  logic [ENTRY_AW:0] a_wr_offset;
+
+  always_comb begin
+    a_rd_first  = ctl_r[READ_DELAY].addr == REGION_BASE[ctl_r[READ_DELAY].seg];
+    a_wr_first  = o_scat_wr_addr == REGION_BASE[ctl_r[WRITE_DELAY].seg];
+    a_wr_offset = {1'b0, o_scat_wr_addr} - {1'b0, REGION_BASE[ctl_r[WRITE_DELAY].seg]};
+    a_wr_end    = int'(a_wr_offset) == RING_WORDS - 1;
+    a_tail_busy = 1'b0;
+    for (int k = READ_DELAY + 1; k <= WRITE_DELAY; k++) begin
+      a_tail_busy = a_tail_busy || ctl_r[k].valid;
+    end
+  end
+
   a_pair_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(o_scat_rd && o_scat_wr && (o_scat_rd_sel == o_scat_wr_sel)));
+    !(o_scat_rd && o_scat_wr && (o_scat_rd_sel == o_scat_wr_sel)))
+  else $error("scatter reads and writes one entry in one cycle");
 
   a_slot_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_go |-> !counter_r.run);
 
-  // A slot writes every word once, in order, into one entry
-  logic               a_wr_prev_r;
-  logic               a_wr_sel_prev_r;
-  logic [RING_AW-1:0] a_wr_addr_prev_r;
+  // A slot writes every word of its region once, in order, into one entry
+  logic                 a_wr_prev_r;
+  logic                 a_wr_sel_prev_r;
+  logic [SEGMENT_W-1:0] a_wr_seg_prev_r;
+  logic [ ENTRY_AW-1:0] a_wr_addr_prev_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       a_wr_prev_r      <= 1'b0;
       a_wr_sel_prev_r  <= 1'b0;
+      a_wr_seg_prev_r  <= '0;
       a_wr_addr_prev_r <= '0;
     end else begin
       a_wr_prev_r      <= o_scat_wr;
       a_wr_sel_prev_r  <= o_scat_wr_sel;
+      a_wr_seg_prev_r  <= ctl_r[WRITE_DELAY].seg;
       a_wr_addr_prev_r <= o_scat_wr_addr;
     end
   end
 
   a_write_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_scat_wr && o_scat_wr_addr != '0) |-> (a_wr_prev_r && o_scat_wr_sel == a_wr_sel_prev_r
-                                             && o_scat_wr_addr == a_wr_addr_prev_r + 1'b1))
+    (o_scat_wr && !a_wr_first) |-> (a_wr_prev_r && o_scat_wr_sel == a_wr_sel_prev_r
+                                    && ctl_r[WRITE_DELAY].seg == a_wr_seg_prev_r
+                                    && o_scat_wr_addr == a_wr_addr_prev_r + 1'b1))
   else $error("scatter write out of order");
 
   a_write_run_whole :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_scat_wr && int'(o_scat_wr_addr) != RING_WORDS - 1) |=> o_scat_wr)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_scat_wr && !a_wr_end) |=> o_scat_wr)
   else $error("scatter write run cut short");
+
+  a_write_region :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_scat_wr |-> (int'(ctl_r[WRITE_DELAY].seg) < SEGMENTS && int'(a_wr_offset) < RING_WORDS))
+  else $error("scatter write outside the regions of the build");
 
   a_fresh_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_scat_rd && ctl_r[READ_DELAY].addr == '0) |-> !ctl_r[READ_DELAY].fresh);
+    (o_scat_rd && a_rd_first) |-> !ctl_r[READ_DELAY].fresh);
+
+  // The last write of a slot comes before the first read of the next one
+  a_writes_in_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (ctl_r[READ_DELAY].valid && a_rd_first) |-> !a_tail_busy)
+  else $error("scatter writes of one slot run into the next slot");
+
+  // Segment fields from the sequencer
+  a_seg_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    slot_capture |-> (int'(i_seg.scat_seg) < SEGMENTS && (i_seg.segmented || i_seg.scat_seg == '0)))
+  else $error("scatter segment %0d outside the active segments", i_seg.scat_seg);
+
+  a_seg_end_odd :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (slot_capture && line_pos_r.block_last && i_seg.scat_last) |-> i_seg.scat_odd)
+  else $error("last slot of a segment in its block with an even slot count left");
+
+  // Chains: each slot reads the entry that its segment wrote last, and
+  // every segment's last slot of the block writes the final entry
+  logic                    a_seg_last_r;
+  logic [MAX_SEGMENTS-1:0] a_chain_valid_r;
+  logic [MAX_SEGMENTS-1:0] a_chain_sel_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      a_seg_last_r    <= 1'b0;
+      a_chain_valid_r <= '0;
+      a_chain_sel_r   <= '0;
+    end else begin
+      if (slot_capture) begin
+        a_seg_last_r <= i_seg.scat_last;
+      end
+      if (slot_go) begin
+        a_chain_valid_r[slot_seg_r.seg] <= 1'b1;
+        a_chain_sel_r[slot_seg_r.seg]   <= slot_sel;
+      end
+    end
+  end
+
+  a_chain_link :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (slot_go && !slot_fresh && a_chain_valid_r[slot_seg_r.seg])
+    |-> (slot_sel != a_chain_sel_r[slot_seg_r.seg]))
+  else $error("segment %0d reads an entry its chain did not write last", slot_seg_r.seg);
+
+  a_chain_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (slot_go && line_pos_r.block_last && a_seg_last_r) |=> counter_r.sel == FINAL_SEL)
+  else $error("segment chain ends in the other entry of the pair");
+
+  a_block_sel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_block_done |-> o_block_sel == FINAL_SEL);
+
+  c_chain_end :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    slot_go && line_pos_r.block_last && a_seg_last_r && slot_seg_r.seg != '0);
 `endif
 
 endmodule

@@ -2,7 +2,7 @@
 # ============================================================================
 # run.sh : scatter and ring unit tests over the build matrix
 # ============================================================================
-# Usage: run.sh [BUILD_NAME...]   (default: every build below)
+# Usage: run.sh [BUILD_NAME...]   (default: every build below and run_scatter.sh)
 # BUILD_DIR selects the output folder (default build/stats).
 # PRIM_DIR selects another folder of primitives (default rtl/prim).
 set -euo pipefail
@@ -43,6 +43,7 @@ while read -r name pixels bands lanes lines window; do
              ino_stat_ring_host ino_stat_ring; do
       echo "$root/rtl/stats/$f.sv"
     done
+    echo "$here/tb_seg_model.sv"
     echo "$here/tb_stats.sv"
   } > "$dir/files.f"
   echo "=== $name"
@@ -57,6 +58,16 @@ while read -r name pixels bands lanes lines window; do
     status=1
   fi
 done <<< "$builds"
+
+# Scatter accumulator alone, at its segment builds
+if ((${#selected[@]} == 0)); then
+  if BUILD_DIR="$out/scatter" "$here/run_scatter.sh"; then
+    summary+=("scatter: pass")
+  else
+    summary+=("scatter: FAIL")
+    status=1
+  fi
+fi
 
 printf '%s\n' "${summary[@]}"
 exit $status

@@ -10,6 +10,7 @@ module tb_stats
     parameter  int LANES         = 1,
     parameter  int BLOCK_LINES   = 2,
     parameter  int WINDOW_BLOCKS = 2,
+    parameter  int SEGMENTS      = 1,
     localparam int RING_WORDS    = ring_words(DET_BANDS),
     localparam int RING_AW       = $clog2(RING_WORDS),
     localparam int ENTRIES       = WINDOW_BLOCKS + 2,
@@ -111,32 +112,51 @@ module tb_stats
   // --------------------------------------------------------------------------
   // Units under test
   // --------------------------------------------------------------------------
-  logic                        scat_rd;
-  logic                        scat_rd_sel;
-  logic      [    RING_AW-1:0] scat_rd_addr;
-  logic      [RING_WORD_W-1:0] scat_rdata;
-  logic                        scat_wr;
-  logic                        scat_wr_sel;
-  logic      [    RING_AW-1:0] scat_wr_addr;
-  logic      [RING_WORD_W-1:0] scat_wr_data;
-  logic                        block_done;
-  logic                        block_sel;
-  logic      [    COUNT_W-1:0] block_count;
-  host_req_t                   host_req;
-  host_rsp_t                   host_rsp;
-  edac_evt_t [    ENTRIES-1:0] evt;
+  seg_sched_t                                 seg;
+  logic                                       scat_rd;
+  logic                                       scat_rd_sel;
+  logic       [     RING_AW-1:0]              scat_rd_addr;
+  logic       [   SEGMENT_W-1:0]              scat_rd_seg;
+  logic       [ RING_WORD_W-1:0]              scat_rdata;
+  logic                                       scat_wr;
+  logic                                       scat_wr_sel;
+  logic       [     RING_AW-1:0]              scat_wr_addr;
+  logic       [ RING_WORD_W-1:0]              scat_wr_data;
+  logic                                       block_done;
+  logic                                       block_sel;
+  logic       [MAX_SEGMENTS-1:0][COUNT_W-1:0] block_count;
+  host_req_t                                  host_req;
+  host_rsp_t                                  host_rsp;
+  edac_evt_t  [     ENTRIES-1:0]              evt;
+
+  // Global mode against the ring of one region
+  tb_seg_model #(
+      .PIXELS     (PIXELS),
+      .LANES      (LANES),
+      .BLOCK_LINES(BLOCK_LINES),
+      .SEGMENTS   (SEGMENTS)
+  ) u_seg_model (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_sched      (sched),
+      .i_block_first(i_block_first),
+      .i_segmented  (1'b0),
+      .o_seg        (seg)
+  );
 
   ino_scatter_accum #(
       .PIXELS       (PIXELS),
       .DET_BANDS    (DET_BANDS),
       .LANES        (LANES),
       .BLOCK_LINES  (BLOCK_LINES),
-      .WINDOW_BLOCKS(WINDOW_BLOCKS)
+      .WINDOW_BLOCKS(WINDOW_BLOCKS),
+      .SEGMENTS     (SEGMENTS)
   ) u_accum (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_sched       (sched),
       .i_ctx         (ctx),
+      .i_seg         (seg),
       .i_lane_d_valid(i_lane_d_valid),
       .i_lane_pix    (i_lane_pix),
       .i_lane_x      (i_lane_x),
@@ -145,6 +165,7 @@ module tb_stats
       .o_scat_rd     (scat_rd),
       .o_scat_rd_sel (scat_rd_sel),
       .o_scat_rd_addr(scat_rd_addr),
+      .o_scat_rd_seg (scat_rd_seg),
       .i_scat_rdata  (scat_rdata),
       .o_scat_wr     (scat_wr),
       .o_scat_wr_sel (scat_wr_sel),
@@ -182,7 +203,7 @@ module tb_stats
       .i_scat_wr_data(scat_wr_data),
       .i_block_done  (block_done),
       .i_block_sel   (block_sel),
-      .i_block_count (block_count),
+      .i_block_count (block_count[0]),
       .i_win_start   (i_win_start),
       .i_win_rd      (i_win_rd),
       .i_win_addr    (i_win_addr),

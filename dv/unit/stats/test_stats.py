@@ -639,7 +639,8 @@ async def test_held_table_full(dut):
 # ----------------------------------------------------------------------------
 # Upsets in the scatter's triplicated registers
 # ----------------------------------------------------------------------------
-SCATTER_TMR = ("u_line_pos_reg", "u_counter_reg", "u_ctl_reg", "u_block_end_reg")
+SCATTER_TMR = ("u_line_pos_reg", "u_slot_seg_reg", "u_counter_reg", "u_ctl_reg",
+               "u_block_end_reg")
 
 
 class WriteLog:
