@@ -12,11 +12,12 @@ root="$(cd "$here/../../.." && pwd)"
 prim="${PRIM_DIR:-$root/rtl/prim}"
 out="${BUILD_DIR:-$root/build/scatter}"
 
-# SLOTS is 16, 7, 14 and 9, so only the first divides by SEGMENTS
+# SLOTS is 16, 7, 10, 14 and 9, so only the first divides by SEGMENTS
 # name      PIXELS DET_BANDS LANES BLOCK_LINES SEGMENTS
 builds="
 s1_bl2      16     8         1     2           1
 s3_bl3      20     8         3     3           3
+s3_bl2      20     8         2     2           3
 s4_bl8      28     8         2     8           4
 s4_bl3      36     12        4     3           4
 "
