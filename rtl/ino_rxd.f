@@ -20,6 +20,7 @@ ingest/ino_row_accum.sv
 ingest/ino_ingest.sv
 transposer/ino_transposer.sv
 seq/ino_sequencer.sv
+coef/ino_coef_seg.sv
 coef/ino_coef_bank.sv
 score/ino_score_lane.sv
 score/ino_score_engine.sv

@@ -8,4 +8,5 @@
 ../../../rtl/prim/ino_edac_ram.sv
 ../../../rtl/prim/ino_tmr_copy.sv
 ../../../rtl/prim/ino_tmr_reg.sv
+../../../rtl/coef/ino_coef_seg.sv
 ../../../rtl/coef/ino_coef_bank.sv

@@ -31,29 +31,53 @@ class Bank:
     stale: bool = False
     exp: int = 0
     window: int = 0
+    mode: int = 0
 
     def __post_init__(self):
         self.w = [None] * self.words
         self.mu = [None] * self.bands
 
 
-class CoefModel:
-    """Transaction-level bank state, one method per event."""
+class Segment:
+    """The two halves of one segment and its active select."""
 
-    def __init__(self, det_bands):
-        self.det_bands = det_bands
-        self.entries = tri_entries(det_bands)
-        self.words = w_words(det_bands)
-        self.banks = [Bank(self.words, det_bands), Bank(self.words, det_bands)]
+    def __init__(self, words, bands):
+        self.banks = [Bank(words, bands), Bank(words, bands)]
         self.active = 0
-        self.upload_open = False
-        self.host_exp = 0
-        self.stage = [0, 0, 0, 0]
-        self.host_mode = False
 
     @property
     def idle(self):
         return 1 - self.active
+
+
+class CoefModel:
+    """Transaction-level bank state, one method per event. Segment 0 stands
+    for the whole swath in the global mode."""
+
+    def __init__(self, det_bands, segments=1):
+        self.det_bands = det_bands
+        self.entries = tri_entries(det_bands)
+        self.words = w_words(det_bands)
+        self.segments = segments
+        self.segs = [Segment(self.words, det_bands) for _ in range(segments)]
+        self.upload_open = False
+        self.upload_seg = 0
+        self.host_exp = 0
+        self.stage = [0, 0, 0, 0]
+        self.host_mode = False
+
+    # Segment 0
+    @property
+    def banks(self):
+        return self.segs[0].banks
+
+    @property
+    def active(self):
+        return self.segs[0].active
+
+    @property
+    def idle(self):
+        return self.segs[0].idle
 
     # Host window
     def decode(self, addr):
@@ -68,15 +92,18 @@ class CoefModel:
             return ("w", index)
         return (None, 0)
 
-    def host_write(self, addr, data):
+    def host_write(self, addr, data, upload_seg=0):
         kind, index = self.decode(addr)
         if kind is None or not self.host_mode:
             return True
-        bank = self.banks[self.idle]
         if not self.upload_open:
-            bank.valid = False
-            bank.pending = False
+            self.upload_seg = upload_seg
+            seg = self.segs[upload_seg]
+            seg.banks[seg.idle].valid = False
+            seg.banks[seg.idle].pending = False
             self.upload_open = True
+        seg = self.segs[self.upload_seg]
+        bank = seg.banks[seg.idle]
         if kind == "exp":
             self.host_exp = data & 0xFF
         elif kind == "mu":
@@ -102,38 +129,40 @@ class CoefModel:
         if not mode:
             self.upload_open = False
 
-    def upload_done(self):
+    def upload_done(self, mode=0):
         if self.upload_open and self.host_mode:
-            bank = self.banks[self.idle]
+            seg = self.segs[self.upload_seg]
+            bank = seg.banks[seg.idle]
             bank.valid = True
             bank.pending = True
             bank.host = True
             bank.stale = False
             bank.exp = self.host_exp
             bank.window = 0
+            bank.mode = mode
             self.upload_open = False
 
     # Factorization engine
-    def fact_w(self, addr, data):
+    def fact_w(self, addr, data, seg=0):
         if self.host_mode:
             return
-        bank = self.banks[self.idle]
+        bank = self.segs[seg].banks[self.segs[seg].idle]
         bank.valid = False
         bank.pending = False
         bank.w[addr] = data
 
-    def fact_mu(self, addr, data):
+    def fact_mu(self, addr, data, seg=0):
         if self.host_mode:
             return
-        bank = self.banks[self.idle]
+        bank = self.segs[seg].banks[self.segs[seg].idle]
         bank.valid = False
         bank.pending = False
         bank.mu[addr] = data
 
-    def fact_done(self, exp, window):
+    def fact_done(self, exp, window, seg=0):
         if self.host_mode:
             return
-        bank = self.banks[self.idle]
+        bank = self.segs[seg].banks[self.segs[seg].idle]
         bank.valid = True
         bank.pending = True
         bank.host = False
@@ -141,36 +170,44 @@ class CoefModel:
         bank.exp = exp
         bank.window = window
 
-    def fact_fail(self):
+    def fact_fail(self, seg=0):
         if self.host_mode:
             return
-        self.banks[self.idle].valid = False
-        self.banks[self.idle].pending = False
-        self.banks[self.active].stale = True
+        part = self.segs[seg]
+        part.banks[part.idle].valid = False
+        part.banks[part.idle].pending = False
+        part.banks[part.active].stale = True
 
     # Schedule
-    def line_start(self, block_first, restart):
-        if restart:
-            for bank in self.banks:
-                if not bank.host:
+    def line_start(self, block_first, restart, mode_change=False, new_mode=0,
+                   last_seg=0, seg_restart=0):
+        for g, seg in enumerate(self.segs):
+            onboard_drop = restart or bool((seg_restart >> g) & 1)
+            for bank in seg.banks:
+                drop = (onboard_drop and not bank.host) or \
+                       (restart and mode_change and bank.host and bank.mode != new_mode)
+                if drop:
                     bank.valid = False
                     bank.pending = False
-        if block_first and self.banks[self.idle].pending:
-            self.active = self.idle
-            self.banks[self.active].pending = False
+            if block_first and g <= last_seg and seg.banks[seg.idle].pending:
+                seg.active = seg.idle
+                seg.banks[seg.active].pending = False
 
-    def uncorrectable(self, bank_index):
-        self.banks[bank_index].valid = False
-        self.banks[bank_index].pending = False
+    def uncorrectable(self, bank_index, seg=0):
+        self.segs[seg].banks[bank_index].valid = False
+        self.segs[seg].banks[bank_index].pending = False
 
     # Reads and status
-    def read_w(self, addr):
-        bank = self.banks[self.active]
+    def read_w(self, addr, seg=0):
+        bank = self.segs[seg].banks[self.segs[seg].active]
         return (bank.w[addr], 1) if bank.valid else (0, 0)
 
-    def read_mu(self, addr):
-        bank = self.banks[self.active]
+    def read_mu(self, addr, seg=0):
+        bank = self.segs[seg].banks[self.segs[seg].active]
         return (bank.mu[addr], 1) if bank.valid else (0, 0)
+
+    def w_exp(self, seg=0):
+        return self.segs[seg].banks[self.segs[seg].active].exp
 
     def status(self):
         bank = self.banks[self.active]
@@ -183,4 +220,16 @@ class CoefModel:
             "o_pending": int(self.banks[self.idle].pending),
             "o_upload_open": int(self.upload_open),
             "o_w_exp": bank.exp,
+        }
+
+    def seg_status(self, seg):
+        part = self.segs[seg]
+        bank = part.banks[part.active]
+        return {
+            "valid": int(bank.valid),
+            "host": int(bank.host),
+            "stale": int(bank.stale),
+            "pending": int(part.banks[part.idle].pending),
+            "bank": part.active,
+            "window": bank.window if bank.valid else 0,
         }

@@ -10,9 +10,19 @@ root="$(cd "$here/../../.." && pwd)"
 build="${1:-$root/build/coef}"
 source "$here/../run_lib.sh"
 
-# Smallest, odd-word and default triangles
+# Global mode: smallest, odd-word and default triangles at the default
+# segment count, and the smallest with one segment
 for bands in 8 12 64; do
   run "coef_d$bands" ino_coef_bank coef.f test_coef_bank -G DET_BANDS="$bands"
+done
+run coef_d8_s1 ino_coef_bank coef.f test_coef_bank -G DET_BANDS=8 -G SEGMENTS=1
+
+# Segmented mode: one, an odd count, the default count and the largest
+for build_set in 8:1 8:3 12:4 8:8 64:2; do
+  bands="${build_set%:*}"
+  segments="${build_set#*:}"
+  run "coef_seg_d${bands}_s$segments" ino_coef_bank coef.f test_coef_seg \
+    -G DET_BANDS="$bands" -G SEGMENTS="$segments"
 done
 
 finish

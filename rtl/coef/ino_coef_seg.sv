@@ -1,0 +1,552 @@
+// ============================================================================
+// ino_coef_seg.sv : ping-pong W and mu halves of one segment
+// ============================================================================
+
+module ino_coef_seg
+  import ino_pkg::*;
+#(
+    parameter  int DET_BANDS = 64,
+    parameter  int SEG       = 0,
+    localparam int W_WORDS   = w_words(DET_BANDS),
+    localparam int W_AW      = $clog2(W_WORDS),
+    localparam int MU_AW     = $clog2(DET_BANDS),
+    localparam int WINDOW_W  = 8
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Line start events
+    input logic i_line_start,
+    input logic i_block_first,
+    input logic i_restart,
+    input logic i_mode_change,
+    input logic i_new_mode,
+    input logic i_seg_restart,
+    input logic i_in_use,
+
+    // Owner reads steered to this segment
+    input  logic                i_w_rd,
+    input  logic [    W_AW-1:0] i_w_addr,
+    output logic                o_w_ok,
+    output logic [W_WORD_W-1:0] o_w_rdata,
+    input  logic                i_mu_rd,
+    input  logic [   MU_AW-1:0] i_mu_addr,
+    output logic                o_mu_ok,
+    output logic [    MU_W-1:0] o_mu_rdata,
+
+    // Writes to the inactive half, applied in the next cycle
+    input logic                i_w_wr,
+    input logic                i_mu_wr,
+    input logic [    W_AW-1:0] i_w_wr_addr,
+    input logic [W_WORD_W-1:0] i_w_wr_data,
+    input logic [   MU_AW-1:0] i_mu_wr_addr,
+    input logic [    MU_W-1:0] i_mu_wr_data,
+
+    // Inactive half updates
+    input logic                i_open,
+    input logic                i_upload_done,
+    input logic [    WE_W-1:0] i_upload_exp,
+    input logic                i_upload_mode,
+    input logic                i_fact_done,
+    input logic [    WE_W-1:0] i_fact_exp,
+    input logic [WINDOW_W-1:0] i_fact_window,
+    input logic                i_fact_fail,
+
+    // Active half
+    output logic                o_active,
+    output logic                o_valid,
+    output logic                o_host,
+    output logic                o_stale,
+    output logic [WINDOW_W-1:0] o_window,
+    output logic [    WE_W-1:0] o_exp,
+    output logic                o_pending,
+
+    // Memory events: W bank 0, W bank 1, mu bank 0, mu bank 1
+    output edac_evt_t [3:0] o_evt
+);
+
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+  localparam int BANKS = 2;
+  localparam int PORTS = 2 * BANKS;
+  localparam int RETURN_W = EDAC_RD_LAT * PORTS;
+
+  localparam logic [W_AW-1:0] W_LAST = W_AW'(W_WORDS - 1);
+  localparam logic [MU_AW-1:0] MU_LAST = MU_AW'(DET_BANDS - 1);
+
+  // ==========================================================================
+  // Half state (TMR)
+  // ==========================================================================
+  logic                           active_r;
+  logic                           active_nxt;
+
+  logic [BANKS-1:0]               valid_r;
+  logic [BANKS-1:0]               valid_nxt;
+  logic [BANKS-1:0]               host_r;
+  logic [BANKS-1:0]               host_nxt;
+  logic [BANKS-1:0]               pending_r;
+  logic [BANKS-1:0]               pending_nxt;
+  logic [BANKS-1:0]               stale_r;
+  logic [BANKS-1:0]               stale_nxt;
+  logic [BANKS-1:0]               mode_r;
+  logic [BANKS-1:0]               mode_nxt;
+  logic [BANKS-1:0][    WE_W-1:0] exp_r;
+  logic [BANKS-1:0][    WE_W-1:0] exp_nxt;
+  logic [BANKS-1:0][WINDOW_W-1:0] window_r;
+  logic [BANKS-1:0][WINDOW_W-1:0] window_nxt;
+
+  ino_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_active (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (active_nxt),
+      .o_q    (active_r)
+  );
+
+  // ==========================================================================
+  // Restart drops and swap
+  // ==========================================================================
+  logic             restart_now;
+  logic             mode_now;
+  logic             onboard_drop;
+  logic [BANKS-1:0] drop;
+  logic [BANKS-1:0] pending_kept;
+  logic             swap;
+  logic             act_now;
+  logic             idle_now;
+
+  // Dropped halves lose their pending flag before the swap looks at them. A
+  // mode change also drops host halves uploaded under the other mode.
+  always_comb begin
+    restart_now  = i_line_start & i_restart;
+    mode_now     = restart_now & i_mode_change;
+    onboard_drop = restart_now | (i_line_start & i_seg_restart);
+    for (int b = 0; b < BANKS; b++) begin
+      drop[b] = (onboard_drop & ~host_r[b]) | (mode_now & host_r[b] & (mode_r[b] != i_new_mode));
+      pending_kept[b] = pending_r[b] & ~drop[b];
+    end
+    swap     = i_line_start & i_block_first & i_in_use & pending_kept[~active_r];
+    act_now  = active_r ^ swap;
+    idle_now = ~act_now;
+  end
+
+  // ==========================================================================
+  // Half next state
+  // ==========================================================================
+  logic [BANKS-1:0] dbl;
+
+  always_comb begin
+    valid_nxt   = valid_r;
+    host_nxt    = host_r;
+    pending_nxt = pending_kept;
+    stale_nxt   = stale_r;
+    mode_nxt    = mode_r;
+    exp_nxt     = exp_r;
+    window_nxt  = window_r;
+    active_nxt  = act_now;
+
+    // Restart
+    for (int b = 0; b < BANKS; b++) begin
+      if (drop[b]) begin
+        valid_nxt[b] = 1'b0;
+      end
+    end
+
+    // Swap
+    if (swap) begin
+      pending_nxt[act_now] = 1'b0;
+    end
+
+    // Upload opens or on-board run writes
+    if (i_open) begin
+      valid_nxt[idle_now]   = 1'b0;
+      pending_nxt[idle_now] = 1'b0;
+    end
+
+    // Upload or run complete
+    if (i_upload_done) begin
+      valid_nxt[idle_now]   = 1'b1;
+      pending_nxt[idle_now] = 1'b1;
+      host_nxt[idle_now]    = 1'b1;
+      stale_nxt[idle_now]   = 1'b0;
+      mode_nxt[idle_now]    = i_upload_mode;
+      exp_nxt[idle_now]     = i_upload_exp;
+      window_nxt[idle_now]  = '0;
+    end else if (i_fact_done) begin
+      valid_nxt[idle_now]   = 1'b1;
+      pending_nxt[idle_now] = 1'b1;
+      host_nxt[idle_now]    = 1'b0;
+      stale_nxt[idle_now]   = 1'b0;
+      exp_nxt[idle_now]     = i_fact_exp;
+      window_nxt[idle_now]  = i_fact_window;
+    end
+
+    // Failed run: the active coefficients are now stale
+    if (i_fact_fail) begin
+      valid_nxt[idle_now]   = 1'b0;
+      pending_nxt[idle_now] = 1'b0;
+      stale_nxt[act_now]    = 1'b1;
+    end
+
+    // Uncorrectable word
+    for (int b = 0; b < BANKS; b++) begin
+      if (dbl[b]) begin
+        valid_nxt[b]   = 1'b0;
+        pending_nxt[b] = 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Registered bank requests
+  // ==========================================================================
+  // Writes land one cycle after the idle half is chosen, and the read selects
+  // come from the next state, so every RAM request leaves flops. Only a mu
+  // read in a swap cycle needs the swap, which is formed from the line start
+  // and flags registered one cycle ahead, one for each way the line can drop
+  // pending halves.
+  typedef struct packed {
+    logic [BANKS-1:0] w_wr;
+    logic [BANKS-1:0] mu_wr;
+    logic [BANKS-1:0] read_sel;
+    logic [BANKS-1:0] swap_sel;
+    logic             keep_plain;
+    logic             keep_host;
+    logic [1:0]       keep_mode;
+  } request_t;
+
+  request_t             request_nxt;
+  request_t             request_r;
+  logic                 swap_early;
+  logic                 keep_early;
+  logic     [BANKS-1:0] mu_sel;
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      request_nxt.w_wr[b]     = (1'(b) == idle_now) & i_w_wr;
+      request_nxt.mu_wr[b]    = (1'(b) == idle_now) & i_mu_wr;
+      request_nxt.read_sel[b] = (1'(b) == active_nxt) & valid_nxt[b];
+      request_nxt.swap_sel[b] = (1'(b) != active_nxt) & valid_nxt[b];
+    end
+    request_nxt.keep_plain = pending_nxt[~active_nxt];
+    request_nxt.keep_host  = pending_nxt[~active_nxt] & host_nxt[~active_nxt];
+    for (int m = 0; m < 2; m++) begin
+      request_nxt.keep_mode[m] = request_nxt.keep_host & (mode_nxt[~active_nxt] == 1'(m));
+    end
+  end
+
+  ino_tmr_reg #(
+      .WIDTH      ($bits(request_t)),
+      .RESET_VALUE('0)
+  ) u_request (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (request_nxt),
+      .o_q    (request_r)
+  );
+
+  // Swap of this cycle, from the flags registered one cycle ahead
+  always_comb begin
+    if (i_restart) begin
+      keep_early = i_mode_change ? request_r.keep_mode[i_new_mode] : request_r.keep_host;
+    end else begin
+      keep_early = i_seg_restart ? request_r.keep_host : request_r.keep_plain;
+    end
+    swap_early = i_line_start & i_block_first & i_in_use & keep_early;
+    mu_sel     = swap_early ? request_r.swap_sel : request_r.read_sel;
+  end
+
+  // ==========================================================================
+  // Banks
+  // ==========================================================================
+  logic [BANKS-1:0]               w_read;
+  logic [BANKS-1:0]               w_req;
+  logic [BANKS-1:0][    W_AW-1:0] w_addr;
+  logic [BANKS-1:0][W_WORD_W-1:0] w_rdata;
+  logic [BANKS-1:0]               w_rerr;
+  logic [BANKS-1:0]               w_sweep_dbl;
+  logic [BANKS-1:0]               mu_read;
+  logic [BANKS-1:0]               mu_req;
+  logic [BANKS-1:0][   MU_AW-1:0] mu_addr;
+  logic [BANKS-1:0][    MU_W-1:0] mu_rdata;
+  logic [BANKS-1:0]               mu_rerr;
+  logic [BANKS-1:0]               mu_sweep_dbl;
+  logic [BANKS-1:0]               w_return;
+  logic [BANKS-1:0]               mu_return;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+
+    // Owner access
+    always_comb begin
+      w_read[b]  = i_w_rd & request_r.read_sel[b];
+      mu_read[b] = i_mu_rd & mu_sel[b];
+      w_req[b]   = request_r.w_wr[b] | w_read[b];
+      mu_req[b]  = request_r.mu_wr[b] | mu_read[b];
+      w_addr[b]  = request_r.w_wr[b] ? i_w_wr_addr : i_w_addr;
+      mu_addr[b] = request_r.mu_wr[b] ? i_mu_wr_addr : i_mu_addr;
+    end
+
+    // Control registers
+    ino_tmr_reg #(
+        .WIDTH      (1),
+        .RESET_VALUE(1'b0)
+    ) u_valid (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (1'b1),
+        .i_d    (valid_nxt[b]),
+        .o_q    (valid_r[b])
+    );
+
+    ino_tmr_reg #(
+        .WIDTH      (1),
+        .RESET_VALUE(1'b0)
+    ) u_host (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (1'b1),
+        .i_d    (host_nxt[b]),
+        .o_q    (host_r[b])
+    );
+
+    ino_tmr_reg #(
+        .WIDTH      (1),
+        .RESET_VALUE(1'b0)
+    ) u_pending (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (1'b1),
+        .i_d    (pending_nxt[b]),
+        .o_q    (pending_r[b])
+    );
+
+    ino_tmr_reg #(
+        .WIDTH      (1),
+        .RESET_VALUE(1'b0)
+    ) u_stale (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (1'b1),
+        .i_d    (stale_nxt[b]),
+        .o_q    (stale_r[b])
+    );
+
+    ino_tmr_reg #(
+        .WIDTH      (1),
+        .RESET_VALUE(1'b0)
+    ) u_mode (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (1'b1),
+        .i_d    (mode_nxt[b]),
+        .o_q    (mode_r[b])
+    );
+
+    ino_tmr_reg #(
+        .WIDTH      (WE_W),
+        .RESET_VALUE('0)
+    ) u_exp (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (1'b1),
+        .i_d    (exp_nxt[b]),
+        .o_q    (exp_r[b])
+    );
+
+    ino_tmr_reg #(
+        .WIDTH      (WINDOW_W),
+        .RESET_VALUE('0)
+    ) u_window (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (1'b1),
+        .i_d    (window_nxt[b]),
+        .o_q    (window_r[b])
+    );
+
+    // Memories, swept while the half is valid
+    ino_edac_ram #(
+        .WORDS     (W_WORDS),
+        .DATA_W    (W_WORD_W),
+        .MEM       (MEM_WBANK),
+        .INST      (2 * SEG + b),
+        .WRITE_BACK(1),
+        .SWEEP     (1)
+    ) u_w_ram (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_req       (w_req[b]),
+        .i_we        (request_r.w_wr[b]),
+        .i_addr      (w_addr[b]),
+        .i_wdata     (i_w_wr_data),
+        .i_free      (~w_req[b]),
+        .i_sweep_en  (valid_r[b]),
+        .i_sweep_last(W_LAST),
+        .o_rvalid    (),
+        .o_rdata     (w_rdata[b]),
+        .o_rerr      (w_rerr[b]),
+        .o_evt       (o_evt[b]),
+        .o_sweep_dbl (w_sweep_dbl[b])
+    );
+
+    ino_edac_ram #(
+        .WORDS     (DET_BANDS),
+        .DATA_W    (MU_W),
+        .MEM       (MEM_MUBANK),
+        .INST      (2 * SEG + b),
+        .WRITE_BACK(1),
+        .SWEEP     (1)
+    ) u_mu_ram (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_req       (mu_req[b]),
+        .i_we        (request_r.mu_wr[b]),
+        .i_addr      (mu_addr[b]),
+        .i_wdata     (i_mu_wr_data),
+        .i_free      (~mu_req[b]),
+        .i_sweep_en  (valid_r[b]),
+        .i_sweep_last(MU_LAST),
+        .o_rvalid    (),
+        .o_rdata     (mu_rdata[b]),
+        .o_rerr      (mu_rerr[b]),
+        .o_evt       (o_evt[BANKS+b]),
+        .o_sweep_dbl (mu_sweep_dbl[b])
+    );
+
+    // Owner reads carry their bank, so a late error lands on the right one
+    assign dbl[b] = (w_return[b] & w_rerr[b]) | (mu_return[b] & mu_rerr[b])
+                    | (valid_r[b] & (w_sweep_dbl[b] | mu_sweep_dbl[b]));
+  end
+
+  // ==========================================================================
+  // Read return
+  // ==========================================================================
+  // The bank of every owner read travels with it as the select of the
+  // returning data, triplicated like the request
+  logic [EDAC_RD_LAT-1:0][PORTS-1:0] return_nxt;
+  logic [EDAC_RD_LAT-1:0][PORTS-1:0] return_r;
+
+  always_comb begin
+    return_nxt[0] = {w_read, mu_read};
+    for (int s = 1; s < EDAC_RD_LAT; s++) begin
+      return_nxt[s] = return_r[s-1];
+    end
+  end
+
+  ino_tmr_reg #(
+      .WIDTH      (RETURN_W),
+      .RESET_VALUE('0)
+  ) u_return (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (return_nxt),
+      .o_q    (return_r)
+  );
+
+  assign {w_return, mu_return} = return_r[EDAC_RD_LAT-1];
+
+  // A word is good only if its half is still valid when the data returns
+  logic [BANKS-1:0] w_good;
+  logic [BANKS-1:0] mu_good;
+
+  always_comb begin
+    o_w_rdata  = '0;
+    o_mu_rdata = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      w_good[b]  = w_return[b] & valid_r[b] & ~w_rerr[b];
+      mu_good[b] = mu_return[b] & valid_r[b] & ~mu_rerr[b];
+      o_w_rdata  = o_w_rdata | (w_good[b] ? w_rdata[b] : '0);
+      o_mu_rdata = o_mu_rdata | (mu_good[b] ? mu_rdata[b] : '0);
+    end
+  end
+
+  assign o_w_ok    = |w_good;
+  assign o_mu_ok   = |mu_good;
+
+  // ==========================================================================
+  // Status
+  // ==========================================================================
+  assign o_active  = active_r;
+  assign o_valid   = valid_r[active_r];
+  assign o_host    = host_r[active_r];
+  assign o_stale   = stale_r[active_r];
+  assign o_window  = valid_r[active_r] ? window_r[active_r] : '0;
+  assign o_exp     = exp_r[active_r];
+  assign o_pending = pending_r[~active_r];
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+  a_swap_at_block_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (active_r != $past(
+      active_r
+  )) |-> $past(
+      i_line_start & i_block_first & i_in_use
+  ))
+  else $error("segment %0d: swap outside the first line start of a block", SEG);
+
+  a_swap_needs_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) swap |-> pending_r[~active_r])
+  else $error("segment %0d: swap without a pending half", SEG);
+
+  a_active_not_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !request_r.w_wr[act_now] && !request_r.mu_wr[act_now])
+  else $error("segment %0d: write to the active half", SEG);
+
+  a_swap_early :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) swap_early == swap)
+  else $error("segment %0d: registered swap flags disagree with the swap", SEG);
+
+  a_w_read_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_w_rd |-> !swap && (request_r.read_sel == (valid_r[act_now] ? BANKS'(1) << act_now : '0)))
+  else $error("segment %0d: W read select disagrees with the active half", SEG);
+
+  a_mu_read_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_mu_rd |-> (mu_sel == (valid_r[act_now] ? BANKS'(1) << act_now : '0)))
+  else $error("segment %0d: mu read select disagrees with the active half", SEG);
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_assert
+    a_w_one_owner :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(request_r.w_wr[b] && w_read[b]))
+    else $error("segment %0d: W RAM %0d read and written in one cycle", SEG, b);
+
+    a_mu_one_owner :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(request_r.mu_wr[b] && mu_read[b]))
+    else $error("segment %0d: mu RAM %0d read and written in one cycle", SEG, b);
+  end
+
+  a_write_one_ram :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      request_r.w_wr
+  ) && $onehot0(
+      request_r.mu_wr
+  ))
+  else $error("segment %0d: write to both halves", SEG);
+
+  a_mode_change_drops :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    mode_now && !i_upload_done && !i_fact_done
+    |=> (valid_r & ~(host_r & ~(mode_r ^ {BANKS{$past(
+      i_new_mode
+  )}}))) == '0)
+  else $error("segment %0d: a half survives a mode change it does not match", SEG);
+
+  a_segment_restart_drops :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_line_start && i_seg_restart && !i_fact_done |=> ((valid_r | pending_r) & ~host_r) == '0)
+  else $error("segment %0d: on-board half survives a segment restart", SEG);
+
+  a_done_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_upload_done && i_fact_done))
+  else $error("segment %0d: upload and run end in one cycle", SEG);
+
+endmodule
