@@ -136,7 +136,9 @@ COV_PRIM_RUNS := $(addprefix prim_secded_,$(SECDED_WIDTHS)) \
 # Coefficient bank (run_coef.sh)
 $(foreach d,8 12 64,$(eval RUN_coef_d$(d) = -t ino_coef_bank \
   -f $(COV_UNIT)/coef/coef.f -m test_coef_bank -p $(COV_UNIT)/coef -G DET_BANDS=$(d)))
-COV_COEF_RUNS := coef_d8 coef_d12 coef_d64
+$(foreach s,3 8,$(eval RUN_coef_seg_d8_s$(s) = -t ino_coef_bank \
+  -f $(COV_UNIT)/coef/coef.f -m test_coef_seg -p $(COV_UNIT)/coef -G DET_BANDS=8 -G SEGMENTS=$(s)))
+COV_COEF_RUNS := coef_d8 coef_d12 coef_d64 coef_seg_d8_s3 coef_seg_d8_s8
 
 # Factorization engine (run_factor.sh), the small triangles and D 36, with
 # the engine's cover points. The default triangle (D 64) runs in
