@@ -206,36 +206,45 @@ module ino_coef_seg
   // ==========================================================================
   // Writes land one cycle after the idle half is chosen, and the read selects
   // come from the next state, so every RAM request leaves flops. Only a mu
-  // read in a swap cycle needs the swap, which is formed from the line start
-  // and flags registered one cycle ahead, one for each way the line can drop
-  // pending halves.
+  // read in a swap cycle needs the swap. Its select is registered one cycle
+  // ahead for each way the line can drop a pending half, so the line start
+  // flags only pick one of them.
   typedef struct packed {
-    logic [BANKS-1:0] w_wr;
-    logic [BANKS-1:0] mu_wr;
-    logic [BANKS-1:0] read_sel;
-    logic [BANKS-1:0] swap_sel;
-    logic             keep_plain;
-    logic             keep_host;
-    logic [1:0]       keep_mode;
+    logic [BANKS-1:0]      w_wr;
+    logic [BANKS-1:0]      mu_wr;
+    logic [BANKS-1:0]      read_sel;
+    logic [BANKS-1:0]      sel_plain;
+    logic [BANKS-1:0]      sel_host;
+    logic [1:0][BANKS-1:0] sel_mode;
   } request_t;
 
   request_t             request_nxt;
   request_t             request_r;
-  logic                 swap_early;
-  logic                 keep_early;
+  logic                 keep_plain;
+  logic                 keep_host;
+  logic     [BANKS-1:0] read_sel;
+  logic     [BANKS-1:0] swap_sel;
+  logic     [BANKS-1:0] early_sel;
   logic     [BANKS-1:0] mu_sel;
 
   always_comb begin
+    keep_plain = pending_nxt[~active_nxt];
+    keep_host  = keep_plain & host_nxt[~active_nxt];
     for (int b = 0; b < BANKS; b++) begin
-      request_nxt.w_wr[b]     = (1'(b) == idle_now) & i_w_wr;
-      request_nxt.mu_wr[b]    = (1'(b) == idle_now) & i_mu_wr;
-      request_nxt.read_sel[b] = (1'(b) == active_nxt) & valid_nxt[b];
-      request_nxt.swap_sel[b] = (1'(b) != active_nxt) & valid_nxt[b];
+      read_sel[b] = (1'(b) == active_nxt) & valid_nxt[b];
+      swap_sel[b] = (1'(b) != active_nxt) & valid_nxt[b];
+      request_nxt.w_wr[b] = (1'(b) == idle_now) & i_w_wr;
+      request_nxt.mu_wr[b] = (1'(b) == idle_now) & i_mu_wr;
     end
-    request_nxt.keep_plain = pending_nxt[~active_nxt];
-    request_nxt.keep_host  = pending_nxt[~active_nxt] & host_nxt[~active_nxt];
+    request_nxt.read_sel  = read_sel;
+    request_nxt.sel_plain = keep_plain ? swap_sel : read_sel;
+    request_nxt.sel_host  = keep_host ? swap_sel : read_sel;
     for (int m = 0; m < 2; m++) begin
-      request_nxt.keep_mode[m] = request_nxt.keep_host & (mode_nxt[~active_nxt] == 1'(m));
+      if (keep_host && (mode_nxt[~active_nxt] == 1'(m))) begin
+        request_nxt.sel_mode[m] = swap_sel;
+      end else begin
+        request_nxt.sel_mode[m] = read_sel;
+      end
     end
   end
 
@@ -250,15 +259,21 @@ module ino_coef_seg
       .o_q    (request_r)
   );
 
-  // Swap of this cycle, from the flags registered one cycle ahead
+  // Select of a block's first line start
   always_comb begin
     if (i_restart) begin
-      keep_early = i_mode_change ? request_r.keep_mode[i_new_mode] : request_r.keep_host;
+      early_sel = i_mode_change ? request_r.sel_mode[i_new_mode] : request_r.sel_host;
     end else begin
-      keep_early = i_seg_restart ? request_r.keep_host : request_r.keep_plain;
+      early_sel = i_seg_restart ? request_r.sel_host : request_r.sel_plain;
     end
-    swap_early = i_line_start & i_block_first & i_in_use & keep_early;
-    mu_sel     = swap_early ? request_r.swap_sel : request_r.read_sel;
+  end
+
+  // Slot 0 always belongs to segment 0, so only segment 0 can see a mu read
+  // in its swap cycle
+  if (SEG == 0) begin : g_swap_read
+    assign mu_sel = (i_line_start & i_block_first) ? early_sel : request_r.read_sel;
+  end else begin : g_plain_read
+    assign mu_sel = request_r.read_sel;
   end
 
   // ==========================================================================
@@ -501,8 +516,16 @@ module ino_coef_seg
   else $error("segment %0d: write to the active half", SEG);
 
   a_swap_early :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) swap_early == swap)
-  else $error("segment %0d: registered swap flags disagree with the swap", SEG);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_line_start && i_block_first && i_in_use
+    |-> (early_sel == (valid_r[act_now] ? BANKS'(1) << act_now : '0)))
+  else $error("segment %0d: registered swap selects disagree with the swap", SEG);
+
+  if (SEG != 0) begin : g_assert_plain_read
+    a_no_swap_read :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_mu_rd && i_line_start))
+    else $error("segment %0d: mu read in a line start cycle", SEG);
+  end
 
   a_w_read_select :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
