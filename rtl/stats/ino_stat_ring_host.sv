@@ -7,21 +7,24 @@ module ino_stat_ring_host
 #(
     parameter  int DET_BANDS     = 64,
     parameter  int WINDOW_BLOCKS = 8,
-    localparam int RING_WORDS    = ring_words(DET_BANDS),
-    localparam int RING_AW       = $clog2(RING_WORDS),
+    parameter  int SEGMENTS      = 4,
+    localparam int ENTRY_WORDS   = entry_words(DET_BANDS, SEGMENTS),
+    localparam int ENTRY_AW      = addr_bits(ENTRY_WORDS),
     localparam int ENTRIES       = WINDOW_BLOCKS + 2
 ) (
-    input  logic                                       i_clk,
-    input  logic                                       i_rst_n,
-    input  host_req_t                                  i_host_req,
-    output host_rsp_t                                  o_host_rsp,
-    input  ring_entry_t [ENTRIES-1:0]                  i_entry,
+    input  logic                                                          i_clk,
+    input  logic                                                          i_rst_n,
+    input  host_req_t                                                     i_host_req,
+    output host_rsp_t                                                     o_host_rsp,
+    input  ring_entry_t [ ENTRIES-1:0]                                    i_entry,
+    input  logic        [ ENTRIES-1:0][   SEGMENTS-1:0][RING_COUNT_W-1:0] i_count,
+    input  logic        [ ENTRIES-1:0][   SEGMENTS-1:0]                   i_dead,
     // entry RAM access, taken when no owner uses the entry
-    input  logic        [ENTRIES-1:0]                  i_owner_busy,
-    output logic        [ENTRIES-1:0]                  o_diag_hit,
-    output logic        [RING_AW-1:0]                  o_diag_word,
-    input  logic        [ENTRIES-1:0][RING_WORD_W-1:0] i_ram_rdata,
-    input  logic        [ENTRIES-1:0]                  i_ram_rerr
+    input  logic        [ ENTRIES-1:0]                                    i_owner_busy,
+    output logic        [ ENTRIES-1:0]                                    o_diag_hit,
+    output logic        [ENTRY_AW-1:0]                                    o_diag_word,
+    input  logic        [ ENTRIES-1:0][RING_WORD_W-1:0]                   i_ram_rdata,
+    input  logic        [ ENTRIES-1:0]                                    i_ram_rerr
 );
 
   // ==========================================================================
@@ -34,6 +37,10 @@ module ino_stat_ring_host
   localparam logic [15:0] ADDR_DIAG_SEL = 16'h0100;
   localparam logic [15:0] ADDR_DIAG_STATUS = 16'h0104;
   localparam logic [15:0] ADDR_DIAG_DATA = 16'h0108;
+  localparam logic [15:0] ADDR_DEAD = 16'h0180;
+  localparam logic [15:0] ADDR_SEG_COUNT = 16'h0400;
+  localparam int SEL_WORD_LSB = 16;
+  localparam int SEL_WORD_W = 13;
   localparam int DIAG_PIECES = RING_WORD_W / AXIL_DATA_W;
 
   // ==========================================================================
@@ -46,19 +53,30 @@ module ino_stat_ring_host
   localparam int HOST_CODES = 16;
   localparam int DIAG_CODES = 8;
 
-  logic        [ENTRY_CODES-1:0][RING_WORD_W-1:0] rdata_view;
-  logic        [ENTRY_CODES-1:0]                  rerr_view;
-  ring_entry_t [ HOST_CODES-1:0]                  entry_view;
+  logic        [ENTRY_CODES-1:0][ RING_WORD_W-1:0]                   rdata_view;
+  logic        [ENTRY_CODES-1:0]                                     rerr_view;
+  ring_entry_t [ HOST_CODES-1:0]                                     entry_view;
+  logic        [ HOST_CODES-1:0][MAX_SEGMENTS-1:0]                   dead_view;
+  logic        [ HOST_CODES-1:0][MAX_SEGMENTS-1:0][RING_COUNT_W-1:0] count_view;
 
   assign rdata_view = (ENTRY_CODES * RING_WORD_W)'(i_ram_rdata);
   assign rerr_view  = ENTRY_CODES'(i_ram_rerr);
   assign entry_view = (HOST_CODES * $bits(ring_entry_t))'(i_entry);
 
+  always_comb begin
+    dead_view  = '0;
+    count_view = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      dead_view[e]  = MAX_SEGMENTS'(i_dead[e]);
+      count_view[e] = (MAX_SEGMENTS * RING_COUNT_W)'(i_count[e]);
+    end
+  end
+
   // ==========================================================================
   // Diagnostic read
   // ==========================================================================
   logic [    ENTRY_W-1:0] diag_entry_r;
-  logic [    RING_AW-1:0] diag_word_r;
+  logic [   ENTRY_AW-1:0] diag_word_r;
   logic                   diag_busy_r;
   logic                   diag_done_r;
   logic                   diag_err_r;
@@ -68,7 +86,7 @@ module ino_stat_ring_host
   logic                   diag_issue;
   logic                   diag_sel_ok;
   logic [            3:0] host_entry;
-  logic [            9:0] host_word;
+  logic [ SEL_WORD_W-1:0] host_word;
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
@@ -76,8 +94,8 @@ module ino_stat_ring_host
     end
     diag_issue  = |diag_hit;
     host_entry  = i_host_req.wdata[3:0];
-    host_word   = i_host_req.wdata[25:16];
-    diag_sel_ok = int'(host_entry) < ENTRIES && int'(host_word) < RING_WORDS;
+    host_word   = i_host_req.wdata[SEL_WORD_LSB+:SEL_WORD_W];
+    diag_sel_ok = int'(host_entry) < ENTRIES && int'(host_word) < ENTRY_WORDS;
   end
 
   logic host_diag_write;
@@ -102,7 +120,7 @@ module ino_stat_ring_host
       end
       if (host_diag_write && diag_sel_ok) begin
         diag_entry_r <= ENTRY_W'(host_entry);
-        diag_word_r  <= RING_AW'(host_word);
+        diag_word_r  <= ENTRY_AW'(host_word);
         diag_busy_r  <= 1'b1;
         diag_done_r  <= 1'b0;
         diag_err_r   <= 1'b0;
@@ -129,12 +147,16 @@ module ino_stat_ring_host
   logic      [15:0] host_addr;
   logic      [ 3:0] host_index;
   logic      [ 2:0] host_piece;
+  logic      [ 3:0] count_entry;
+  logic      [ 2:0] count_seg;
   host_rsp_t        host_rsp_nxt;
 
   always_comb begin
     host_addr    = i_host_req.addr;
     host_index   = host_addr[5:2];
     host_piece   = host_addr[4:2] - 3'd2;
+    count_entry  = host_addr[8:5];
+    count_seg    = host_addr[4:2];
     host_rsp_nxt = '0;
     host_rsp_nxt.ack = i_host_req.req;
     if (i_host_req.req) begin
@@ -156,9 +178,21 @@ module ino_stat_ring_host
         end else begin
           host_rsp_nxt.err = 1'b1;
         end
+      end else if (host_addr[15:6] == ADDR_DEAD[15:6]) begin
+        if (int'(host_index) < ENTRIES) begin
+          host_rsp_nxt.rdata = 32'(dead_view[host_index]);
+        end else begin
+          host_rsp_nxt.err = 1'b1;
+        end
+      end else if (host_addr[15:9] == ADDR_SEG_COUNT[15:9]) begin
+        if (int'(count_entry) < ENTRIES && int'(count_seg) < SEGMENTS) begin
+          host_rsp_nxt.rdata = 32'(count_view[count_entry][count_seg]);
+        end else begin
+          host_rsp_nxt.err = 1'b1;
+        end
       end else if (host_addr == ADDR_DIAG_SEL) begin
-        host_rsp_nxt.rdata[3:0]   = 4'(diag_entry_r);
-        host_rsp_nxt.rdata[25:16] = 10'(diag_word_r);
+        host_rsp_nxt.rdata[3:0] = 4'(diag_entry_r);
+        host_rsp_nxt.rdata[SEL_WORD_LSB+:SEL_WORD_W] = SEL_WORD_W'(diag_word_r);
       end else if (host_addr == ADDR_DIAG_STATUS) begin
         host_rsp_nxt.rdata[0] = diag_done_r;
         host_rsp_nxt.rdata[1] = diag_err_r;
@@ -182,9 +216,25 @@ module ino_stat_ring_host
   // ==========================================================================
   // Assertions
   // ==========================================================================
+  if (ENTRY_WORDS > (1 << SEL_WORD_W)) begin : g_word_field_small
+    $error("DIAG_SEL word field of %0d bits for %0d words", SEL_WORD_W, ENTRY_WORDS);
+  end
+
 `ifndef SYNTHESIS
   a_host_ack :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_host_req.req |=> o_host_rsp.ack);
+
+  a_refused_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    host_diag_write && !diag_sel_ok
+    |=> $stable(
+      diag_entry_r
+  ) && $stable(
+      diag_word_r
+  ) && o_host_rsp.err);
+
+  a_diag_word_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(diag_word_r) < ENTRY_WORDS);
 `endif
 
 endmodule

@@ -6,37 +6,44 @@ module ino_stat_ring_table
   import ino_pkg::*;
 #(
     parameter  int WINDOW_BLOCKS = 8,
+    parameter  int SEGMENTS      = 4,
     localparam int ENTRIES       = WINDOW_BLOCKS + 2,
     localparam int ENTRY_W       = $clog2(ENTRIES)
 ) (
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
-    input  sched_t                         i_sched,
-    input  seq_ctx_t                       i_ctx,
+    input  logic                                                               i_clk,
+    input  logic                                                               i_rst_n,
+    input  sched_t                                                             i_sched,
+    input  seq_ctx_t                                                           i_ctx,
+    input  seg_sched_t                                                         i_seg,
     // block end from the scatter
-    input  logic                           i_block_done,
-    input  logic                           i_block_sel,
-    input  logic        [RING_COUNT_W-1:0] i_block_count,
-    // uncorrectable words of the entry RAMs
-    input  logic        [     ENTRIES-1:0] i_ram_rvalid,
-    input  logic        [     ENTRIES-1:0] i_ram_rerr,
-    input  logic        [     ENTRIES-1:0] i_ram_sweep_dbl,
+    input  logic                                                               i_block_done,
+    input  logic                                                               i_block_sel,
+    input  logic        [MAX_SEGMENTS-1:0][RING_COUNT_W-1:0]                   i_block_count,
+    // uncorrectable words of the entry RAMs, by region
+    input  logic        [     ENTRIES-1:0][    SEGMENTS-1:0]                   i_bad,
     // scatter steering
-    input  logic                           i_scat_rd,
-    input  logic                           i_scat_rd_sel,
-    input  logic                           i_scat_wr,
-    input  logic                           i_scat_wr_sel,
-    output logic        [     ENTRIES-1:0] o_scat_rd_hit,
-    output logic        [     ENTRIES-1:0] o_scat_wr_hit,
-    output logic        [     ENTRY_W-1:0] o_scat_rd_entry,
+    input  logic                                                               i_scat_rd,
+    input  logic                                                               i_scat_rd_sel,
+    input  logic                                                               i_scat_wr,
+    input  logic                                                               i_scat_wr_sel,
+    output logic        [     ENTRIES-1:0]                                     o_scat_rd_hit,
+    output logic        [     ENTRIES-1:0]                                     o_scat_wr_hit,
+    output logic        [     ENTRY_W-1:0]                                     o_scat_rd_entry,
     // window steering
-    input  logic                           i_win_start,
-    input  logic                           i_win_rd,
-    output logic        [     ENTRIES-1:0] o_win_hit,
-    output logic        [     ENTRIES-1:0] o_live,
-    output logic        [     BLOCK_W-1:0] o_snap_block,
+    input  logic                                                               i_win_start,
+    input  logic        [   SEGMENT_W-1:0]                                     i_win_seg,
+    input  logic                                                               i_win_rd,
+    output logic        [     ENTRIES-1:0]                                     o_win_hit,
+    output logic        [     ENTRIES-1:0]                                     o_live,
+    output logic        [     BLOCK_W-1:0]                                     o_snap_block,
+    output logic        [   SEGMENT_W-1:0]                                     o_snap_seg,
+    output logic        [     ENTRIES-1:0][RING_COUNT_W-1:0]                   o_live_count,
     // table
-    output ring_entry_t [     ENTRIES-1:0] o_entry
+    output ring_entry_t [     ENTRIES-1:0]                                     o_entry,
+    output logic        [     ENTRIES-1:0][    SEGMENTS-1:0][RING_COUNT_W-1:0] o_count,
+    output logic        [     ENTRIES-1:0][    SEGMENTS-1:0]                   o_dead,
+    output logic                                                               o_segmented,
+    output logic        [MAX_SEGMENTS-1:0][             3:0]                   o_seg_live
 );
 
   // ==========================================================================
@@ -44,7 +51,6 @@ module ino_stat_ring_table
   // ==========================================================================
   typedef struct packed {
     logic               valid;
-    logic               dead;
     logic [ENTRY_W-1:0] first;
     logic [ENTRY_W-1:0] second;
   } pair_t;
@@ -56,19 +62,34 @@ module ino_stat_ring_table
   } window_t;
 
   typedef struct packed {
-    logic [ENTRIES-1:0] live;
-    logic [BLOCK_W-1:0] block;
+    logic [ENTRIES-1:0]   live;
+    logic [BLOCK_W-1:0]   block;
+    logic [SEGMENT_W-1:0] seg;
   } snap_t;
+
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+  localparam int EXTRA_SEGMENTS = (SEGMENTS > 1) ? SEGMENTS - 1 : 1;
+  localparam logic [SEGMENTS-1:0] ALL_REGIONS = '1;
+  localparam logic [SEGMENTS-1:0] FIRST_REGION = SEGMENTS'(1);
 
   // ==========================================================================
   // Entry table, pair and epoch (TMR)
   // ==========================================================================
-  ring_entry_t [ENTRIES-1:0] entry_r;
-  ring_entry_t [ENTRIES-1:0] entry_nxt;
-  pair_t                     pair_r;
-  pair_t                     pair_nxt;
-  logic        [EPOCH_W-1:0] epoch_r;
-  logic        [EPOCH_W-1:0] epoch_nxt;
+  ring_entry_t [ ENTRIES-1:0]                                 entry_r;
+  ring_entry_t [ ENTRIES-1:0]                                 entry_nxt;
+  pair_t                                                      pair_r;
+  pair_t                                                      pair_nxt;
+  logic        [ EPOCH_W-1:0]                                 epoch_r;
+  logic        [ EPOCH_W-1:0]                                 epoch_nxt;
+
+  logic        [ ENTRIES-1:0][SEGMENTS-1:0][RING_COUNT_W-1:0] count_r;
+  logic        [ ENTRIES-1:0][SEGMENTS-1:0][RING_COUNT_W-1:0] count_nxt;
+  logic        [ ENTRIES-1:0][SEGMENTS-1:0]                   dead_r;
+  logic        [ ENTRIES-1:0][SEGMENTS-1:0]                   dead_nxt;
+  logic                                                       segmented_r;
+  logic        [SEGMENTS-1:0]                                 active;
 
   for (genvar e = 0; e < ENTRIES; e++) begin : g_table
     ino_tmr_reg #(
@@ -105,28 +126,85 @@ module ino_stat_ring_table
       .o_q    (epoch_r)
   );
 
-  assign o_entry = entry_r;
+  // Segment 0 keeps its count in the entry word, the others have their own
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_count
+    assign count_r[e][0] = entry_r[e].count;
+
+    if (SEGMENTS > 1) begin : g_extra
+      logic [EXTRA_SEGMENTS-1:0][RING_COUNT_W-1:0] extra_nxt;
+      logic [EXTRA_SEGMENTS-1:0][RING_COUNT_W-1:0] extra_r;
+
+      assign extra_nxt = count_nxt[e][SEGMENTS-1:1];
+
+      ino_tmr_reg #(
+          .WIDTH      (EXTRA_SEGMENTS * RING_COUNT_W),
+          .RESET_VALUE('0)
+      ) u_count_reg (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_en   (1'b1),
+          .i_d    (extra_nxt),
+          .o_q    (extra_r)
+      );
+
+      assign count_r[e][SEGMENTS-1:1] = extra_r;
+    end
+  end
+
+  ino_tmr_reg #(
+      .WIDTH      (ENTRIES * SEGMENTS),
+      .RESET_VALUE('0)
+  ) u_dead_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (dead_nxt),
+      .o_q    (dead_r)
+  );
+
+  // Mode of the scheduled line. It changes only at a restart line, which
+  // frees every entry in the same cycle.
+  ino_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_mode_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (i_sched.line_start),
+      .i_d    (i_seg.segmented),
+      .o_q    (segmented_r)
+  );
+
+  assign active      = segmented_r ? ALL_REGIONS : FIRST_REGION;
+  assign o_entry     = entry_r;
+  assign o_count     = count_r;
+  assign o_dead      = dead_r;
+  assign o_segmented = segmented_r;
 
   // ==========================================================================
   // Entry roles
   // ==========================================================================
-  logic    [ENTRIES-1:0] uncorr;
-  logic    [ENTRIES-1:0] retained;
-  logic    [ENTRIES-1:0] free_mask;
-  logic    [ENTRIES-1:0] free_rest;
-  logic    [ENTRY_W-1:0] pick_first;
-  logic    [ENTRY_W-1:0] pick_second;
-  logic                  pick_first_ok;
-  logic                  pick_second_ok;
-  logic    [ENTRY_W-1:0] done_entry;
-  logic    [ENTRY_W-1:0] drop_entry;
-  logic    [BLOCK_W-1:0] block_age;
-  logic    [ENTRIES-1:0] same_window_nxt;
-  logic    [ENTRIES-1:0] next_window_nxt;
-  logic    [ENTRIES-1:0] in_window;
+  logic    [ ENTRIES-1:0]               uncorr;
+  logic    [ ENTRIES-1:0][SEGMENTS-1:0] bad;
+  logic    [SEGMENTS-1:0]               pair_bad;
+  logic    [ ENTRIES-1:0]               retained;
+  logic    [ ENTRIES-1:0]               free_mask;
+  logic    [ ENTRIES-1:0]               free_rest;
+  logic    [ ENTRY_W-1:0]               pick_first;
+  logic    [ ENTRY_W-1:0]               pick_second;
+  logic                                 pick_first_ok;
+  logic                                 pick_second_ok;
+  logic    [ ENTRY_W-1:0]               done_entry;
+  logic    [ ENTRY_W-1:0]               drop_entry;
+  logic    [ BLOCK_W-1:0]               block_age;
+  logic    [ ENTRIES-1:0]               same_window_nxt;
+  logic    [ ENTRIES-1:0]               next_window_nxt;
+  logic    [ ENTRIES-1:0]               in_window;
 
-  window_t               window_nxt;
-  window_t               window_r;
+  window_t                              window_nxt;
+  window_t                              window_r;
+  logic    [ ENTRIES-1:0]               first_hot_r;
+  logic    [ ENTRIES-1:0]               second_hot_r;
 
   // Window test of the block start
   // Taken a cycle early from the registered block numbers, for the block
@@ -167,6 +245,9 @@ module ino_stat_ring_table
 
   always_comb begin
     entry_nxt      = entry_r;
+    count_nxt      = count_r;
+    dead_nxt       = dead_r;
+    pair_bad       = '0;
     pair_nxt       = pair_r;
     epoch_nxt      = epoch_r;
     retained       = '0;
@@ -179,26 +260,33 @@ module ino_stat_ring_table
     done_entry     = i_block_sel ? pair_r.second : pair_r.first;
     drop_entry     = i_block_sel ? pair_r.first : pair_r.second;
 
-    // uncorrectable words
+    // uncorrectable words: a region of the pair dies in both entries
     for (int e = 0; e < ENTRIES; e++) begin
-      uncorr[e] = (i_ram_rvalid[e] && i_ram_rerr[e]) || i_ram_sweep_dbl[e];
-      if (uncorr[e] && entry_r[e].state == ENTRY_COMPLETE) begin
-        entry_nxt[e].state = ENTRY_DEAD;
+      bad[e]    = i_bad[e] & active;
+      uncorr[e] = |i_bad[e];
+      if (entry_r[e].state == ENTRY_COMPLETE) begin
+        dead_nxt[e] = dead_nxt[e] | bad[e];
       end
-      if (uncorr[e] && pair_r.valid
-          && (ENTRY_W'(e) == pair_r.first || ENTRY_W'(e) == pair_r.second)) begin
-        pair_nxt.dead = 1'b1;
+      if (first_hot_r[e] || second_hot_r[e]) begin
+        pair_bad = pair_bad | bad[e];
+      end
+    end
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (first_hot_r[e] || second_hot_r[e]) begin
+        dead_nxt[e] = dead_nxt[e] | pair_bad;
       end
     end
 
     // block end
     if (i_block_done && pair_r.valid) begin
       entry_nxt[drop_entry].state = ENTRY_FREE;
-      if (pair_nxt.dead) begin
+      if ((dead_nxt[done_entry] & active) == active) begin
         entry_nxt[done_entry].state = ENTRY_FREE;
       end else begin
         entry_nxt[done_entry].state = ENTRY_COMPLETE;
-        entry_nxt[done_entry].count = i_block_count;
+        for (int g = 0; g < SEGMENTS; g++) begin
+          count_nxt[done_entry][g] = active[g] ? i_block_count[g] : '0;
+        end
       end
       pair_nxt.valid = 1'b0;
     end
@@ -238,15 +326,31 @@ module ino_stat_ring_table
       entry_nxt[pick_first].state = ENTRY_ACCUM;
       entry_nxt[pick_first].block = i_ctx.block_num;
       entry_nxt[pick_first].epoch = epoch_nxt;
-      entry_nxt[pick_first].count = '0;
+      count_nxt[pick_first] = '0;
+      dead_nxt[pick_first] = '0;
       entry_nxt[pick_second].state = ENTRY_ACCUM;
       entry_nxt[pick_second].block = i_ctx.block_num;
       entry_nxt[pick_second].epoch = epoch_nxt;
-      entry_nxt[pick_second].count = '0;
+      count_nxt[pick_second] = '0;
+      dead_nxt[pick_second] = '0;
       pair_nxt.valid = pick_first_ok && pick_second_ok;
-      pair_nxt.dead = 1'b0;
       pair_nxt.first = pick_first;
       pair_nxt.second = pick_second;
+    end
+
+    // segment restart, after the allocation so the new pair is hit too
+    if (i_sched.line_start) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        dead_nxt[e] = dead_nxt[e] | i_seg.seg_restart[SEGMENTS-1:0];
+      end
+    end
+
+    // an entry dies with its last active region
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (entry_nxt[e].state == ENTRY_COMPLETE && (dead_nxt[e] & active) == active) begin
+        entry_nxt[e].state = ENTRY_DEAD;
+      end
+      entry_nxt[e].count = count_nxt[e][0];
     end
   end
 
@@ -258,8 +362,6 @@ module ino_stat_ring_table
 
   logic [    ENTRIES-1:0]              first_hot_nxt;
   logic [    ENTRIES-1:0]              second_hot_nxt;
-  logic [    ENTRIES-1:0]              first_hot_r;
-  logic [    ENTRIES-1:0]              second_hot_r;
 
   // Pair decoded from its next state, so the RAM requests leave flops
   always_comb begin
@@ -306,24 +408,35 @@ module ino_stat_ring_table
   // ==========================================================================
   // Window snapshot
   // ==========================================================================
-  snap_t               snap_load;
-  snap_t               snap_r;
-  logic  [ENTRIES-1:0] snap_nxt;
-  logic  [ENTRIES-1:0] live;
+  snap_t                                                   snap_load;
+  snap_t                                                   snap_r;
+  logic  [ENTRIES-1:0]                                     snap_nxt;
+  logic  [ENTRIES-1:0]                                     live;
+  logic  [ENTRIES-1:0][MAX_SEGMENTS-1:0]                   dead_view;
+  logic  [ENTRIES-1:0][MAX_SEGMENTS-1:0][RING_COUNT_W-1:0] count_view;
 
-  // Taken from the registered table to keep the block-start logic off this
-  // path. A run starts only at a block start without a restart, where the
-  // table's next state differs only in entries that the age test or the
-  // live test leaves out anyway. The age test is the early window test's.
-  // The live set is held through a run and triplicated.
+  // Region flags and counts through views zero-filled up to the full range
+  // of the segment index
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
-      snap_nxt[e] = entry_r[e].state == ENTRY_COMPLETE && entry_r[e].epoch == epoch_r
-                    && same_window_nxt[e];
+      dead_view[e]  = MAX_SEGMENTS'(dead_r[e]);
+      count_view[e] = (MAX_SEGMENTS * RING_COUNT_W)'(count_r[e]);
     end
   end
 
-  assign snap_load = '{live: snap_nxt, block: i_ctx.block_num};
+  // Taken from the registered table to keep the block-start logic off this
+  // path. A run starts at a line start without a restart, where the table's
+  // next state differs only in entries that the age test or the live test
+  // leaves out anyway. The age test is the early window test's. The live
+  // set and the segment are held through a run and triplicated.
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      snap_nxt[e] = entry_r[e].state == ENTRY_COMPLETE && entry_r[e].epoch == epoch_r
+                    && same_window_nxt[e] && !dead_view[e][i_win_seg];
+    end
+  end
+
+  assign snap_load = '{live: snap_nxt, block: i_ctx.block_num, seg: i_win_seg};
 
   ino_tmr_reg #(
       .WIDTH      ($bits(snap_t)),
@@ -336,15 +449,47 @@ module ino_stat_ring_table
       .o_q    (snap_r)
   );
 
+  // Only the run's own region decides whether an entry stays live
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
-      live[e]      = snap_r.live[e] && entry_r[e].state == ENTRY_COMPLETE;
+      live[e] = snap_r.live[e] && entry_r[e].state == ENTRY_COMPLETE && !dead_view[e][snap_r.seg];
       o_win_hit[e] = i_win_rd && live[e];
+      o_live_count[e] = count_view[e][snap_r.seg];
     end
   end
 
   assign o_live       = live;
   assign o_snap_block = snap_r.block;
+  assign o_snap_seg   = snap_r.seg;
+
+  // ==========================================================================
+  // Live blocks by segment
+  // ==========================================================================
+  logic [ENTRIES-1:0] current;
+  logic [MAX_SEGMENTS-1:0][3:0] seg_live_nxt;
+
+  always_comb begin
+    seg_live_nxt = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      current[e] = entry_r[e].state == ENTRY_COMPLETE && entry_r[e].epoch == epoch_r
+                   && window_r.same_window[e];
+    end
+    for (int g = 0; g < SEGMENTS; g++) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (current[e] && active[g] && !dead_r[e][g]) begin
+          seg_live_nxt[g] = seg_live_nxt[g] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_seg_live <= '0;
+    end else begin
+      o_seg_live <= seg_live_nxt;
+    end
+  end
 
   // ==========================================================================
   // Assertions
@@ -403,19 +548,50 @@ module ino_stat_ring_table
   // state, as it does at every block start without a restart
   logic [ENTRIES-1:0] snap_check;
   logic [BLOCK_W-1:0] check_age;
+  logic [MAX_SEGMENTS-1:0] check_dead;
 
   always_comb begin
-    check_age = '0;
+    check_age  = '0;
+    check_dead = '0;
     for (int e = 0; e < ENTRIES; e++) begin
       check_age = i_ctx.block_num - entry_nxt[e].block;
+      check_dead = MAX_SEGMENTS'(dead_nxt[e]);
       snap_check[e] = entry_nxt[e].state == ENTRY_COMPLETE && entry_nxt[e].epoch == epoch_nxt
-                      && check_age != '0 && int'(check_age) <= WINDOW_BLOCKS;
+                      && check_age != '0 && int'(check_age) <= WINDOW_BLOCKS
+                      && !check_dead[i_win_seg];
     end
   end
 
   a_snapshot_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_win_start && !(|uncorr) |-> snap_nxt == snap_check);
+    i_win_start && !(|uncorr) && !(i_sched.line_start && (|i_seg.seg_restart))
+    |-> snap_nxt == snap_check);
+
+  // Region flags
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_region_check
+    for (genvar g = 0; g < SEGMENTS; g++) begin : g_segment
+      a_dead_active :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        dead_nxt[e][g] && !dead_r[e][g]
+        |-> active[g] || (i_sched.line_start && i_seg.seg_restart[g]))
+      else $error("entry %0d region %0d dies outside the active segments", e, g);
+    end
+
+    a_dead_state :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (entry_r[e].state == ENTRY_COMPLETE || entry_r[e].state == ENTRY_DEAD)
+      |-> (entry_r[e].state == ENTRY_DEAD) == ((dead_r[e] & active) == active))
+    else $error("entry %0d state disagrees with its region flags", e);
+  end
+
+  a_win_seg_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_win_start |-> int'(i_win_seg) < SEGMENTS);
+
+  a_mode_at_restart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_sched.line_start && i_seg.segmented != segmented_r |-> i_ctx.line.restart)
+  else $error("segment mode changed on a line that is not a restart line");
 `endif
 
 endmodule

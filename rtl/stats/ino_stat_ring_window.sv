@@ -9,25 +9,26 @@ module ino_stat_ring_window
     localparam int ENTRIES       = WINDOW_BLOCKS + 2,
     localparam int WIN_W         = STAT_W + 4
 ) (
-    input  logic                                                 i_clk,
-    input  logic                                                 i_rst_n,
+    input  logic                                                  i_clk,
+    input  logic                                                  i_rst_n,
     // live set from the snapshot
-    input  logic        [          ENTRIES-1:0]                  i_live,
-    input  logic        [          BLOCK_W-1:0]                  i_snap_block,
-    input  ring_entry_t [          ENTRIES-1:0]                  i_entry,
+    input  logic        [          ENTRIES-1:0]                   i_live,
+    input  logic        [          BLOCK_W-1:0]                   i_snap_block,
+    input  ring_entry_t [          ENTRIES-1:0]                   i_entry,
+    input  logic        [          ENTRIES-1:0][RING_COUNT_W-1:0] i_live_count,
     // entry RAM reads
-    input  logic                                                 i_win_rd,
-    input  logic        [          ENTRIES-1:0]                  i_win_hit,
-    input  logic        [          ENTRIES-1:0]                  i_ram_rvalid,
-    input  logic        [          ENTRIES-1:0][RING_WORD_W-1:0] i_ram_rdata,
-    input  logic        [          ENTRIES-1:0]                  i_ram_rerr,
+    input  logic                                                  i_win_rd,
+    input  logic        [          ENTRIES-1:0]                   i_win_hit,
+    input  logic        [          ENTRIES-1:0]                   i_ram_rvalid,
+    input  logic        [          ENTRIES-1:0][ RING_WORD_W-1:0] i_ram_rdata,
+    input  logic        [          ENTRIES-1:0]                   i_ram_rerr,
     // window read-out
-    output logic                                                 o_win_valid,
-    output logic        [       STAT_LANES-1:0][      WIN_W-1:0] o_win_data,
-    output logic                                                 o_win_err,
-    output logic        [                 31:0]                  o_win_count,
-    output logic        [MAX_WINDOW_BLOCKS-1:0]                  o_win_mask,
-    output logic        [                  3:0]                  o_win_blocks
+    output logic                                                  o_win_valid,
+    output logic        [       STAT_LANES-1:0][       WIN_W-1:0] o_win_data,
+    output logic                                                  o_win_err,
+    output logic        [                 31:0]                   o_win_count,
+    output logic        [MAX_WINDOW_BLOCKS-1:0]                   o_win_mask,
+    output logic        [                  3:0]                   o_win_blocks
 );
 
   // ==========================================================================
@@ -66,7 +67,7 @@ module ino_stat_ring_window
     blocks_sum = '0;
     live_age   = '0;
     for (int e = 0; e < ENTRIES; e++) begin
-      live_count[e] = i_live[e] ? i_entry[e].count : '0;
+      live_count[e] = i_live[e] ? i_live_count[e] : '0;
       live_age = i_snap_block - i_entry[e].block;
       if (i_live[e]) begin
         blocks_sum = blocks_sum + 1'b1;

@@ -2,7 +2,7 @@
 # ============================================================================
 # run.sh : scatter and ring unit tests over the build matrix
 # ============================================================================
-# Usage: run.sh [BUILD_NAME...]   (default: every build below)
+# Usage: run.sh [BUILD_NAME...]   (default: every build below and in run_ring.sh)
 # BUILD_DIR selects the output folder (default build/stats).
 # PRIM_DIR selects another folder of primitives (default rtl/prim).
 set -euo pipefail
@@ -57,6 +57,20 @@ while read -r name pixels bands lanes lines window; do
     status=1
   fi
 done <<< "$builds"
+
+# Ring by segment, on a bench of its own
+ring_selected=()
+for name in "${selected[@]}"; do
+  [[ "$name" == ring_* ]] && ring_selected+=("$name")
+done
+if ! ((${#selected[@]})) || ((${#ring_selected[@]})); then
+  if "$here/run_ring.sh" "${ring_selected[@]}"; then
+    summary+=("ring: pass")
+  else
+    summary+=("ring: FAIL")
+    status=1
+  fi
+fi
 
 printf '%s\n' "${summary[@]}"
 exit $status

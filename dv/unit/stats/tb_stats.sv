@@ -10,7 +10,9 @@ module tb_stats
     parameter  int LANES         = 1,
     parameter  int BLOCK_LINES   = 2,
     parameter  int WINDOW_BLOCKS = 2,
+    parameter  int SEGMENTS      = 4,
     localparam int RING_WORDS    = ring_words(DET_BANDS),
+    localparam int ENTRY_AW      = addr_bits(entry_words(DET_BANDS, SEGMENTS)),
     localparam int RING_AW       = $clog2(RING_WORDS),
     localparam int ENTRIES       = WINDOW_BLOCKS + 2,
     localparam int WIN_W         = STAT_W + 4
@@ -155,6 +157,17 @@ module tb_stats
       .o_block_count (block_count)
   );
 
+  // The scatter of the global mode works in region 0
+  seg_sched_t                                 seg;
+  logic       [MAX_SEGMENTS-1:0][COUNT_W-1:0] seg_block_count;
+  logic       [MAX_SEGMENTS-1:0][        3:0] seg_live;
+
+  always_comb begin
+    seg                = '0;
+    seg_block_count    = '0;
+    seg_block_count[0] = block_count;
+  end
+
   always_comb begin
     host_req       = '0;
     host_req.req   = i_host_req;
@@ -166,24 +179,28 @@ module tb_stats
   ino_stat_ring #(
       .DET_BANDS    (DET_BANDS),
       .WINDOW_BLOCKS(WINDOW_BLOCKS),
-      .BLOCK_LINES  (BLOCK_LINES)
+      .BLOCK_LINES  (BLOCK_LINES),
+      .SEGMENTS     (SEGMENTS)
   ) u_ring (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_sched       (sched),
       .i_ctx         (ctx),
+      .i_seg         (seg),
       .i_scat_rd     (scat_rd),
       .i_scat_rd_sel (scat_rd_sel),
-      .i_scat_rd_addr(scat_rd_addr),
+      .i_scat_rd_addr(ENTRY_AW'(scat_rd_addr)),
+      .i_scat_rd_seg ('0),
       .o_scat_rdata  (scat_rdata),
       .i_scat_wr     (scat_wr),
       .i_scat_wr_sel (scat_wr_sel),
-      .i_scat_wr_addr(scat_wr_addr),
+      .i_scat_wr_addr(ENTRY_AW'(scat_wr_addr)),
       .i_scat_wr_data(scat_wr_data),
       .i_block_done  (block_done),
       .i_block_sel   (block_sel),
-      .i_block_count (block_count),
+      .i_block_count (seg_block_count),
       .i_win_start   (i_win_start),
+      .i_win_seg     ('0),
       .i_win_rd      (i_win_rd),
       .i_win_addr    (i_win_addr),
       .o_win_valid   (o_win_valid),
@@ -192,6 +209,7 @@ module tb_stats
       .o_win_count   (o_win_count),
       .o_win_mask    (o_win_mask),
       .o_win_blocks  (o_win_blocks),
+      .o_seg_live    (seg_live),
       .i_host_req    (host_req),
       .o_host_rsp    (host_rsp),
       .o_evt         (evt)

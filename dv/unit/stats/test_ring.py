@@ -1,0 +1,769 @@
+# ============================================================================
+# test_ring.py : statistics ring tests by segment with a driven scatter
+# ============================================================================
+
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
+
+from stats_model import STAT_W, WIN_W, ceil_div, pack_word, unpack_word
+
+STATE_FREE = 0
+STATE_ACCUM = 1
+STATE_COMPLETE = 2
+STATE_DEAD = 3
+
+ADDR_COUNT = 0x040
+ADDR_DIAG_SEL = 0x100
+ADDR_DIAG_STATUS = 0x104
+ADDR_DIAG_DATA = 0x108
+ADDR_DEAD = 0x180
+ADDR_SEG_COUNT = 0x400
+
+# Event layout of one ring entry RAM
+EVT_W = 38
+EVT_ADDR_LSB = 10
+
+COUNT_W = 16
+VALUE_MASK = (1 << 40) - 1
+EDAC_RD_LAT = 2
+
+
+# ----------------------------------------------------------------------------
+# Build
+# ----------------------------------------------------------------------------
+class RingBuild:
+    """Ring parameters and the slots that the driven scatter gives each segment."""
+
+    def __init__(self):
+        self.bands = int(os.environ.get("DET_BANDS", "8"))
+        self.window = int(os.environ.get("WINDOW_BLOCKS", "2"))
+        self.segments = int(os.environ.get("SEGMENTS", "4"))
+        self.slots = int(os.environ.get("SLOTS", "5"))
+        self.block_lines = int(os.environ.get("BLOCK_LINES", "2"))
+        d = self.bands
+        self.entries = self.window + 2
+        self.w_words = ceil_div(d * (d + 1) // 2, 4)
+        self.ring_words = self.w_words + d // 4
+        self.entry_words = self.segments * self.ring_words
+        self.end_sel = (self.slots * self.block_lines - 1) % 2
+
+    def active(self, segmented):
+        return list(range(self.segments)) if segmented else [0]
+
+    def line_slots(self, segmented, g):
+        """Slots of segment g in one line: the first SLOTS mod S segments take one more."""
+        if not segmented:
+            return self.slots
+        s = self.segments
+        return self.slots // s + (1 if g < self.slots % s else 0)
+
+    def base(self, g):
+        return g * self.ring_words
+
+
+def value(block, g, slot, w, n, epoch):
+    """Word value of a slot's write, below 2^40 so that window sums stay exact."""
+    x = (block * 1000003 + g * 7919 + slot * 104729 + w * 31 + n * 17 + epoch * 65537 + 1)
+    return (x * 2654435761) & VALUE_MASK
+
+
+# ----------------------------------------------------------------------------
+# Bench
+# ----------------------------------------------------------------------------
+class RingBench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.build = RingBuild()
+        self.rng = random.Random(cocotb.RANDOM_SEED)
+        self.segmented = False
+        self.epoch = 0
+        self.line = 0
+        self.blocks = {}
+        self.events = []
+        self.read_errors = 0
+        self.check_reads = True
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.i_clk, 1876, unit="ps").start())
+        for name in ("i_line_start", "i_block_num", "i_block_first", "i_restart",
+                     "i_segmented", "i_seg_restart", "i_scat_rd", "i_scat_rd_sel",
+                     "i_scat_rd_addr", "i_scat_rd_seg", "i_scat_wr", "i_scat_wr_sel",
+                     "i_scat_wr_addr", "i_scat_wr_data", "i_block_done", "i_block_sel",
+                     "i_block_count", "i_win_start", "i_win_seg", "i_win_rd", "i_win_addr",
+                     "i_host_req", "i_host_we", "i_host_addr", "i_host_wdata"):
+            getattr(dut, name).value = 0
+        dut.i_rst_n.value = 0
+        await ClockCycles(dut.i_clk, 4)
+        dut.i_rst_n.value = 1
+        await RisingEdge(dut.i_clk)
+        cocotb.start_soon(self.watch_events())
+
+    async def watch_events(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.i_clk)
+            await ReadOnly()
+            valid = int(dut.o_evt_valid.value)
+            if not valid:
+                continue
+            dbl = int(dut.o_evt_dbl.value)
+            sweep = int(dut.o_evt_sweep.value)
+            bus = int(dut.evt.value)
+            for e in range(self.build.entries):
+                if valid >> e & 1:
+                    word = (bus >> (EVT_W * e + EVT_ADDR_LSB)) & 0xFFFF
+                    self.events.append({"entry": e, "word": word, "dbl": dbl >> e & 1,
+                                        "sweep": sweep >> e & 1})
+
+    # ------------------------------------------------------------------------
+    # Host window
+    # ------------------------------------------------------------------------
+    async def host(self, addr, we=0, wdata=0):
+        dut = self.dut
+        dut.i_host_req.value = 1
+        dut.i_host_we.value = we
+        dut.i_host_addr.value = addr
+        dut.i_host_wdata.value = wdata
+        await RisingEdge(dut.i_clk)
+        dut.i_host_req.value = 0
+        await ReadOnly()
+        assert int(dut.o_host_ack.value), f"no host ack at 0x{addr:03x}"
+        err = int(dut.o_host_err.value)
+        rdata = int(dut.o_host_rdata.value)
+        await RisingEdge(dut.i_clk)
+        return err, rdata
+
+    async def table(self):
+        b = self.build
+        rows = []
+        for e in range(b.entries):
+            err, word = await self.host(4 * e)
+            assert err == 0
+            err, count0 = await self.host(ADDR_COUNT + 4 * e)
+            assert err == 0
+            err, dead = await self.host(ADDR_DEAD + 4 * e)
+            assert err == 0
+            counts = []
+            for g in range(b.segments):
+                err, count = await self.host(ADDR_SEG_COUNT + 32 * e + 4 * g)
+                assert err == 0
+                counts.append(count)
+            assert counts[0] == count0, f"entry {e}: count {count0} and segment 0 {counts[0]}"
+            assert dead >> b.segments == 0, f"entry {e}: dead flags {dead:#x}"
+            rows.append({"state": word >> 30, "epoch": (word >> 26) & 0xF,
+                         "block": word & 0xFFFF, "counts": counts, "dead": dead})
+        return rows
+
+    async def diag_read(self, entry, word):
+        err, _ = await self.host(ADDR_DIAG_SEL, 1, (word << 16) | entry)
+        assert err == 0, f"select of entry {entry} word {word} refused"
+        for _ in range(64):
+            err, status = await self.host(ADDR_DIAG_STATUS)
+            if status & 1:
+                break
+        else:
+            raise AssertionError("diagnostic read never done")
+        word_value = 0
+        for piece in range(6):
+            err, data = await self.host(ADDR_DIAG_DATA + 4 * piece)
+            assert err == 0
+            word_value |= data << (32 * piece)
+        return (status >> 1) & 1, word_value
+
+    # ------------------------------------------------------------------------
+    # Blocks
+    # ------------------------------------------------------------------------
+    def block_of_line(self):
+        return self.line // self.build.block_lines, self.line % self.build.block_lines
+
+    async def line_start(self, restart=False, segmented=None, seg_restart=0):
+        dut = self.dut
+        if restart:
+            self.line = 0
+            self.blocks = {}
+            self.epoch += 1
+            if segmented is not None:
+                self.segmented = segmented
+        k, n = self.block_of_line()
+        if n == 0:
+            slots = {g: self.build.line_slots(self.segmented, g) * self.build.block_lines
+                     for g in self.build.active(self.segmented)}
+            self.blocks[k] = {"slots": slots, "done": False, "dead": set(),
+                              "counts": [0] * self.build.segments, "epoch": self.epoch}
+        if seg_restart:
+            for blk in self.blocks.values():
+                for g in range(self.build.segments):
+                    if seg_restart >> g & 1:
+                        blk["dead"].add(g)
+        dut.i_block_num.value = k
+        dut.i_block_first.value = int(n == 0)
+        dut.i_restart.value = int(restart)
+        dut.i_segmented.value = int(self.segmented)
+        dut.i_seg_restart.value = seg_restart
+        dut.i_line_start.value = 1
+        await RisingEdge(dut.i_clk)
+        dut.i_line_start.value = 0
+        dut.i_seg_restart.value = 0
+        dut.i_restart.value = 0
+        await RisingEdge(dut.i_clk)
+        return k, n
+
+    def final(self, k, g, w):
+        blk = self.blocks[k]
+        return [value(k, g, blk["slots"][g] - 1, w, n, blk["epoch"]) for n in range(4)]
+
+    def slot_sel(self, k, g, j):
+        """The last slot of every segment writes the entry of END_SEL."""
+        left = self.blocks[k]["slots"][g] - j
+        return self.build.end_sel if left % 2 == 1 else 1 - self.build.end_sel
+
+    async def scatter_slot(self, k, g, j):
+        dut = self.dut
+        b = self.build
+        epoch = self.blocks[k]["epoch"]
+        base = b.base(g)
+        sel = self.slot_sel(k, g, j)
+        if j > 0:
+            expect = [[value(k, g, j - 1, w, n, epoch) for n in range(4)]
+                      for w in range(b.ring_words)]
+            got = []
+            for c in range(b.ring_words + EDAC_RD_LAT):
+                if c < b.ring_words:
+                    dut.i_scat_rd.value = 1
+                    dut.i_scat_rd_sel.value = 1 - sel
+                    dut.i_scat_rd_addr.value = base + c
+                    dut.i_scat_rd_seg.value = g
+                else:
+                    dut.i_scat_rd.value = 0
+                await RisingEdge(dut.i_clk)
+                await ReadOnly()
+                if c >= EDAC_RD_LAT - 1 and len(got) < b.ring_words:
+                    got.append(unpack_word(int(dut.o_scat_rdata.value), STAT_W))
+                    rvalid = int(dut.u_ring.ram_rvalid.value)
+                    rerr = int(dut.u_ring.ram_rerr.value)
+                    self.read_errors += bin(rvalid & rerr).count("1")
+                await FallingEdge(dut.i_clk)
+            if self.check_reads:
+                for w in range(b.ring_words):
+                    assert got[w] == expect[w], f"block {k} segment {g} slot {j} word {w}"
+        for w in range(b.ring_words):
+            dut.i_scat_wr.value = 1
+            dut.i_scat_wr_sel.value = sel
+            dut.i_scat_wr_addr.value = base + w
+            dut.i_scat_wr_data.value = pack_word(
+                [value(k, g, j, w, n, epoch) for n in range(4)], STAT_W)
+            await RisingEdge(dut.i_clk)
+        dut.i_scat_wr.value = 0
+        await RisingEdge(dut.i_clk)
+
+    async def scatter_line(self, k, n):
+        for g in self.build.active(self.segmented):
+            per_line = self.build.line_slots(self.segmented, g)
+            for i in range(per_line):
+                await self.scatter_slot(k, g, n * per_line + i)
+
+    async def block_end(self, k):
+        dut = self.dut
+        b = self.build
+        blk = self.blocks[k]
+        counts = [0] * b.segments
+        for g in b.active(self.segmented):
+            counts[g] = self.rng.randrange(1, 1 << 12)
+        packed = 0
+        for g, c in enumerate(counts):
+            packed |= c << (COUNT_W * g)
+        dut.i_block_count.value = packed
+        dut.i_block_sel.value = b.end_sel
+        dut.i_block_done.value = 1
+        await RisingEdge(dut.i_clk)
+        dut.i_block_done.value = 0
+        await ClockCycles(dut.i_clk, 2)
+        blk["counts"] = counts
+        blk["done"] = True
+        if set(b.active(self.segmented)) <= blk["dead"]:
+            del self.blocks[k]
+
+    async def run_line(self, restart=False, segmented=None, seg_restart=0, windows=()):
+        k, n = await self.line_start(restart, segmented, seg_restart)
+        results = {}
+        for g in windows:
+            results[g] = await self.window_run(g)
+        await self.scatter_line(k, n)
+        if n == self.build.block_lines - 1:
+            await self.block_end(k)
+        self.line += 1
+        return k, results
+
+    async def run_block(self, restart=False, segmented=None, windows=()):
+        results = {}
+        k = None
+        for n in range(self.build.block_lines):
+            k, got = await self.run_line(restart=restart and n == 0, segmented=segmented,
+                                         windows=windows if n == 0 else ())
+            results.update(got)
+        return k, results
+
+    # ------------------------------------------------------------------------
+    # Window
+    # ------------------------------------------------------------------------
+    async def window_run(self, g):
+        dut = self.dut
+        b = self.build
+        dut.i_win_seg.value = g
+        dut.i_win_start.value = 1
+        await RisingEdge(dut.i_clk)
+        dut.i_win_start.value = 0
+        words = []
+        flags = {"err": 0}
+
+        async def collect():
+            while len(words) < b.ring_words:
+                await RisingEdge(dut.i_clk)
+                await ReadOnly()
+                if int(dut.o_win_valid.value):
+                    words.append(unpack_word(int(dut.o_win_data.value), WIN_W))
+                    flags["err"] |= int(dut.o_win_err.value)
+
+        collector = cocotb.start_soon(collect())
+        for w in range(b.ring_words):
+            dut.i_win_rd.value = 1
+            dut.i_win_addr.value = w
+            await RisingEdge(dut.i_clk)
+        dut.i_win_rd.value = 0
+        await ReadOnly()
+        summary = (int(dut.o_win_count.value), int(dut.o_win_mask.value),
+                   int(dut.o_win_blocks.value))
+        await RisingEdge(dut.i_clk)
+        await collector
+        await RisingEdge(dut.i_clk)
+        return {"words": words, "count": summary[0], "mask": summary[1],
+                "blocks": summary[2], "err": flags["err"]}
+
+    def live_blocks(self, k, g):
+        live = []
+        for i in range(self.build.window):
+            blk = k - self.build.window + i
+            state = self.blocks.get(blk)
+            if state is None or not state["done"] or g in state["dead"]:
+                continue
+            if g not in state["slots"]:
+                continue
+            live.append((i, blk))
+        return live
+
+    def check_window(self, got, k, g):
+        b = self.build
+        sums = [[0] * 4 for _ in range(b.ring_words)]
+        count = mask = 0
+        live = self.live_blocks(k, g)
+        for i, blk in live:
+            mask |= 1 << i
+            count += self.blocks[blk]["counts"][g]
+            for w in range(b.ring_words):
+                for n, v in enumerate(self.final(blk, g, w)):
+                    sums[w][n] += v
+        where = f"window of segment {g} at block {k}"
+        assert got["err"] == 0, f"{where}: unexpected error"
+        assert got["mask"] == mask, f"{where}: mask {got['mask']:#x} != {mask:#x}"
+        assert got["blocks"] == len(live), f"{where}: blocks {got['blocks']} != {len(live)}"
+        assert got["count"] == count, f"{where}: count {got['count']} != {count}"
+        for w in range(b.ring_words):
+            assert got["words"][w] == sums[w], f"{where}: word {w}"
+        return len(live)
+
+    async def check_seg_live(self, k):
+        b = self.build
+        await ClockCycles(self.dut.i_clk, 3)
+        await ReadOnly()
+        bus = int(self.dut.o_seg_live.value)
+        await RisingEdge(self.dut.i_clk)
+        for g in range(8):
+            got = (bus >> (4 * g)) & 0xF
+            expect = 0
+            if g in b.active(self.segmented):
+                expect = len(self.live_blocks(k, g))
+            assert got == expect, f"LIVE_BLOCKS of segment {g} at block {k}: {got} != {expect}"
+
+    async def check_table(self):
+        """Complete entries against the model: counts and dead flags by segment."""
+        b = self.build
+        rows = await self.table()
+        held = {}
+        for e, row in enumerate(rows):
+            if row["state"] in (STATE_COMPLETE, STATE_DEAD):
+                blk = self.blocks[row["block"]]
+                assert row["block"] not in held, "block held twice"
+                held[row["block"]] = e
+                dead = sum(1 << g for g in blk["dead"])
+                assert row["dead"] == dead, f"entry {e} dead {row['dead']:#x} != {dead:#x}"
+                assert row["counts"] == blk["counts"], f"entry {e} counts {row['counts']}"
+                all_dead = set(b.active(self.segmented)) <= blk["dead"]
+                assert (row["state"] == STATE_DEAD) == all_dead, f"entry {e} state"
+        return rows, held
+
+    async def check_regions(self, entry, k, words_per_region=None):
+        """Diagnostic reads of every active region of a complete entry."""
+        b = self.build
+        for g in b.active(self.segmented):
+            words = range(b.ring_words) if words_per_region is None else words_per_region
+            for w in words:
+                err, got = await self.diag_read(entry, b.base(g) + w)
+                assert err == 0
+                assert unpack_word(got, STAT_W) == self.final(k, g, w), \
+                    f"entry {entry} block {k} segment {g} word {w}"
+
+    def upset(self, entry, word, bits=2):
+        mem = self.dut.u_ring.g_entry[entry].u_entry_ram.u_ram.mem[word]
+        flips = self.rng.sample(range(192), bits)
+        v = int(mem.value)
+        for bit in flips:
+            v ^= 1 << bit
+        mem.value = v
+
+    def sweep_cycles(self):
+        b = self.build
+        return 2 * ((b.segments + 1) * b.ring_words + b.bands)
+
+
+async def segmented_start(bench, blocks):
+    """Restart into the segmented mode and fill the window."""
+    b = bench.build
+    for blk in range(blocks):
+        await bench.run_block(restart=(blk == 0), segmented=True)
+
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def test_regions_and_windows(dut):
+    """Every region written at its base, read back, and summed by segment."""
+    bench = RingBench(dut)
+    await bench.start()
+    b = bench.build
+    segs = list(range(b.segments))
+    for blk in range(b.window + 2):
+        k, results = await bench.run_block(restart=(blk == 0), segmented=True, windows=segs)
+        assert k == blk
+        for g in segs:
+            bench.check_window(results[g], k, g)
+        await bench.check_seg_live(k)
+        rows, held = await bench.check_table()
+        assert sorted(held) == list(range(max(0, blk - b.window), blk + 1)), sorted(held)
+        words = None if b.ring_words <= 12 else [0, 1, b.w_words - 1, b.ring_words - 1]
+        await bench.check_regions(held[blk], blk, words)
+    k = b.window + 2
+    await bench.line_start()
+    for g in segs:
+        assert bench.check_window(await bench.window_run(g), k, g) == b.window
+    await bench.check_seg_live(k)
+    assert bench.read_errors == 0
+    assert not [ev for ev in bench.events if ev["dbl"]], bench.events
+
+
+@cocotb.test()
+async def test_global_mode_counts(dut):
+    """In the global mode only region 0 is live and the other counts stay 0."""
+    bench = RingBench(dut)
+    await bench.start()
+    b = bench.build
+    for blk in range(b.window + 1):
+        k, results = await bench.run_block(restart=(blk == 0), segmented=False, windows=[0])
+        bench.check_window(results[0], k, 0)
+        await bench.check_seg_live(k)
+        rows, held = await bench.check_table()
+        for e in held.values():
+            assert rows[e]["counts"][1:] == [0] * (b.segments - 1), rows[e]["counts"]
+            assert rows[e]["dead"] == 0
+
+
+@cocotb.test()
+async def test_dead_region_isolation(dut):
+    """A bad word kills its own region of the entry; the entry dies with its last region."""
+    bench = RingBench(dut)
+    await bench.start()
+    b = bench.build
+    await segmented_start(bench, b.window)
+    rows, held = await bench.check_table()
+    victim_block = 0
+    victim = held[victim_block]
+    g = b.segments - 1
+    word = b.base(g) + bench.rng.randrange(b.ring_words)
+    bench.upset(victim, word)
+    await RisingEdge(dut.i_clk)
+
+    # Window of the hit segment: error, then the block leaves that window alone
+    k = bench.line // b.block_lines
+    await bench.line_start()
+    first = await bench.window_run(g)
+    swept = [ev for ev in bench.events if ev["entry"] == victim and ev["dbl"] and ev["sweep"]]
+    assert first["err"] == 1 or swept, "bad word found neither by the window nor the walker"
+    bench.blocks[victim_block]["dead"].add(g)
+    bench.check_window(await bench.window_run(g), k, g)
+    for h in range(b.segments - 1):
+        bench.check_window(await bench.window_run(h), k, h)
+    await bench.check_seg_live(k)
+    rows, held = await bench.check_table()
+    expect_state = STATE_DEAD if b.segments == 1 else STATE_COMPLETE
+    assert rows[victim]["state"] == expect_state
+    assert rows[victim]["dead"] == 1 << g
+
+    # The remaining regions die by diagnostic reads
+    for h in range(b.segments - 1):
+        word = b.base(h) + bench.rng.randrange(b.ring_words)
+        bench.upset(victim, word)
+        err, _ = await bench.diag_read(victim, word)
+        assert err == 1
+        bench.blocks[victim_block]["dead"].add(h)
+        rows, held = await bench.check_table()
+        assert rows[victim]["dead"] == sum(1 << x for x in bench.blocks[victim_block]["dead"])
+    assert rows[victim]["state"] == STATE_DEAD
+    for h in range(b.segments):
+        bench.check_window(await bench.window_run(h), k, h)
+
+
+@cocotb.test()
+async def test_scatter_read_error(dut):
+    """An uncorrectable scatter read loses its segment of the block and nothing else."""
+    bench = RingBench(dut)
+    await bench.start()
+    b = bench.build
+    await segmented_start(bench, b.window)
+    g = 1 % b.segments
+    k, n = await bench.line_start()
+    assert n == 0
+    await bench.scatter_line(k, n)
+    # the next slot of segment g reads the entry that its first slot wrote
+    rows = await bench.table()
+    pair = [e for e, r in enumerate(rows) if r["state"] == STATE_ACCUM]
+    assert len(pair) == 2
+    for e in pair:
+        bench.upset(e, b.base(g) + bench.rng.randrange(b.ring_words))
+    bench.line += 1
+    bench.check_reads = False
+    for line in range(1, b.block_lines):
+        await bench.line_start()
+        await bench.scatter_line(k, line)
+        if line == b.block_lines - 1:
+            bench.blocks[k]["dead"].add(g)
+            await bench.block_end(k)
+        bench.line += 1
+    bench.check_reads = True
+    assert bench.read_errors >= 1, "no uncorrectable scatter read"
+    rows, held = await bench.check_table()
+    if b.segments == 1:
+        assert k not in held, "block kept with its only region dead"
+        assert all(rows[e]["state"] == STATE_FREE for e in pair)
+    else:
+        assert rows[held[k]]["dead"] == 1 << g
+        assert rows[held[k]]["state"] == STATE_COMPLETE
+    k2 = k + 1
+    await bench.line_start()
+    for h in range(b.segments):
+        bench.check_window(await bench.window_run(h), k2, h)
+    await bench.check_seg_live(k2)
+    bench.line += 1
+
+
+@cocotb.test()
+async def test_segment_restart(dut):
+    """A segment restart kills its region in every entry, the pair and a new pair included."""
+    bench = RingBench(dut)
+    await bench.start()
+    b = bench.build
+    await segmented_start(bench, b.window + 1)
+    g = b.segments - 1
+    mask = 1 << g
+
+    # mid-block: line 1 of a block
+    k, _ = await bench.run_line()
+    _, results = await bench.run_line(seg_restart=mask, windows=range(b.segments))
+    for h in range(b.segments):
+        bench.check_window(results[h], k, h)
+    rows, held = await bench.check_table()
+    for e, row in enumerate(rows):
+        if row["state"] != STATE_FREE:
+            assert row["dead"] >> g & 1, f"entry {e} region {g} alive after its restart"
+    await bench.check_seg_live(k)
+    for _ in range(b.block_lines - 2):
+        await bench.run_line()
+
+    # at a block start, in the cycle that takes the new pair
+    k, results = await bench.run_line(seg_restart=mask, windows=range(b.segments))
+    rows = await bench.table()
+    pair = [e for e, r in enumerate(rows) if r["state"] == STATE_ACCUM]
+    assert len(pair) == 2
+    for e in pair:
+        assert rows[e]["dead"] == mask, f"new pair entry {e} dead {rows[e]['dead']:#x}"
+    for h in range(b.segments):
+        bench.check_window(results[h], k, h)
+    for _ in range(b.block_lines - 1):
+        await bench.run_line()
+    await bench.check_table()
+
+    # the region refills with new blocks
+    for _ in range(b.window + 1):
+        k, results = await bench.run_block(windows=range(b.segments))
+        for h in range(b.segments):
+            bench.check_window(results[h], k, h)
+        await bench.check_table()
+    assert bench.check_window(results[g], k, g) == b.window
+
+
+@cocotb.test()
+async def test_walker_range(dut):
+    """The walker stays in region 0 in the global mode and sweeps every region otherwise."""
+    bench = RingBench(dut)
+    await bench.start()
+    b = bench.build
+    for blk in range(b.window + 1):
+        await bench.run_block(restart=(blk == 0), segmented=False)
+    rows, held = await bench.check_table()
+    complete = list(held.values())
+
+    # never-written regions with bad words stay silent over many sweeps
+    if b.segments > 1:
+        for e in complete:
+            for g in range(1, b.segments):
+                bench.upset(e, b.base(g) + bench.rng.randrange(b.ring_words))
+                bench.upset(e, b.base(g) + b.ring_words - 1, bits=1)
+    bench.events.clear()
+    await ClockCycles(dut.i_clk, 10 * (2 * b.ring_words + b.bands))
+    assert bench.events == [], f"events outside region 0: {bench.events[:4]}"
+    rows2, _ = await bench.check_table()
+    assert [r["state"] for r in rows2] == [r["state"] for r in rows]
+
+    # region 0 is swept: a corrected word in its last word is found
+    e = complete[0]
+    bench.upset(e, b.ring_words - 1, bits=1)
+    await ClockCycles(dut.i_clk, 2 * (2 * b.ring_words + b.bands))
+    assert [(ev["entry"], ev["word"], ev["sweep"], ev["dbl"]) for ev in bench.events] == \
+        [(e, b.ring_words - 1, 1, 0)], bench.events
+
+    # segmented mode: every region of a complete entry is swept
+    await segmented_start(bench, b.window + 1)
+    rows, held = await bench.check_table()
+    e = held[b.window]
+    bench.events.clear()
+    words = [b.base(g) + w for g in range(b.segments) for w in (0, b.ring_words - 1)]
+    for word in words:
+        bench.upset(e, word, bits=1)
+    await ClockCycles(dut.i_clk, bench.sweep_cycles())
+    found = sorted(ev["word"] for ev in bench.events if ev["entry"] == e and ev["sweep"])
+    assert found == sorted(set(words)), f"sweep found {found}, planted {sorted(set(words))}"
+
+    # a walker double in region g kills region g alone
+    g = b.segments - 1
+    word = b.base(g) + bench.rng.randrange(b.ring_words)
+    bench.events.clear()
+    bench.upset(e, word)
+    await ClockCycles(dut.i_clk, bench.sweep_cycles())
+    dbl = [ev for ev in bench.events if ev["dbl"]]
+    assert [(ev["entry"], ev["word"], ev["sweep"]) for ev in dbl] == [(e, word, 1)], dbl
+    bench.blocks[b.window]["dead"].add(g)
+    rows, held = await bench.check_table()
+    assert rows[e]["dead"] == 1 << g
+    k, n = await bench.line_start()
+    for h in range(b.segments):
+        bench.check_window(await bench.window_run(h), k, h)
+
+
+@cocotb.test()
+async def test_diag_window(dut):
+    """Diagnostic reads of every region and count, and refused selects."""
+    bench = RingBench(dut)
+    await bench.start()
+    b = bench.build
+    await segmented_start(bench, b.window + 1)
+    rows, held = await bench.check_table()
+    for k, e in held.items():
+        words = None if b.ring_words <= 12 else [0, b.ring_words // 2, b.ring_words - 1]
+        await bench.check_regions(e, k, words)
+
+    # refused selects leave the select as it was and start no read
+    err, sel = await bench.host(ADDR_DIAG_SEL)
+    assert err == 0
+    for wdata in ((b.entry_words << 16) | 0, ((b.entry_words + 1) << 16) | 1,
+                  b.entries, 15, (0x1FFF << 16)):
+        err, _ = await bench.host(ADDR_DIAG_SEL, 1, wdata)
+        assert err == 1, f"select {wdata:#x} accepted"
+        err, now = await bench.host(ADDR_DIAG_SEL)
+        assert err == 0 and now == sel, f"select changed to {now:#x} by {wdata:#x}"
+    last = ((b.entry_words - 1) << 16) | (b.entries - 1)
+    err, _ = await bench.host(ADDR_DIAG_SEL, 1, last)
+    assert err == 0
+    err, now = await bench.host(ADDR_DIAG_SEL)
+    assert now == last
+
+    # counts and dead flags beyond the build are refused
+    for addr in [ADDR_DEAD + 4 * b.entries, ADDR_SEG_COUNT + 32 * b.entries]:
+        err, _ = await bench.host(addr)
+        assert err == 1, f"read of 0x{addr:03x} accepted"
+    if b.segments < 8:
+        err, _ = await bench.host(ADDR_SEG_COUNT + 4 * b.segments)
+        assert err == 1
+    for e in range(b.entries):
+        for g in range(b.segments):
+            err, _ = await bench.host(ADDR_SEG_COUNT + 32 * e + 4 * g)
+            assert err == 0
+
+
+# ----------------------------------------------------------------------------
+# Upsets in the triplicated registers of the segments
+# ----------------------------------------------------------------------------
+class CopyUpsets:
+    """Flips one bit of one copy every second cycle, every bit of every copy in turn."""
+
+    def __init__(self, dut, rng, registers):
+        self.dut = dut
+        self.targets = []
+        for tmr in registers:
+            width = len(tmr.o_q)
+            for copy in range(3):
+                storage = getattr(tmr, f"u_copy_{copy}").q_r
+                for bit in range(width):
+                    self.targets.append((storage, bit))
+        rng.shuffle(self.targets)
+        self.flips = 0
+        self.running = True
+
+    async def run(self):
+        while self.running:
+            await FallingEdge(self.dut.i_clk)
+            await FallingEdge(self.dut.i_clk)
+            storage, bit = self.targets[self.flips % len(self.targets)]
+            storage.value = int(storage.value) ^ (1 << bit)
+            self.flips += 1
+
+
+@cocotb.test()
+async def test_segment_copy_upsets(dut):
+    """One flipped copy of a region flag, count, mode or read region changes nothing."""
+    bench = RingBench(dut)
+    await bench.start()
+    b = bench.build
+    ring = dut.u_ring
+    table = ring.u_table
+    registers = [table.u_dead_reg, table.u_mode_reg, table.u_snap_reg, ring.u_read_seg_reg,
+                 ring.u_win_base_reg]
+    if b.segments > 1:
+        registers += [table.g_count[e].g_extra.u_count_reg for e in range(b.entries)]
+    upsets = CopyUpsets(dut, bench.rng, registers)
+    cocotb.start_soon(upsets.run())
+    segs = list(range(b.segments))
+    blk = 0
+    while blk < b.window + 2 or upsets.flips < len(upsets.targets):
+        k, results = await bench.run_block(restart=(blk == 0), segmented=True, windows=segs)
+        for g in segs:
+            bench.check_window(results[g], k, g)
+        await bench.check_table()
+        blk += 1
+    upsets.running = False
+    assert not [ev for ev in bench.events if ev["dbl"]]
+    dut._log.info("%d flips over %d bits of the copies", upsets.flips, len(upsets.targets))
+    assert upsets.flips >= len(upsets.targets), "some register bits never flipped"
