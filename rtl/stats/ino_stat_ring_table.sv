@@ -187,6 +187,7 @@ module ino_stat_ring_table
   logic    [ ENTRIES-1:0]               uncorr;
   logic    [ ENTRIES-1:0][SEGMENTS-1:0] bad;
   logic    [SEGMENTS-1:0]               pair_bad;
+  logic    [SEGMENTS-1:0]               pair_dead;
   logic    [ ENTRIES-1:0]               retained;
   logic    [ ENTRIES-1:0]               free_mask;
   logic    [ ENTRIES-1:0]               free_rest;
@@ -248,6 +249,7 @@ module ino_stat_ring_table
     count_nxt      = count_r;
     dead_nxt       = dead_r;
     pair_bad       = '0;
+    pair_dead      = '0;
     pair_nxt       = pair_r;
     epoch_nxt      = epoch_r;
     retained       = '0;
@@ -274,13 +276,14 @@ module ino_stat_ring_table
     for (int e = 0; e < ENTRIES; e++) begin
       if (first_hot_r[e] || second_hot_r[e]) begin
         dead_nxt[e] = dead_nxt[e] | pair_bad;
+        pair_dead   = pair_dead | dead_nxt[e];
       end
     end
 
     // block end
     if (i_block_done && pair_r.valid) begin
       entry_nxt[drop_entry].state = ENTRY_FREE;
-      if ((dead_nxt[done_entry] & active) == active) begin
+      if ((pair_dead & active) == active) begin
         entry_nxt[done_entry].state = ENTRY_FREE;
       end else begin
         entry_nxt[done_entry].state = ENTRY_COMPLETE;
