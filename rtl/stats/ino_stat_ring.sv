@@ -122,6 +122,7 @@ module ino_stat_ring
   logic        [  BLOCK_W-1:0]                                     snap_block;
   logic        [SEGMENT_W-1:0]                                     snap_seg;
   logic                                                            segmented;
+  logic        [  ENTRIES-1:0][    SEGMENTS-1:0]                   sweep_bad_r;
 
   ino_stat_ring_table #(
       .WINDOW_BLOCKS(WINDOW_BLOCKS),
@@ -136,6 +137,7 @@ module ino_stat_ring
       .i_block_sel    (i_block_sel),
       .i_block_count  (i_block_count),
       .i_bad          (bad),
+      .i_sweep_bad    (sweep_bad_r),
       .i_scat_rd      (i_scat_rd),
       .i_scat_rd_sel  (i_scat_rd_sel),
       .i_scat_wr      (i_scat_wr),
@@ -195,23 +197,36 @@ module ino_stat_ring
   // A walker double is placed by the address of its event. The event stays
   // quiet for a word that is already held, and such a word was found since
   // its entry last wrote it, so its region is dead already. The global mode
-  // sweeps region 0 alone and takes the flag as it is.
-  logic [ENTRIES-1:0] sweep_report;
+  // sweeps region 0 alone and takes the flag at once, as before.
+  //
+  // In the segmented mode the region is registered first, to keep the
+  // address compare off the table's next state, and it then hits a complete
+  // entry only. The register stays plain like the event it comes from.
+  logic [ENTRIES-1:0]               sweep_report;
+  logic [ENTRIES-1:0][SEGMENTS-1:0] sweep_bad_nxt;
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
-      sweep_report[e] = ram_evt[e].valid && ram_evt[e].dbl && ram_evt[e].sweep;
+      sweep_report[e]  = ram_evt[e].valid && ram_evt[e].dbl && ram_evt[e].sweep;
+      sweep_bad_nxt[e] = '0;
+      if (segmented && ram_sweep_dbl[e] && sweep_report[e]) begin
+        sweep_bad_nxt[e] = SEGMENTS'(1) << region_of(ENTRY_AW'(ram_evt[e].addr));
+      end
       bad[e] = '0;
       if (ram_rvalid[e] && ram_rerr[e]) begin
         bad[e] = SEGMENTS'(1) << read_seg_d[EDAC_RD_LAT-1][e];
       end
-      if (ram_sweep_dbl[e]) begin
-        if (!segmented) begin
-          bad[e] = bad[e] | SEGMENTS'(1);
-        end else if (sweep_report[e]) begin
-          bad[e] = bad[e] | (SEGMENTS'(1) << region_of(ENTRY_AW'(ram_evt[e].addr)));
-        end
+      if (!segmented && ram_sweep_dbl[e]) begin
+        bad[e] = bad[e] | SEGMENTS'(1);
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_bad_r <= '0;
+    end else begin
+      sweep_bad_r <= sweep_bad_nxt;
     end
   end
 

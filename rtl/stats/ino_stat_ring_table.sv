@@ -21,6 +21,7 @@ module ino_stat_ring_table
     input  logic        [MAX_SEGMENTS-1:0][RING_COUNT_W-1:0]                   i_block_count,
     // uncorrectable words of the entry RAMs, by region
     input  logic        [     ENTRIES-1:0][    SEGMENTS-1:0]                   i_bad,
+    input  logic        [     ENTRIES-1:0][    SEGMENTS-1:0]                   i_sweep_bad,
     // scatter steering
     input  logic                                                               i_scat_rd,
     input  logic                                                               i_scat_rd_sel,
@@ -67,6 +68,11 @@ module ino_stat_ring_table
     logic [SEGMENT_W-1:0] seg;
   } snap_t;
 
+  typedef struct packed {
+    logic [ENTRIES-1:0]  fresh;
+    logic [SEGMENTS-1:0] dead;
+  } alloc_t;
+
   // ==========================================================================
   // Constants
   // ==========================================================================
@@ -88,6 +94,12 @@ module ino_stat_ring_table
   logic        [ ENTRIES-1:0][SEGMENTS-1:0][RING_COUNT_W-1:0] count_nxt;
   logic        [ ENTRIES-1:0][SEGMENTS-1:0]                   dead_r;
   logic        [ ENTRIES-1:0][SEGMENTS-1:0]                   dead_nxt;
+  logic        [ ENTRIES-1:0][SEGMENTS-1:0][RING_COUNT_W-1:0] count_now;
+  logic        [ ENTRIES-1:0][SEGMENTS-1:0]                   dead_now;
+  alloc_t                                                     alloc_nxt;
+  alloc_t                                                     alloc_r;
+  logic        [ ENTRIES-1:0]                                 first_hot_nxt;
+  logic        [ ENTRIES-1:0]                                 second_hot_nxt;
   logic                                                       segmented_r;
   logic        [SEGMENTS-1:0]                                 active;
 
@@ -175,10 +187,38 @@ module ino_stat_ring_table
       .o_q    (segmented_r)
   );
 
+  // New pair
+  // The region counts and flags of a new pair are cleared a cycle after its
+  // allocation, to keep their fan-out off the entry pick. Every reader takes
+  // them through the views below, which show the cleared values at once.
+  ino_tmr_reg #(
+      .WIDTH      ($bits(alloc_t)),
+      .RESET_VALUE('0)
+  ) u_alloc_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (alloc_nxt),
+      .o_q    (alloc_r)
+  );
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      count_now[e] = count_r[e];
+      dead_now[e]  = dead_r[e];
+      if (alloc_r.fresh[e]) begin
+        for (int g = 1; g < SEGMENTS; g++) begin
+          count_now[e][g] = '0;
+        end
+        dead_now[e] = alloc_r.dead;
+      end
+    end
+  end
+
   assign active      = segmented_r ? ALL_REGIONS : FIRST_REGION;
   assign o_entry     = entry_r;
-  assign o_count     = count_r;
-  assign o_dead      = dead_r;
+  assign o_count     = count_now;
+  assign o_dead      = dead_now;
   assign o_segmented = segmented_r;
 
   // ==========================================================================
@@ -188,9 +228,10 @@ module ino_stat_ring_table
   logic    [ ENTRIES-1:0][SEGMENTS-1:0] bad;
   logic    [SEGMENTS-1:0]               pair_bad;
   logic    [SEGMENTS-1:0]               pair_dead;
+  logic    [SEGMENTS-1:0]               restart_regions;
   logic    [ ENTRIES-1:0]               retained;
-  logic    [ ENTRIES-1:0]               free_mask;
-  logic    [ ENTRIES-1:0]               free_rest;
+  logic    [ ENTRIES-1:0]               first_hot;
+  logic    [ ENTRIES-1:0]               second_hot;
   logic    [ ENTRY_W-1:0]               pick_first;
   logic    [ ENTRY_W-1:0]               pick_second;
   logic                                 pick_first_ok;
@@ -201,6 +242,8 @@ module ino_stat_ring_table
   logic    [ ENTRIES-1:0]               same_window_nxt;
   logic    [ ENTRIES-1:0]               next_window_nxt;
   logic    [ ENTRIES-1:0]               in_window;
+  logic    [ ENTRIES-1:0]               held;
+  logic                                 same_block;
 
   window_t                              window_nxt;
   window_t                              window_r;
@@ -241,20 +284,48 @@ module ino_stat_ring_table
       .o_q    (window_r)
   );
 
-  assign in_window = (i_ctx.block_num == window_r.block_prev) ? window_r.same_window
-                                                              : window_r.next_window;
+  assign same_block = i_ctx.block_num == window_r.block_prev;
+  assign in_window  = same_block ? window_r.same_window : window_r.next_window;
+
+  // Picks for both outcomes of the window test
+  // Both are formed from flops, and the block number compare then selects
+  // one, to keep the compare off the pick chain. A pick is the lowest set
+  // bit of a free mask, kept one-hot up to the entry writes.
+  logic [1:0][ENTRIES-1:0] kept_case;
+  logic [1:0][ENTRIES-1:0] free_case;
+  logic [1:0][ENTRIES-1:0] rest_case;
+  logic [1:0][ENTRIES-1:0] first_case;
+  logic [1:0][ENTRIES-1:0] second_case;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      held[e] = (entry_r[e].state == ENTRY_COMPLETE || entry_r[e].state == ENTRY_DEAD)
+                && !i_ctx.line.restart;
+    end
+    kept_case[0] = held & window_r.same_window;
+    kept_case[1] = held & window_r.next_window;
+    for (int c = 0; c < 2; c++) begin
+      free_case[c]   = ~kept_case[c];
+      first_case[c]  = free_case[c] & (~free_case[c] + 1'b1);
+      rest_case[c]   = free_case[c] & ~first_case[c];
+      second_case[c] = rest_case[c] & (~rest_case[c] + 1'b1);
+    end
+  end
+
+  // A segment restart hits every entry, a new pair included
+  assign restart_regions = i_sched.line_start ? i_seg.seg_restart[SEGMENTS-1:0] : '0;
 
   always_comb begin
     entry_nxt      = entry_r;
-    count_nxt      = count_r;
-    dead_nxt       = dead_r;
+    count_nxt      = count_now;
+    dead_nxt       = dead_now;
     pair_bad       = '0;
     pair_dead      = '0;
     pair_nxt       = pair_r;
     epoch_nxt      = epoch_r;
     retained       = '0;
-    free_mask      = '0;
-    free_rest      = '0;
+    first_hot      = '0;
+    second_hot     = '0;
     pick_first     = '0;
     pick_second    = '0;
     pick_first_ok  = 1'b0;
@@ -262,15 +333,19 @@ module ino_stat_ring_table
     done_entry     = i_block_sel ? pair_r.second : pair_r.first;
     drop_entry     = i_block_sel ? pair_r.first : pair_r.second;
 
-    // uncorrectable words: a region of the pair dies in both entries
+    // uncorrectable words and segment restarts: a region of the pair dies
+    // in both entries
     for (int e = 0; e < ENTRIES; e++) begin
       bad[e]    = i_bad[e] & active;
-      uncorr[e] = |i_bad[e];
+      uncorr[e] = |{i_bad[e], i_sweep_bad[e]};
       if (entry_r[e].state == ENTRY_COMPLETE) begin
-        dead_nxt[e] = dead_nxt[e] | bad[e];
+        dead_nxt[e] = dead_nxt[e] | bad[e] | (i_sweep_bad[e] & active);
       end
       if (first_hot_r[e] || second_hot_r[e]) begin
         pair_bad = pair_bad | bad[e];
+      end
+      if (i_sched.line_start) begin
+        dead_nxt[e] = dead_nxt[e] | restart_regions;
       end
     end
     for (int e = 0; e < ENTRIES; e++) begin
@@ -280,16 +355,26 @@ module ino_stat_ring_table
       end
     end
 
+    // an entry dies with its last active region
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (entry_r[e].state == ENTRY_COMPLETE && (dead_nxt[e] & active) == active) begin
+        entry_nxt[e].state = ENTRY_DEAD;
+      end
+    end
+
     // block end
+    // The counts of segments 1 and up are taken even when the block dies,
+    // which keeps the dead test off their load enables.
     if (i_block_done && pair_r.valid) begin
       entry_nxt[drop_entry].state = ENTRY_FREE;
+      for (int g = 1; g < SEGMENTS; g++) begin
+        count_nxt[done_entry][g] = active[g] ? i_block_count[g] : '0;
+      end
       if ((pair_dead & active) == active) begin
         entry_nxt[done_entry].state = ENTRY_FREE;
       end else begin
         entry_nxt[done_entry].state = ENTRY_COMPLETE;
-        for (int g = 0; g < SEGMENTS; g++) begin
-          count_nxt[done_entry][g] = active[g] ? i_block_count[g] : '0;
-        end
+        count_nxt[done_entry][0]    = i_block_count[0];
       end
       pair_nxt.valid = 1'b0;
     end
@@ -304,55 +389,39 @@ module ino_stat_ring_table
     end
 
     // block start: keep the window's blocks, take the two lowest free entries
+    // The kept set is taken from the registered states. A block never ends
+    // in a line start cycle, and a dying entry is kept as it was.
     if (i_sched.line_start && i_ctx.block_first) begin
+      retained   = same_block ? kept_case[0] : kept_case[1];
+      first_hot  = same_block ? first_case[0] : first_case[1];
+      second_hot = same_block ? second_case[0] : second_case[1];
       for (int e = 0; e < ENTRIES; e++) begin
-        retained[e] = (entry_nxt[e].state == ENTRY_COMPLETE || entry_nxt[e].state == ENTRY_DEAD)
-                      && in_window[e];
-        free_mask[e] = !retained[e];
         if (!retained[e]) begin
           entry_nxt[e].state = ENTRY_FREE;
         end
       end
-      for (int e = ENTRIES - 1; e >= 0; e--) begin
-        if (free_mask[e]) begin
-          pick_first    = ENTRY_W'(e);
-          pick_first_ok = 1'b1;
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (first_hot[e] || second_hot[e]) begin
+          entry_nxt[e].state = ENTRY_ACCUM;
+          entry_nxt[e].block = i_ctx.block_num;
+          entry_nxt[e].epoch = epoch_nxt;
+          count_nxt[e][0]    = '0;
+        end
+        if (first_hot[e]) begin
+          pick_first = pick_first | ENTRY_W'(e);
+        end
+        if (second_hot[e]) begin
+          pick_second = pick_second | ENTRY_W'(e);
         end
       end
-      free_rest = free_mask & ~(ENTRIES'(1) << pick_first);
-      for (int e = ENTRIES - 1; e >= 0; e--) begin
-        if (free_rest[e]) begin
-          pick_second    = ENTRY_W'(e);
-          pick_second_ok = 1'b1;
-        end
-      end
-      entry_nxt[pick_first].state = ENTRY_ACCUM;
-      entry_nxt[pick_first].block = i_ctx.block_num;
-      entry_nxt[pick_first].epoch = epoch_nxt;
-      count_nxt[pick_first] = '0;
-      dead_nxt[pick_first] = '0;
-      entry_nxt[pick_second].state = ENTRY_ACCUM;
-      entry_nxt[pick_second].block = i_ctx.block_num;
-      entry_nxt[pick_second].epoch = epoch_nxt;
-      count_nxt[pick_second] = '0;
-      dead_nxt[pick_second] = '0;
-      pair_nxt.valid = pick_first_ok && pick_second_ok;
-      pair_nxt.first = pick_first;
+      pick_first_ok   = |first_hot;
+      pick_second_ok  = |second_hot;
+      pair_nxt.valid  = pick_first_ok && pick_second_ok;
+      pair_nxt.first  = pick_first;
       pair_nxt.second = pick_second;
     end
 
-    // segment restart, after the allocation so the new pair is hit too
-    if (i_sched.line_start) begin
-      for (int e = 0; e < ENTRIES; e++) begin
-        dead_nxt[e] = dead_nxt[e] | i_seg.seg_restart[SEGMENTS-1:0];
-      end
-    end
-
-    // an entry dies with its last active region
     for (int e = 0; e < ENTRIES; e++) begin
-      if (entry_nxt[e].state == ENTRY_COMPLETE && (dead_nxt[e] & active) == active) begin
-        entry_nxt[e].state = ENTRY_DEAD;
-      end
       entry_nxt[e].count = count_nxt[e][0];
     end
   end
@@ -363,8 +432,6 @@ module ino_stat_ring_table
   logic [    ENTRY_W-1:0]              scat_rd_entry;
   logic [EDAC_RD_LAT-1:0][ENTRY_W-1:0] scat_rd_entry_d;
 
-  logic [    ENTRIES-1:0]              first_hot_nxt;
-  logic [    ENTRIES-1:0]              second_hot_nxt;
 
   // Pair decoded from its next state, so the RAM requests leave flops
   always_comb begin
@@ -372,6 +439,9 @@ module ino_stat_ring_table
       first_hot_nxt[e]  = pair_nxt.valid && pair_nxt.first == ENTRY_W'(e);
       second_hot_nxt[e] = pair_nxt.valid && pair_nxt.second == ENTRY_W'(e);
     end
+    alloc_nxt.fresh = (i_sched.line_start && i_ctx.block_first)
+                      ? (first_hot_nxt | second_hot_nxt) : '0;
+    alloc_nxt.dead = restart_regions;
   end
 
   ino_tmr_reg #(
@@ -419,7 +489,8 @@ module ino_stat_ring_table
   logic  [ENTRIES-1:0][MAX_SEGMENTS-1:0][RING_COUNT_W-1:0] count_view;
 
   // Region flags and counts through views zero-filled up to the full range
-  // of the segment index
+  // of the segment index. They take the registers as they are, because a
+  // new pair is never complete.
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
       dead_view[e]  = MAX_SEGMENTS'(dead_r[e]);
@@ -457,7 +528,20 @@ module ino_stat_ring_table
     for (int e = 0; e < ENTRIES; e++) begin
       live[e] = snap_r.live[e] && entry_r[e].state == ENTRY_COMPLETE && !dead_view[e][snap_r.seg];
       o_win_hit[e] = i_win_rd && live[e];
-      o_live_count[e] = count_view[e][snap_r.seg];
+    end
+  end
+
+  // Counts of the run's segment
+  // Selected into flops, with the segment of a starting run taken from the
+  // port, so that they change with the snapshot. The counts of a complete
+  // entry never change, and the live set gates them behind the flops.
+  logic [SEGMENT_W-1:0] count_seg;
+
+  assign count_seg = i_win_start ? i_win_seg : snap_r.seg;
+
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      o_live_count[e] <= count_view[e][count_seg];
     end
   end
 
@@ -575,7 +659,7 @@ module ino_stat_ring_table
     for (genvar g = 0; g < SEGMENTS; g++) begin : g_segment
       a_dead_active :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        dead_nxt[e][g] && !dead_r[e][g]
+        dead_nxt[e][g] && !dead_now[e][g]
         |-> active[g] || (i_sched.line_start && i_seg.seg_restart[g]))
       else $error("entry %0d region %0d dies outside the active segments", e, g);
     end
@@ -583,9 +667,13 @@ module ino_stat_ring_table
     a_dead_state :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (entry_r[e].state == ENTRY_COMPLETE || entry_r[e].state == ENTRY_DEAD)
-      |-> (entry_r[e].state == ENTRY_DEAD) == ((dead_r[e] & active) == active))
+      |-> (entry_r[e].state == ENTRY_DEAD) == ((dead_now[e] & active) == active))
     else $error("entry %0d state disagrees with its region flags", e);
   end
+
+  a_block_end_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_block_done && i_sched.line_start))
+  else $error("block end in a line start cycle");
 
   a_win_seg_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
