@@ -70,19 +70,18 @@ module tb_ring
   seg_sched_t seg;
 
   always_comb begin
-    sched                = '0;
-    sched.run            = 1'b1;
-    sched.line_start     = i_line_start;
-    ctx                  = '0;
-    ctx.block_num        = i_block_num;
-    ctx.block_first      = i_block_first;
-    ctx.line.restart     = i_restart;
-    ctx.line.segmented   = i_segmented;
-    ctx.line.mode_change = i_restart && i_segmented;
-    seg                  = '0;
-    seg.segmented        = i_segmented;
-    seg.last_seg         = i_segmented ? SEGMENT_W'(SEGMENTS - 1) : '0;
-    seg.seg_restart      = i_line_start ? i_seg_restart : '0;
+    sched              = '0;
+    sched.run          = 1'b1;
+    sched.line_start   = i_line_start;
+    ctx                = '0;
+    ctx.block_num      = i_block_num;
+    ctx.block_first    = i_block_first;
+    ctx.line.restart   = i_restart;
+    ctx.line.segmented = i_segmented;
+    seg                = '0;
+    seg.segmented      = i_segmented;
+    seg.last_seg       = i_segmented ? SEGMENT_W'(SEGMENTS - 1) : '0;
+    seg.seg_restart    = i_line_start ? i_seg_restart : '0;
   end
 
   // --------------------------------------------------------------------------

@@ -432,7 +432,6 @@ class RingBench:
 
 async def segmented_start(bench, blocks):
     """Restart into the segmented mode and fill the window."""
-    b = bench.build
     for blk in range(blocks):
         await bench.run_block(restart=(blk == 0), segmented=True)
 
