@@ -742,14 +742,14 @@ class CopyUpsets:
 
 @cocotb.test()
 async def test_segment_copy_upsets(dut):
-    """One flipped copy of a region flag, count, mode or read region changes nothing."""
+    """One flipped copy of a region flag, count, mode, new pair or read region changes nothing."""
     bench = RingBench(dut)
     await bench.start()
     b = bench.build
     ring = dut.u_ring
     table = ring.u_table
-    registers = [table.u_dead_reg, table.u_mode_reg, table.u_snap_reg, ring.u_read_seg_reg,
-                 ring.u_win_base_reg]
+    registers = [table.u_dead_reg, table.u_mode_reg, table.u_snap_reg, table.u_alloc_reg,
+                 ring.u_read_seg_reg, ring.u_win_base_reg]
     if b.segments > 1:
         registers += [table.g_count[e].g_extra.u_count_reg for e in range(b.entries)]
     upsets = CopyUpsets(dut, bench.rng, registers)
