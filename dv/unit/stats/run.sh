@@ -2,7 +2,7 @@
 # ============================================================================
 # run.sh : scatter and ring unit tests over the build matrix
 # ============================================================================
-# Usage: run.sh [BUILD_NAME...]   (default: every build below and run_scatter.sh)
+# Usage: run.sh [BUILD_NAME...]   (default: every build below, run_scatter.sh and run_ring.sh)
 # BUILD_DIR selects the output folder (default build/stats).
 # PRIM_DIR selects another folder of primitives (default rtl/prim).
 set -euo pipefail
@@ -65,6 +65,20 @@ if ((${#selected[@]} == 0)); then
     summary+=("scatter: pass")
   else
     summary+=("scatter: FAIL")
+    status=1
+  fi
+fi
+
+# Ring by segment, on a bench of its own
+ring_selected=()
+for name in "${selected[@]}"; do
+  [[ "$name" == ring_* ]] && ring_selected+=("$name")
+done
+if ! ((${#selected[@]})) || ((${#ring_selected[@]})); then
+  if "$here/run_ring.sh" "${ring_selected[@]}"; then
+    summary+=("ring: pass")
+  else
+    summary+=("ring: FAIL")
     status=1
   fi
 fi
