@@ -430,12 +430,13 @@ that its own findings are not lost.
 The table below gives the cycles that each walker owns and the full-sweep
 period, the longest time between two walker reads of one word. The periods
 hold while lines arrive back to back at LINE_MIN without host access to the
-memory. MW = ceil(PIXELS / 32) is the number of mask words.
+memory. MW = ceil(PIXELS / 32) is the number of mask words, and L is the
+highest active segment (0 in the global mode, section 11.2).
 
 ============== ============== ================================= =================================== =======
 Memory         Swept while    Walker cycles                     Full-sweep period (cycles)          Default
 ============== ============== ================================= =================================== =======
-Ring entry     complete       the cycles without a window read  2 x RING_WORDS + D                  1,136
+Ring entry     complete       the cycles without a window read  (L + 2) x RING_WORDS + D            1,136
 W bank         valid          the cycles without a W read       ceil(W_WORDS / (SC - W_WORDS)) x SC 13,008
 mu bank        valid          the cycles without a mu read      ceil(D / (SC - D)) x SC             542
 Band map table reset sweep    the idle cycles of the copy       2 x D + 2                           130
@@ -1028,9 +1029,11 @@ write only inactive ones. No W or mu RAM is read and written in one cycle.
 The ring walker sweeps words 0 to (last + 1) x RING_WORDS - 1 of a complete
 entry, where last is the highest active segment, so in the global mode it
 reads region 0 alone and never meets a region that was not written since
-power-up. Its full-sweep period is 2 x RING_WORDS + D cycles in the global
-mode and 2 x ENTRY_WORDS + D cycles in the segmented mode (4,352 at the
-default build). The diagnostic window reaches every word of every region and
+power-up. Its full-sweep period is (last + 2) x RING_WORDS + D cycles, 1,136
+in the global mode and 2,744 in the segmented mode at the default build. A
+run of segment g reads only region g of the live entries, and runs start at
+least FACTOR_CYCLES apart, so the reads of at most one run fall within a
+period. The diagnostic window reaches every word of every region and
 every per-segment count (Inowroclaw-RXD Interface Specification,
 section 4.5).
 
