@@ -29,6 +29,7 @@ module ino_ingest
     input logic [     D_W-1:0] i_flag_thr,
     input logic [     D_W-1:0] i_excl_thr,
     input logic                i_stats_restart,
+    input logic                i_segmented,
     input logic                i_bandmap_commit,
     input logic                i_mask_commit,
 
@@ -89,6 +90,12 @@ module ino_ingest
   // Declarations
   // ==========================================================================
   typedef struct packed {
+    logic in_force;     // mode of the last accepted line
+    logic line_seg;     // CTRL.SEGMENTED at the last first beat
+    logic line_change;  // the last first beat saw a new mode
+  } mode_t;
+
+  typedef struct packed {
     logic              live;      // beat of an enabled line
     logic              first;     // first beat of a line
     logic              complete;  // last beat, right count and tlast
@@ -138,6 +145,8 @@ module ino_ingest
   logic                          restart_pend_r;
   logic                          restart_since_r;
   logic                          line_restart_r;
+  mode_t                         mode_r;
+  mode_t                         mode_nxt;
 
   // Beat pipeline
   beat_t                         beat_s0;
@@ -401,6 +410,33 @@ module ino_ingest
     end
   end
 
+  // Segment mode
+  // CTRL.SEGMENTED is sampled in the cycle that samples a restart command,
+  // so a CTRL write has the lead of CMD.STATS_RESTART. The mode in force
+  // moves only when a line is accepted, and a line whose first beat sees
+  // the mode in force gives no restart.
+  always_comb begin
+    mode_nxt = mode_r;
+    if (any_first_s1_r) begin
+      mode_nxt.line_seg    = i_segmented;
+      mode_nxt.line_change = i_segmented ^ mode_r.in_force;
+    end
+    if (accept) begin
+      mode_nxt.in_force = mode_r.line_seg;
+    end
+  end
+
+  ino_tmr_reg #(
+      .WIDTH      ($bits(mode_t)),
+      .RESET_VALUE('0)
+  ) u_mode_tmr (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (mode_nxt),
+      .o_q    (mode_r)
+  );
+
   // Line results
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -415,12 +451,14 @@ module ino_ingest
       drop_table_r   <= drop_tbl;
       drop_overrun_r <= drop_ovr;
       if (accept) begin
-        tp_bank_r           <= ~tp_bank_r;
-        line_bank_r         <= tp_bank_r;
-        line_ctx_r.time_tag <= ctx_time_r;
-        line_ctx_r.flag_thr <= ctx_flag_r;
-        line_ctx_r.excl_thr <= ctx_excl_r;
-        line_ctx_r.restart  <= line_restart_r;
+        tp_bank_r              <= ~tp_bank_r;
+        line_bank_r            <= tp_bank_r;
+        line_ctx_r.time_tag    <= ctx_time_r;
+        line_ctx_r.flag_thr    <= ctx_flag_r;
+        line_ctx_r.excl_thr    <= ctx_excl_r;
+        line_ctx_r.restart     <= line_restart_r || mode_r.line_change;
+        line_ctx_r.segmented   <= mode_r.line_seg;
+        line_ctx_r.mode_change <= mode_r.line_change;
       end
     end
   end
@@ -750,6 +788,20 @@ module ino_ingest
   a_mask_swap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mk_swap |-> any_first_s1_r)
   else $error("mask copies swapped away from a first beat");
+
+  a_mode_at_accept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_line_acc |-> (mode_r.in_force == o_line_ctx.segmented))
+  else $error("mode in force differs from the accepted line");
+
+  a_mode_change_restarts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_line_acc && o_line_ctx.mode_change |-> o_line_ctx.restart)
+  else $error("mode change line without a restart");
+
+  a_mode_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !accept |=> $stable(mode_r.in_force))
+  else $error("mode in force changed without an accepted line");
 
   a_one_drop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(

@@ -16,9 +16,11 @@ HOST_WE_BIT = 48
 HOST_ADDR_LSB = 32
 RSP_ACK_BIT = 33
 RSP_ERR_BIT = 32
-CTX_TIME_LSB = 97
-CTX_FLAG_LSB = 49
-CTX_EXCL_LSB = 1
+CTX_TIME_LSB = 99
+CTX_FLAG_LSB = 51
+CTX_EXCL_LSB = 3
+CTX_SEGMENTED_BIT = 2
+CTX_MODE_CHANGE_BIT = 1
 
 ACC_LAT = 2
 INGEST_LAT = 10
@@ -62,6 +64,7 @@ class Env:
         dut.i_flag_thr.value = 0
         dut.i_excl_thr.value = 0
         dut.i_stats_restart.value = 0
+        dut.i_segmented.value = 0
         dut.i_bandmap_commit.value = 0
         dut.i_mask_commit.value = 0
         dut.i_bandmap_host.value = 0
@@ -129,10 +132,15 @@ class Env:
         flag = (ctx >> CTX_FLAG_LSB) & ((1 << 48) - 1)
         excl = (ctx >> CTX_EXCL_LSB) & ((1 << 48) - 1)
         restart = ctx & 1
+        mode = ((ctx >> CTX_SEGMENTED_BIT) & 1, (ctx >> CTX_MODE_CHANGE_BIT) & 1)
         if (time_tag, flag, excl) != (exp["time"], exp["flag"], exp["excl"]):
             self.errors.append(f"line {exp['tag']}: context mismatch")
         if restart != exp["restart"]:
             self.errors.append(f"line {exp['tag']}: restart {restart} want {exp['restart']}")
+        want_mode = (exp.get("segmented", 0), exp.get("mode_change", 0))
+        if mode != want_mode:
+            self.errors.append(f"line {exp['tag']}: segmented, mode_change {mode} "
+                               f"want {want_mode}")
         self.accepted.append(exp["tag"])
 
     # ------------------------------------------------------------------
@@ -143,8 +151,12 @@ class Env:
             await RisingEdge(self.dut.i_clk)
 
     async def send(self, beats, first=True, last_index=None, gap=0.0,
-                   gap_ok_at_last=1, flag=0, excl=0):
-        """Send beats; tlast on last_index (default the final beat)."""
+                   gap_ok_at_last=1, flag=0, excl=0, hooks=None):
+        """Send beats; tlast on last_index (default the final beat).
+
+        hooks maps a beat index i to a call made at the clock edge that
+        opens the cycle presenting beat i (the first beat's cycle is i = 0).
+        """
         dut = self.dut
         if last_index is None:
             last_index = len(beats) - 1
@@ -155,6 +167,8 @@ class Env:
                 dut.i_s_axis_tuser.value = 0
                 dut.i_s_axis_tlast.value = 0
                 await RisingEdge(dut.i_clk)
+            if hooks and i in hooks:
+                hooks[i]()
             self.time_tag += 1
             if i == 0 and first:
                 start_time = self.time_tag
@@ -173,15 +187,17 @@ class Env:
         dut.i_gap_ok.value = 1
         return start_time
 
-    async def good_line(self, tag, gap=0.0, restart=0, flag=0, excl=0):
+    async def good_line(self, tag, gap=0.0, restart=0, flag=0, excl=0,
+                        segmented=0, mode_change=0, hooks=None):
         samples = ref.random_line(self.rng, self.pixels, self.in_bands, self.sat_level)
         words = ref.transposer_words(samples, self.runs, self.mask_bits,
                                      self.sat_level, self.pixels)
         entry = {"tag": tag, "words": words, "restart": restart, "flag": flag,
-                 "excl": excl, "time": None}
+                 "excl": excl, "time": None, "segmented": segmented,
+                 "mode_change": mode_change}
         self.expected.append(entry)
         entry["time"] = await self.send(ref.line_beats(samples, self.pixels), gap=gap,
-                                        flag=flag, excl=excl)
+                                        flag=flag, excl=excl, hooks=hooks)
 
     def random_beats(self, count):
         return [self.rng.getrandbits(64) & 0x3FFF3FFF3FFF3FFF for _ in range(count)]
@@ -723,3 +739,126 @@ async def test_row_accum_copy_upsets(dut):
     assert env.drops == {"short": 0, "long": 0, "overrun": 0, "table": 0}, env.drops
     dut._log.info("%d flips over %d bits of the copies in %d rounds",
                   upsets.flips, len(upsets.targets), rounds)
+
+
+# ============================================================================
+# Segment mode
+# ============================================================================
+# The register file drives CTRL and the CMD pulses three cycles after the
+# AXI write handshake. A write accepted `ahead` cycles before the cycle of a
+# first beat therefore reaches the ingest in beat cycle 3 - ahead.
+CTRL_REACH = 3
+MODE_LEAD = 2
+
+
+def setter(dut, name, value):
+    def apply():
+        getattr(dut, name).value = value
+    return apply
+
+
+@cocotb.test()
+async def test_mode_change_lead(dut):
+    """A CTRL.SEGMENTED change has the lead of CMD.STATS_RESTART."""
+    env = Env(dut, seed=31)
+    await env.start()
+    await env.wait_ready()
+    await env.good_line("global")
+    mode = 0
+    for ahead in (MODE_LEAD, MODE_LEAD - 1, MODE_LEAD + 1, MODE_LEAD - 1, MODE_LEAD):
+        new = 1 - mode
+        beat = CTRL_REACH - ahead
+        hooks = {beat: setter(dut, "i_segmented", new)}
+        if ahead >= MODE_LEAD:
+            await env.good_line(f"change_{ahead}", segmented=new, mode_change=1, restart=1,
+                                hooks=hooks)
+            await env.good_line(f"after_{ahead}", segmented=new)
+        else:
+            await env.good_line(f"late_{ahead}", segmented=mode, hooks=hooks)
+            await env.good_line(f"change_next_{ahead}", segmented=new, mode_change=1,
+                                restart=1)
+        mode = new
+
+    # The restart command at the same distances, for comparison
+    for ahead in (MODE_LEAD, MODE_LEAD - 1):
+        beat = CTRL_REACH - ahead
+        hooks = {beat: setter(dut, "i_stats_restart", 1),
+                 beat + 1: setter(dut, "i_stats_restart", 0)}
+        on_time = int(ahead >= MODE_LEAD)
+        await env.good_line(f"restart_{ahead}", segmented=mode, restart=on_time, hooks=hooks)
+        await env.good_line(f"restart_next_{ahead}", segmented=mode, restart=1 - on_time)
+    await env.finish()
+
+
+@cocotb.test()
+async def test_mode_dropped_line(dut):
+    """A dropped line keeps the mode in force, and the next line changes it."""
+    env = Env(dut, seed=37)
+    await env.start()
+    await env.wait_ready()
+    nbeats = env.per_band * env.in_bands
+    await env.good_line("global")
+    dut.i_segmented.value = 1
+    await env.send(env.random_beats(nbeats), last_index=nbeats // 2)
+    await env.send(env.random_beats(nbeats), gap_ok_at_last=0)
+    await env.good_line("segmented", segmented=1, mode_change=1, restart=1)
+    await env.good_line("segmented_again", segmented=1)
+
+    # Disabled lines see the new value and are discarded
+    dut.i_segmented.value = 0
+    dut.i_enable.value = 0
+    await env.send(env.random_beats(nbeats))
+    dut.i_enable.value = 1
+    await env.good_line("global_again", segmented=0, mode_change=1, restart=1)
+    await env.finish()
+    assert env.drops == {"short": 1, "long": 0, "overrun": 1, "table": 0}, env.drops
+
+
+@cocotb.test()
+async def test_mode_written_back(dut):
+    """A change written back before any first beat saw it gives no restart."""
+    env = Env(dut, seed=41)
+    await env.start()
+    await env.wait_ready()
+    await env.good_line("global")
+    await env.pulse("i_segmented")
+    await env.good_line("still_global")
+
+    # Written back in the beat cycle before the sample
+    hooks = {CTRL_REACH - MODE_LEAD - 1: setter(dut, "i_segmented", 1),
+             CTRL_REACH - MODE_LEAD: setter(dut, "i_segmented", 0)}
+    await env.good_line("global_hooked", hooks=hooks)
+
+    dut.i_segmented.value = 1
+    await env.good_line("segmented", segmented=1, mode_change=1, restart=1)
+    dut.i_segmented.value = 0
+    await env.idle(3)
+    dut.i_segmented.value = 1
+    await env.good_line("segmented_kept", segmented=1)
+
+    # A restart command and a mode change in one line give one restart
+    dut.i_segmented.value = 0
+    await env.pulse("i_stats_restart")
+    await env.good_line("both", segmented=0, mode_change=1, restart=1)
+    await env.good_line("after_both", segmented=0)
+    await env.finish()
+
+
+@cocotb.test()
+async def test_mode_copy_upsets(dut):
+    """One flipped copy of the mode register changes no line context."""
+    env = Env(dut, seed=43)
+    await env.start()
+    upsets = CopyUpsets(dut, env.rng, [dut.u_mode_tmr])
+    cocotb.start_soon(upsets.run())
+    await env.wait_ready()
+    mode = 0
+    for n in range(6):
+        change = n % 2
+        if change:
+            mode = 1 - mode
+            dut.i_segmented.value = mode
+        await env.good_line(f"line_{n}", segmented=mode, mode_change=change, restart=change)
+    upsets.running = False
+    await env.finish()
+    assert upsets.flips >= 2 * len(upsets.targets), upsets.flips
