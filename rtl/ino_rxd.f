@@ -19,6 +19,7 @@ ingest/ino_table_ram.sv
 ingest/ino_row_accum.sv
 ingest/ino_ingest.sv
 transposer/ino_transposer.sv
+seq/ino_seq_segments.sv
 seq/ino_sequencer.sv
 coef/ino_coef_bank.sv
 score/ino_score_lane.sv

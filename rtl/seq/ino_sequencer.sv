@@ -5,28 +5,34 @@
 module ino_sequencer
   import ino_pkg::*;
 #(
-  parameter int PIXELS        = 1024,
-  parameter int DET_BANDS     = 64,
-  parameter int LANES         = 4,
-  parameter int BLOCK_LINES   = 8,
-  parameter int WINDOW_BLOCKS = 8
+    parameter int PIXELS        = 1024,
+    parameter int DET_BANDS     = 64,
+    parameter int LANES         = 4,
+    parameter int BLOCK_LINES   = 8,
+    parameter int WINDOW_BLOCKS = 8,
+    parameter int SEGMENTS      = 4
 ) (
-  input logic i_clk,
-  input logic i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // Ingest
-  input  logic      i_line_acc,
-  input  line_ctx_t i_line_ctx,
-  output logic      o_gap_ok,
+    // Ingest
+    input  logic      i_line_acc,
+    input  line_ctx_t i_line_ctx,
+    output logic      o_gap_ok,
 
-  // Schedule broadcast
-  output sched_t   o_sched,
-  output seq_ctx_t o_ctx,
+    // Factorization engine
+    input logic                 i_seg_restart_req,
+    input logic [SEGMENT_W-1:0] i_seg_restart_seg,
 
-  // Performance and events
-  output logic [31:0] o_line_period,
-  output logic [31:0] o_busy_cycles,
-  output logic        o_line_done
+    // Schedule broadcast
+    output sched_t     o_sched,
+    output seq_ctx_t   o_ctx,
+    output seg_sched_t o_seg,
+
+    // Performance and events
+    output logic [31:0] o_line_period,
+    output logic [31:0] o_busy_cycles,
+    output logic        o_line_done
 );
 
   // ==========================================================================
@@ -84,69 +90,69 @@ module ino_sequencer
   perf_t     perf_nxt;
 
   ino_tmr_reg #(
-    .WIDTH      ($bits(start_t)),
-    .RESET_VALUE('0)
+      .WIDTH      ($bits(start_t)),
+      .RESET_VALUE('0)
   ) u_start_tmr (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_en   (1'b1),
-    .i_d    (start_nxt),
-    .o_q    (start_r)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (start_nxt),
+      .o_q    (start_r)
   );
 
   ino_tmr_reg #(
-    .WIDTH      ($bits(line_ctx_t)),
-    .RESET_VALUE('0)
+      .WIDTH      ($bits(line_ctx_t)),
+      .RESET_VALUE('0)
   ) u_pend_ctx_tmr (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_en   (i_line_acc),
-    .i_d    (i_line_ctx),
-    .o_q    (pend_ctx_r)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (i_line_acc),
+      .i_d    (i_line_ctx),
+      .o_q    (pend_ctx_r)
   );
 
   ino_tmr_reg #(
-    .WIDTH      ($bits(sched_t)),
-    .RESET_VALUE('0)
+      .WIDTH      ($bits(sched_t)),
+      .RESET_VALUE('0)
   ) u_sched_tmr (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_en   (1'b1),
-    .i_d    (sched_nxt),
-    .o_q    (sched_r)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (sched_nxt),
+      .o_q    (sched_r)
   );
 
   ino_tmr_reg #(
-    .WIDTH      ($bits(seq_ctx_t)),
-    .RESET_VALUE('0)
+      .WIDTH      ($bits(seq_ctx_t)),
+      .RESET_VALUE('0)
   ) u_ctx_tmr (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_en   (1'b1),
-    .i_d    (ctx_nxt),
-    .o_q    (ctx_r)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (ctx_nxt),
+      .o_q    (ctx_r)
   );
 
   ino_tmr_reg #(
-    .WIDTH      ($bits(gap_t)),
-    .RESET_VALUE('0)
+      .WIDTH      ($bits(gap_t)),
+      .RESET_VALUE('0)
   ) u_gap_tmr (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_en   (1'b1),
-    .i_d    (gap_nxt),
-    .o_q    (gap_r)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (gap_nxt),
+      .o_q    (gap_r)
   );
 
   ino_tmr_reg #(
-    .WIDTH      ($bits(perf_t)),
-    .RESET_VALUE('0)
+      .WIDTH      ($bits(perf_t)),
+      .RESET_VALUE('0)
   ) u_perf_tmr (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_en   (1'b1),
-    .i_d    (perf_nxt),
-    .o_q    (perf_r)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (perf_nxt),
+      .o_q    (perf_r)
   );
 
   // ==========================================================================
@@ -220,6 +226,37 @@ module ino_sequencer
       ctx_nxt.block_last  = !new_block && (ctx_r.line_in_block == LIB_W'(BLOCK_LINES - 2));
     end
   end
+
+  // ==========================================================================
+  // Segments, run slots and window fill
+  // ==========================================================================
+  logic slot_next;
+  logic fresh_line;
+
+  assign slot_next  = sched_r.run && !sched_end && slot_wrap;
+  assign fresh_line = !perf_r.scheduled || new_epoch;
+
+  ino_seq_segments #(
+      .PIXELS       (PIXELS),
+      .DET_BANDS    (DET_BANDS),
+      .LANES        (LANES),
+      .BLOCK_LINES  (BLOCK_LINES),
+      .WINDOW_BLOCKS(WINDOW_BLOCKS),
+      .SEGMENTS     (SEGMENTS)
+  ) u_segments (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_start          (start_go),
+      .i_slot_next      (slot_next),
+      .i_fresh          (fresh_line),
+      .i_restart        (pend_ctx_r.restart),
+      .i_segmented      (pend_ctx_r.segmented),
+      .i_line_in_block  (ctx_nxt.line_in_block),
+      .i_block_first    (new_block),
+      .i_seg_restart_req(i_seg_restart_req),
+      .i_seg_restart_seg(i_seg_restart_seg),
+      .o_seg            (o_seg)
+  );
 
   // ==========================================================================
   // Overrun gap and line period
@@ -301,9 +338,9 @@ module ino_sequencer
   // Accepted last beat two cycles before line_acc had gap_ok
   a_gap_rule :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_line_acc && $past(
-    i_rst_n, 2
+      i_rst_n, 2
   ) |-> $past(
-    o_gap_ok, 2
+      o_gap_ok, 2
   ));
 
   // Slot and cycle ranges
@@ -336,17 +373,34 @@ module ino_sequencer
     i_line_acc |-> ##(INGEST_LAT - ACC_LAT) sched_r.line_start);
 
   a_start_from_line :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    sched_r.line_start |-> $past(i_line_acc, INGEST_LAT - ACC_LAT));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sched_r.line_start |-> $past(
+      i_line_acc, INGEST_LAT - ACC_LAT
+  ));
 
   a_schedule_advance :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     sched_r.run && !sched_end |=> sched_r.run
-      && (sched_r.cyc == (($past(sched_r.cyc) == CYC_W'(SC - 1)) ? '0 : $past(sched_r.cyc) + 1'b1)));
+      && (sched_r.cyc == (($past(
+      sched_r.cyc
+  ) == CYC_W'(SC - 1)) ? '0 : $past(
+      sched_r.cyc
+  ) + 1'b1)));
 
   a_schedule_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     sched_end |=> o_line_done && (!sched_r.run || sched_r.line_start));
+
+  // Segment schedule follows the scheduled line
+  a_seg_mode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_seg.segmented == ctx_r.line.segmented);
+
+  a_seg_restart_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_seg.seg_restart != '0) |-> sched_r.line_start && !ctx_r.line.restart);
+
+  a_run_in_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_seg.run_start |-> sched_r.run && !ctx_r.line.restart);
 `endif
 
 endmodule

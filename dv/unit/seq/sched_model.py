@@ -39,9 +39,10 @@ class Build:
         lane_d = w_words + det_bands // 4 + LANE_NORM_LAT
         scatter_offset = LANE_BASE + lane_d + lanes + EXCL_LAT + 2
         self.sched_cycles = (self.slots + 2) * self.sc + scatter_offset + 8
-        factor = det_bands ** 3 // 3 + 16 * tri + 4096
-        self.line_min = max(self.sched_cycles, factor)
+        self.factor_cycles = det_bands ** 3 // 3 + 16 * tri + 4096
+        self.line_min = max(self.sched_cycles, self.factor_cycles)
         self.busy_cycles = self.slots * self.sc
+        self.runs_per_line = self.line_min // self.factor_cycles
 
     def sched_at(self, c):
         """(run, line_start, slot_start, slot, cyc) at schedule cycle c."""
@@ -49,3 +50,12 @@ class Build:
             return (0, 0, 0, 0, 0)
         slot, cyc = divmod(c, self.sc)
         return (1, int(c == 0), int(cyc == 0), slot, cyc)
+
+
+def seg_slots(slots, segments, seg):
+    """Slots of segment seg: the first slots mod segments take one more."""
+    return slots // segments + (1 if seg < slots % segments else 0)
+
+
+def seg_first_slot(slots, segments, seg):
+    return sum(seg_slots(slots, segments, s) for s in range(seg))

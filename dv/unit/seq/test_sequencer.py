@@ -77,6 +77,10 @@ class Bench:
         dut.i_line_acc.value = 0
         dut.i_time_tag.value = 0
         dut.i_restart.value = 0
+        dut.i_segmented.value = 0
+        dut.i_mode_change.value = 0
+        dut.i_seg_restart_req.value = 0
+        dut.i_seg_restart_seg.value = 0
         await ClockCycles(dut.i_clk, 4)
         dut.i_rst_n.value = 1
 
