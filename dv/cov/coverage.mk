@@ -175,12 +175,17 @@ $(foreach b,$(SCORE_BUILDS),$(eval ENV_score_$(b) = \
   SCORE_PIXELS=$(word 3,$(subst _, ,$(b)))))
 COV_SCORE_RUNS := $(addprefix score_,$(SCORE_BUILDS))
 
-# Sequencer (seq/run.sh), PIXELS_DET_BANDS_LANES_BLOCK_LINES
-SEQ_BUILDS := 16_8_4_2 20_12_3_3 36_8_7_5 16_8_1_16
+# Sequencer (seq/run.sh), PIXELS_DET_BANDS_LANES_BLOCK_LINES_SEGMENTS, with
+# the test modules of each build as seq/run.sh chooses them
+SEQ_BUILDS := 16_8_4_2_1 20_12_3_3_3 36_8_7_5_4 16_8_1_16_8 544_8_1_2_3
+SEQ_MODULES             := test_sequencer,test_segments
+SEQ_MODULES_16_8_1_16_8 := test_sequencer
+SEQ_MODULES_544_8_1_2_3 := test_segments
 $(foreach b,$(SEQ_BUILDS),$(eval RUN_seq_$(b) = -t ino_sequencer_tb \
-  -f $(COV_DIR)/seq.f -m test_sequencer -p $(COV_UNIT)/seq \
+  -f $(COV_DIR)/seq.f -m $(or $(SEQ_MODULES_$(b)),$(SEQ_MODULES)) -p $(COV_UNIT)/seq \
   $(addprefix -G ,PIXELS=$(word 1,$(subst _, ,$(b))) DET_BANDS=$(word 2,$(subst _, ,$(b))) \
-  LANES=$(word 3,$(subst _, ,$(b))) BLOCK_LINES=$(word 4,$(subst _, ,$(b))))))
+  LANES=$(word 3,$(subst _, ,$(b))) BLOCK_LINES=$(word 4,$(subst _, ,$(b))) \
+  SEGMENTS=$(word 5,$(subst _, ,$(b))))))
 COV_SEQ_RUNS := $(addprefix seq_,$(SEQ_BUILDS))
 
 # Scatter and ring (stats/run.sh), PIXELS_DET_BANDS_LANES_BLOCK_LINES_WINDOW_BLOCKS

@@ -14,6 +14,7 @@
 ../../rtl/prim/ino_secded_enc.sv
 ../../rtl/prim/ino_tmr_copy.sv
 ../../rtl/prim/ino_tmr_reg.sv
+../../rtl/seq/ino_seq_segments.sv
 ../../rtl/seq/ino_sequencer.sv
 ../../rtl/transposer/ino_transposer.sv
 ../unit/transposer/ino_transposer_tb.sv

@@ -61,18 +61,22 @@ module ino_transposer_tb
     .DET_BANDS    (DET_BANDS),
     .LANES        (LANES),
     .BLOCK_LINES  (2),
-    .WINDOW_BLOCKS(2)
+    .WINDOW_BLOCKS(2),
+    .SEGMENTS     (1)
   ) u_sequencer (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_line_acc   (i_line_acc),
-    .i_line_ctx   (line_ctx),
-    .o_gap_ok     (o_gap_ok),
-    .o_sched      (sched),
-    .o_ctx        (ctx),
-    .o_line_period(),
-    .o_busy_cycles(),
-    .o_line_done  ()
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_line_acc       (i_line_acc),
+    .i_line_ctx       (line_ctx),
+    .o_gap_ok         (o_gap_ok),
+    .i_seg_restart_req(1'b0),
+    .i_seg_restart_seg('0),
+    .o_sched          (sched),
+    .o_ctx            (ctx),
+    .o_seg            (),
+    .o_line_period    (),
+    .o_busy_cycles    (),
+    .o_line_done      ()
   );
 
   ino_transposer #(

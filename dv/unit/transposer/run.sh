@@ -23,6 +23,7 @@ flist="$build_root/files.f"
   echo "$root/rtl/pkg/ino_pkg.sv"
   for f in "$prim"/*pkg.sv; do [[ -e "$f" ]] && echo "$f"; done
   for f in "$prim"/*.sv; do [[ "$f" == *pkg.sv ]] || echo "$f"; done
+  echo "$root/rtl/seq/ino_seq_segments.sv"
   echo "$root/rtl/seq/ino_sequencer.sv"
   echo "$root/rtl/transposer/ino_transposer.sv"
   echo "$here/ino_transposer_tb.sv"
