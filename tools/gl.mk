@@ -3,7 +3,8 @@
 # ============================================================================
 
 # Settings are in syn/eq.mk
-GL_INO_BUILD = $(subst $(space),$(comma),$(foreach p,$(GL_PARAMS),$(word 2,$(subst =, ,$(p))))),$(GL_FIFO_WORDS)
+# INO_BUILD order: the six size parameters, FIFO_WORDS, SEGMENTS
+GL_INO_BUILD = $(subst $(space),$(comma),$(foreach p,$(filter-out SEGMENTS=%,$(GL_PARAMS)),$(word 2,$(subst =, ,$(p))))),$(GL_FIFO_WORDS),$(patsubst SEGMENTS=%,%,$(filter SEGMENTS=%,$(GL_PARAMS)))
 GL_ALL_RUNS  := $(GL_RUNS) $(GL_RUNS_LONG)
 GL_RUN_NAMES := $(foreach r,$(GL_RUNS),$(word 1,$(subst :, ,$(r))))
 GL_LONG_NAMES := $(foreach r,$(GL_RUNS_LONG),$(word 1,$(subst :, ,$(r))))
