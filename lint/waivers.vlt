@@ -31,9 +31,11 @@ lint_off -rule UNUSEDPARAM -file "*/rtl/stats/*" -match "*'WINDOW_BLOCKS'*"
 
 // Observation outputs with no reader at the top: the corrected-event pulse of
 // the error log (corrections raise no interrupt), the flag count of the
-// record former (the summary record carries it) and the live block count of
-// the ring window (the engine takes the window mask instead)
+// record former (the summary record carries it), the live block count of
+// the ring window (the engine takes the window mask instead) and the active
+// window mask of segment 0 (the record former takes every segment's)
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/ino_rxd_top.sv" -match "*'err_corr'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/ino_rxd_top.sv" -match "*'active_window'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/ino_rxd_top.sv" -match "*'line_flags'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/ino_rxd_top.sv" -match "*'win_blocks'*"
 

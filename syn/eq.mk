@@ -27,7 +27,7 @@ EQ_RESET_pnr_factor    :=
 # ============================================================================
 # Small build as in the top-level suite, synthesized at the slow corner
 GL_BUILD      := $(BUILD)/gl
-GL_PARAMS     := PIXELS=16 IN_BANDS=12 DET_BANDS=8 LANES=2 BLOCK_LINES=2 WINDOW_BLOCKS=2
+GL_PARAMS     := PIXELS=16 IN_BANDS=12 DET_BANDS=8 LANES=2 BLOCK_LINES=2 WINDOW_BLOCKS=2 SEGMENTS=2
 GL_FIFO_WORDS := 256
 GL_LIST       := $(ROOT)/dv/gl/gl.f
 GL_CELLS      := $(ASAP7_DIR)/verilog/stdcell

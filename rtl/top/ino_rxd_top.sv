@@ -103,12 +103,18 @@ module ino_rxd_top
       $fatal(1, "BLOCK_LINES out of range");
     if (WINDOW_BLOCKS < 2 || WINDOW_BLOCKS > MAX_WINDOW_BLOCKS)
       $fatal(1, "WINDOW_BLOCKS out of range");
-    if (SEGMENTS < 1 || SEGMENTS > MAX_SEGMENTS)
-      $fatal(1, "SEGMENTS out of range");
-    if (SEGMENTS > SLOTS)
-      $fatal(1, "SEGMENTS exceeds the pixel slots");
-    if (SEGMENTS > BLOCK_LINES * RUNS_PER_LINE)
-      $fatal(1, "SEGMENTS exceeds the run slots of a block");
+  end
+
+  // Segment checks stop the elaboration in every tool
+  if (SEGMENTS < 1 || SEGMENTS > MAX_SEGMENTS) begin : g_segments_range
+    $error("SEGMENTS %0d out of range", SEGMENTS);
+  end
+  if (SEGMENTS > SLOTS) begin : g_segments_slots
+    $error("SEGMENTS %0d exceeds the %0d pixel slots", SEGMENTS, SLOTS);
+  end
+  if (SEGMENTS > BLOCK_LINES * RUNS_PER_LINE) begin : g_segments_runs
+    $error("SEGMENTS %0d exceeds the %0d run slots of a block", SEGMENTS,
+           BLOCK_LINES * RUNS_PER_LINE);
   end
 
   // ==========================================================================
