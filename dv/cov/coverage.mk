@@ -34,15 +34,16 @@ TOP_KNOWN  = $(COV_ROOT)/dv/tests/known_issues.txt
 TOP_FLIST  = $(COV_DIR)/tb_cover.f
 TOP_OPTS   = -t ino_rxd_tb -f $(TOP_FLIST) -k $(TOP_KNOWN) \
              -p $(COV_ROOT)/dv/tests:$(COV_ROOT)/dv/model
-TOP_PARAMS := PIXELS IN_BANDS DET_BANDS LANES BLOCK_LINES WINDOW_BLOCKS FIFO_WORDS
+TOP_PARAMS := PIXELS IN_BANDS DET_BANDS LANES BLOCK_LINES WINDOW_BLOCKS FIFO_WORDS SEGMENTS
 comma      := ,
 space      := $(subst ,, )
 top_build   = $(TOP_OPTS) $(join $(addprefix -G,$(addsuffix =,$(TOP_PARAMS))),$(1))
 top_env     = INO_BUILD=$(subst $(space),$(comma),$(strip $(1)))
 
-# Builds run whole, PIXELS IN_BANDS DET_BANDS LANES BLOCK_LINES WINDOW_BLOCKS FIFO_WORDS.
+# Builds run whole, PIXELS IN_BANDS DET_BANDS LANES BLOCK_LINES WINDOW_BLOCKS FIFO_WORDS
+# SEGMENTS.
 # The ring build has a single test.
-BUILD_top_ring_f16 := 32  8  8 4 2 2  16
+BUILD_top_ring_f16 := 32  8  8 4 2 2  16  2
 RUN_top_ring_f16 = $(call top_build,$(BUILD_top_ring_f16)) -m test_top -e 'test_full_output_ring'
 WHOLE_RUNS      := top_ring_f16
 $(foreach r,$(WHOLE_RUNS),$(eval ENV_$(r) = $(call top_env,$(BUILD_$(r)))))
@@ -53,14 +54,14 @@ $(foreach r,$(WHOLE_RUNS),$(eval ENV_$(r) = $(call top_env,$(BUILD_$(r)))))
 top_tests = $(shell sed -nE 's/^async def (test_[a-z0-9_]+).*/\1/p' $(COV_ROOT)/dv/tests/$(1).py)
 top_runs  = $(addprefix $(1).$(2).,$(3))
 
-BUILD_top_small   := 16 12  8 2  2 2 256
-BUILD_top_factor  := 16 16  8 4  2 2 256
-BUILD_top_bl16    := 24 12  8 5 16 2 256
-BUILD_top_odd     := 20 13 12 3  3 3 256
-BUILD_top_lanes7  := 28 16  8 7  2 2 256
-BUILD_top_lanes8  := 32 16  8 8  2 2 256
-BUILD_top_lanes1  := 16  8  8 1  2 2 256
-BUILD_top_corners := 64 16  8 4  2 2  16
+BUILD_top_small   := 16 12  8 2  2 2 256  2
+BUILD_top_factor  := 16 16  8 4  2 2 256  2
+BUILD_top_bl16    := 24 12  8 5 16 2 256  4
+BUILD_top_odd     := 20 13 12 3  3 3 256  3
+BUILD_top_lanes7  := 28 16  8 7  2 2 256  2
+BUILD_top_lanes8  := 32 16  8 8  2 2 256  2
+BUILD_top_lanes1  := 16  8  8 1  2 2 256  2
+BUILD_top_corners := 64 16  8 4  2 2  16  2
 SPLIT_RUNS := \
   $(call top_runs,top_bl16,test_top,test_single_bit_upsets test_reset_mid_traffic \
     $(filter test_double_bit_%,$(call top_tests,test_top))) \
