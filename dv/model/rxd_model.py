@@ -88,6 +88,7 @@ class Build:
     block_lines: int = 8
     window_blocks: int = 8
     fifo_words: int = 256
+    segments: int = 4
 
     @property
     def bandmap_commit_lead(self):
@@ -171,6 +172,48 @@ class Build:
     def beats_per_line(self):
         return self.in_bands * self.pixels // 4
 
+    @property
+    def runs_per_line(self):
+        return self.line_min // self.factor_cycles
+
+    @property
+    def entry_words(self):
+        return self.segments * self.ring_words
+
+    def seg_slots(self, seg):
+        base, extra = divmod(self.slots, self.segments)
+        return base + int(seg < extra)
+
+    def seg_first_slot(self, seg):
+        return sum(self.seg_slots(g) for g in range(seg))
+
+    def seg_of_slot(self, slot):
+        for g in range(self.segments):
+            if slot < self.seg_first_slot(g) + self.seg_slots(g):
+                return g
+        raise ValueError(f"slot {slot} past the last segment")
+
+    def seg_pixels(self, seg):
+        first = self.seg_first_slot(seg) * self.lanes
+        last = min(self.pixels, (self.seg_first_slot(seg) + self.seg_slots(seg)) * self.lanes)
+        return range(first, last)
+
+    def run_place(self, seg):
+        """(line of the block, run slot) of a segment's run"""
+        return divmod(seg, self.runs_per_line)
+
+    def check(self):
+        """build checks of the top level, as messages"""
+        problems = []
+        if not 1 <= self.segments <= 8:
+            problems.append(f"SEGMENTS {self.segments} outside 1 to 8")
+        if self.segments > self.slots:
+            problems.append(f"SEGMENTS {self.segments} above SLOTS {self.slots}")
+        if self.segments > self.block_lines * self.runs_per_line:
+            problems.append(f"SEGMENTS {self.segments} above BLOCK_LINES x RUNS_PER_LINE "
+                            f"{self.block_lines} x {self.runs_per_line}")
+        return problems
+
     def t_rec(self, pixel):
         return (self.rec_base + self.slot_cycles * (pixel // self.lanes)
                 + pixel % self.lanes)
@@ -184,6 +227,7 @@ class Build:
             "BLOCK_LINES": self.block_lines,
             "WINDOW_BLOCKS": self.window_blocks,
             "FIFO_WORDS": self.fifo_words,
+            "SEGMENTS": self.segments,
         }
 
 
@@ -488,6 +532,7 @@ class Bank:
     wm: list = None
     mu: list = None
     run: "FactorRun" = None
+    mode: bool = False
 
     def __post_init__(self):
         if self.wm is None:
@@ -498,6 +543,17 @@ class Bank:
 # FACT_STATUS outcome codes
 FACT_OUTCOME = {"ok": 1, "low_count": 2, "pivot": 3, "range": 4, "abort": 5,
                 "discarded": 6, "stop": 7, "abandon": 8}
+
+
+@dataclass
+class SegBank:
+    """what a line takes from one segment's active half in schedule cycle 1"""
+    valid: bool
+    host: bool
+    stale: bool
+    window: int
+    run: "FactorRun"
+    found: int = None
 
 
 # ============================================================================
@@ -526,6 +582,13 @@ class LineResult:
     window: int = 0
     pixel_no_stats: np.ndarray = None
     bank_found: int = None
+    segmented: bool = False
+    restart: bool = False
+    mode_change: bool = False
+    pixel_seg: np.ndarray = None
+    pixel_stale: np.ndarray = None
+    pixel_host: np.ndarray = None
+    seg_banks: list = None
 
 
 # ============================================================================
@@ -548,6 +611,8 @@ class FactorRun:
     blocks: list = None
     result: object = None
     mask: int = 0
+    segment: int = 0
+    segmented: bool = False
 
     def window_mask(self, window_blocks):
         mask = 0
@@ -583,10 +648,12 @@ class RxdModel:
         self.restart_from = None
         self.restart_armed = False
         self.bandmap_refused = False
-        self.banks = [Bank(b.det_bands), Bank(b.det_bands)]
-        self.active = 0
+        self.seg_banks = [[Bank(b.det_bands), Bank(b.det_bands)] for _ in range(b.segments)]
+        self.seg_active = [0] * b.segments
         self.upload_ew = 0
         self.upload_open = False
+        self.upload_seg = 0
+        self.upload_latched = 0
         self.dropped_pending = 0
         self.line_num = 0
         self.block_line = 0
@@ -602,6 +669,7 @@ class RxdModel:
         self.load_shift = LOAD_SHIFT_RESET
         self.min_count = MIN_COUNT_RESET
         self.run = None
+        self.run_queue = []
         self.runs = []
         self.irq_events = set()
         self.low_count_status = False
@@ -609,7 +677,6 @@ class RxdModel:
         self.uncorr_next = set()
         self.word_upsets = []
         self.bank_upsets = []
-        self.dead_blocks = set()
         self.blocks = {}
         self.tap = []
         self.lines = []
@@ -617,28 +684,84 @@ class RxdModel:
         self.line_beats = []
         self.line_ctx = None
 
+        # Segments: mode in force, CTRL.SEGMENTED with its lead, fill state
+        self.segmented = False
+        self.ctrl_segmented = False
+        self.segmented_visible = False
+        self.segmented_changes = []
+        self.seg_stats = {}
+        self.dead = {}
+        self.fill = [0] * b.segments
+        self.tainted = [False] * b.segments
+        self.seg_restart_request = set()
+        self.seg_restarts = []
+        self.seg_outcome = [0] * b.segments
+
+    # ------------------------------------------------------------------
+    # Segment 0 views, the banks of the global mode
+    # ------------------------------------------------------------------
+    @property
+    def banks(self):
+        return self.seg_banks[0]
+
+    @property
+    def active(self):
+        return self.seg_active[0]
+
     @property
     def stale(self):
-        """the stale flag of the active bank, valid or not"""
+        """the stale flag of segment 0's active half, valid or not"""
         return self.banks[self.active].stale
 
     @stale.setter
     def stale(self, value):
         self.banks[self.active].stale = bool(value)
 
+    @property
+    def active_segments(self):
+        return list(range(self.build.segments)) if self.segmented else [0]
+
+    def active_bank(self, seg=0):
+        return self.seg_banks[seg][self.seg_active[seg]]
+
+    def inactive_bank(self, seg=0):
+        return self.seg_banks[seg][1 - self.seg_active[seg]]
+
+    def pixel_segments(self, segmented):
+        """segment of every pixel under a mode"""
+        b = self.build
+        seg = np.zeros(b.pixels, dtype=np.int64)
+        if segmented:
+            for g in range(b.segments):
+                seg[list(b.seg_pixels(g))] = g
+        return seg
+
     # ------------------------------------------------------------------
     # Register side
     # ------------------------------------------------------------------
-    def set_ctrl(self, enable, host_mode):
+    def set_ctrl(self, enable, host_mode, segmented=None, cycle=None):
+        """cycle: acceptance of the CTRL write, None for one accepted well ahead"""
         self.enable = bool(enable)
         self.host_mode = bool(host_mode)
 
         # Clearing HOST_MODE closes an open upload
         if not self.host_mode and self.upload_open:
-            bank = self.banks[1 - self.active]
+            bank = self.inactive_bank(self.upload_latched)
             bank.valid = False
             bank.pending = False
             self.upload_open = False
+
+        # A first beat sees CTRL.SEGMENTED with the lead of a statistics restart
+        if segmented is not None and bool(segmented) != self.ctrl_segmented:
+            self.ctrl_segmented = bool(segmented)
+            seen = 0 if cycle is None else cycle + RESTART_LEAD
+            self.segmented_changes.append((seen, self.ctrl_segmented))
+
+    def segmented_seen(self, cycle):
+        """CTRL.SEGMENTED as a first beat in the given cycle samples it"""
+        while self.segmented_changes and cycle >= self.segmented_changes[0][0]:
+            self.segmented_visible = self.segmented_changes.pop(0)[1]
+        return self.segmented_visible
 
     def set_flag_threshold(self, value):
         self.flag_thr = value & D_MAX
@@ -682,22 +805,34 @@ class RxdModel:
         elif self.restart_from is None:
             self.restart_from = cycle + RESTART_LEAD
 
+    def set_upload_seg(self, value):
+        """UPLOAD_SEG write; False when it is refused with SLVERR"""
+        value &= 0xFFFFFFFF
+        if value >= self.build.segments:
+            return False
+        if self.upload_open and value != self.upload_seg:
+            return False
+        self.upload_seg = value
+        return True
+
     def host_upload(self, wm, ew, mu):
         """host writes of a whole bank followed by UPLOAD_DONE"""
         if not self.upload_write():
             return False
-        bank = self.banks[1 - self.active]
+        bank = self.inactive_bank(self.upload_latched)
         bank.wm = list(wm)
         bank.mu = list(mu)
         bank.ew = ew
         return self.upload_done()
 
     def upload_write(self):
-        """a host bank write; the first of an upload withdraws the inactive bank"""
+        """a host bank write; the first of an upload latches UPLOAD_SEG and
+        withdraws that segment's inactive half"""
         if not self.host_mode:
             return False
         if not self.upload_open:
-            bank = self.banks[1 - self.active]
+            self.upload_latched = self.upload_seg
+            bank = self.inactive_bank(self.upload_latched)
             if bank.pending and bank.run is not None:
                 bank.run.outcome = "withdrawn"
             bank.valid = False
@@ -706,13 +841,14 @@ class RxdModel:
         return True
 
     def upload_done(self):
-        bank = self.banks[1 - self.active]
+        bank = self.inactive_bank(self.upload_latched)
         bank.valid = True
         bank.host = True
         bank.pending = True
         bank.stale = False
         bank.window = 0
         bank.run = None
+        bank.mode = self.ctrl_segmented
         self.upload_open = False
         return True
 
@@ -770,6 +906,7 @@ class RxdModel:
             "sat_level": self.sat_level,
             "flag_thr": self.flag_thr,
             "excl_thr": self.excl_thr,
+            "segmented": self.segmented_seen(cycle),
         }
 
     def _drop(self, kind):
@@ -794,39 +931,83 @@ class RxdModel:
         raw = beats_to_raw(self.line_beats, self.build)
         return self.process_line(raw, ctx, cycle)
 
+    def _restart_banks(self, mode_change, segmented):
+        """bank halves at a restart line: on-board ones invalid, and at a mode
+        change also host ones whose upload ended under the other mode"""
+        for halves in self.seg_banks:
+            for bank in halves:
+                if not bank.host or (mode_change and bank.mode != segmented):
+                    bank.valid = False
+                    bank.pending = False
+
+    def _segment_restart(self, seg, block):
+        """a segment restart at cycle 0 of a line of the given block"""
+        for (k, g) in list(self.seg_stats):
+            if g == seg and (k, g) not in self.dead:
+                self.dead[(k, g)] = "accumulating" if k == block else "complete"
+        if (block, seg) not in self.dead:
+            self.dead[(block, seg)] = "accumulating"
+        for bank in self.seg_banks[seg]:
+            if not bank.host:
+                bank.valid = False
+                bank.pending = False
+        self.fill[seg] = 0
+        self.tainted[seg] = True
+
     def process_line(self, raw, ctx, last_cycle):
         b = self.build
         line = self.line_num
         self.line_num += 1
+        start = last_cycle + INGEST_LAT
 
         # Every run ends before the next line's schedule starts
         self.settle_run()
 
-        # Statistics restart
-        if self.restart_armed:
+        # Statistics restart, also at a change of mode
+        mode_change = ctx["segmented"] != self.segmented
+        restart = self.restart_armed or mode_change
+        if restart:
             self.restart_armed = False
             self.epoch = (self.epoch + 1) & 0xF
             self.block_line = 0
             self.blocks = {}
-            self.dead_blocks = set()
-            for bank in self.banks:
-                if not bank.host:
-                    bank.valid = False
-                    bank.pending = False
+            self.seg_stats = {}
+            self.dead = {}
+            self._restart_banks(mode_change, ctx["segmented"])
+            self.segmented = ctx["segmented"]
+            self.fill = [0] * b.segments
+            self.tainted = [False] * b.segments
+            self.seg_restart_request = set()
         block = self.block_line // b.block_lines
-        first_in_block = self.block_line % b.block_lines == 0
+        line_in_block = self.block_line % b.block_lines
+        first_in_block = line_in_block == 0
         self.block_line += 1
+        segments = self.active_segments
 
-        # Bank swap
-        if first_in_block and self.banks[1 - self.active].pending:
-            self.active = 1 - self.active
-            self.banks[self.active].pending = False
-        bank = self.banks[self.active]
+        # Fill state at a block start, then segment restarts of this line.
+        # Block 0 after reset starts like a restart line.
+        if first_in_block and block > 0 and not restart:
+            for g in range(b.segments):
+                self.fill[g] = 0 if self.tainted[g] else min(self.fill[g] + 1, b.window_blocks)
+                self.tainted[g] = False
+        for g in sorted(self.seg_restart_request):
+            self._segment_restart(g, block)
+            self.seg_restarts.append((line, g))
+        self.seg_restart_request = set()
 
-        # Run start, in the cycle of the swap
-        run = None
-        if first_in_block and block >= b.window_blocks:
-            run = self._start_run(block, last_cycle + INGEST_LAT)
+        # Bank swaps, each segment alone
+        if first_in_block:
+            for g in segments:
+                if self.inactive_bank(g).pending:
+                    self.seg_active[g] = 1 - self.seg_active[g]
+                    self.active_bank(g).pending = False
+
+        # Runs of the line, in their run slots
+        if not restart:
+            for g in segments:
+                row, place = b.run_place(g) if self.segmented else (0, 0)
+                if row == line_in_block and self.fill[g] == b.window_blocks:
+                    self._schedule_run(block, g, start + place * b.factor_cycles)
 
         # Binned words as the feed reads them
         x, sat_bins = bin_bands(raw, ctx["bandmap"], ctx["sat_level"])
@@ -859,61 +1040,87 @@ class RxdModel:
         sat = sat_bins.any(axis=1)
         masked = mask_bins.any(axis=1)
 
-        # Pixel slots scored without statistics. A bad bank word found by a
-        # read of this line turns the bank invalid from that read on, so every
-        # slot with a W or mu read at or after it loses its operands.
-        pixel_no_stats = np.full(b.pixels, not bank.valid)
-        found = None
-        if bank.valid and self.bank_upsets:
-            found = min(b.bank_read_cycle(*upset) for upset in self.bank_upsets)
-            for slot in range(b.slots):
-                if b.last_bank_read(slot) >= found:
-                    pixel_no_stats[slot * b.lanes:(slot + 1) * b.lanes] = True
+        # Active halves of schedule cycle 1. A bad bank word found by a read
+        # of this line turns its segment's half invalid from that read on, so
+        # every slot of the segment with a W or mu read at or after it loses
+        # its operands.
+        pixel_seg = self.pixel_segments(self.segmented)
+        slot_seg = [pixel_seg[min(s * b.lanes, b.pixels - 1)] for s in range(b.slots)]
+        taken = {}
+        for g in segments:
+            bank = self.active_bank(g)
+            onboard = bank.valid and not bank.host
+            taken[g] = SegBank(bank.valid, bank.valid and bank.host, bank.stale,
+                               bank.window if onboard else 0,
+                               bank.run if onboard else None)
+            upsets = [u for u in self.bank_upsets if slot_seg[u[1]] == g]
+            if bank.valid and upsets:
+                taken[g].found = min(b.bank_read_cycle(*u) for u in upsets)
         self.bank_upsets = []
+        pixel_no_stats = np.zeros(b.pixels, dtype=bool)
+        for slot in range(b.slots):
+            g = slot_seg[slot]
+            found = taken[g].found
+            lost = not taken[g].valid or (found is not None and b.last_bank_read(slot) >= found)
+            pixel_no_stats[slot * b.lanes:(slot + 1) * b.lanes] = lost
         no_stats = bool(pixel_no_stats.any())
 
-        # Scores and flags
-        if pixel_no_stats.all():
-            scores = [0] * b.pixels
-        else:
-            scores = score_vectors(x, bank.wm, bank.ew, bank.mu)
-            scores = [0 if pixel_no_stats[p] else d for p, d in enumerate(scores)]
+        # Scores and flags, each segment with its own half
+        scores = [0] * b.pixels
+        for g in segments:
+            pixels = [p for p in range(b.pixels) if pixel_seg[p] == g and not pixel_no_stats[p]]
+            if pixels:
+                bank = self.active_bank(g)
+                for p, d in zip(pixels, score_vectors(x[pixels], bank.wm, bank.ew, bank.mu)):
+                    scores[p] = d
         d = np.array(scores, dtype=np.int64)
         flagged = (d >= ctx["flag_thr"]) & ~masked
         excluded = sat | masked | uncorr | ((d >= ctx["excl_thr"]) & ~pixel_no_stats)
 
-        # Block statistics
-        stats = self.blocks.setdefault(block, BlockStats(b.det_bands))
-        stats.add(x[~excluded])
+        # Block statistics of every active segment
+        for g in segments:
+            stats = self.seg_stats.setdefault((block, g), BlockStats(b.det_bands))
+            stats.add(x[(pixel_seg == g) & ~excluded])
+        self.blocks[block] = self.seg_stats[(block, 0)]
 
-        # Bank status of schedule cycle 1, after the swap. A run of this line
-        # that fails later marks the bank stale from the next line on.
-        onboard = bank.valid and not bank.host
+        # Record bits. A run of this line that fails later marks the half
+        # stale from the next line on.
+        pixel_stale = np.array([taken[g].stale for g in pixel_seg], dtype=bool)
+        pixel_host = np.array([taken[g].host for g in pixel_seg], dtype=bool) & ~pixel_no_stats
+        if self.segmented:
+            stale = any(taken[g].stale for g in segments)
+            counts = [bin(taken[g].window).count("1") for g in segments]
+            window = taken[segments[counts.index(min(counts))]].window
+        else:
+            stale = taken[0].stale
+            window = taken[0].window
         result = LineResult(line, block, last_cycle, ctx["time_tag"], x, sat,
                             masked, scores, flagged, excluded, no_stats,
-                            bank.valid and bank.host, self.epoch, ctx["excl_thr"],
-                            uncorr=uncorr, stale=bank.stale,
-                            bank_run=bank.run if onboard else None,
-                            window=bank.window if onboard else 0,
-                            pixel_no_stats=pixel_no_stats, bank_found=found)
-        if found is not None:
-            bank.valid = False
-        if run is not None:
-            run.line = result
-        host = int(result.host)
-        stale = int(result.stale)
+                            taken[0].host, self.epoch, ctx["excl_thr"],
+                            uncorr=uncorr, stale=stale, bank_run=taken[0].run,
+                            window=window, pixel_no_stats=pixel_no_stats,
+                            bank_found=taken[0].found, segmented=self.segmented,
+                            restart=restart, mode_change=mode_change,
+                            pixel_seg=pixel_seg, pixel_stale=pixel_stale,
+                            pixel_host=pixel_host, seg_banks=[taken[g] for g in segments])
+        for g in segments:
+            if taken[g].found is not None:
+                self.active_bank(g).valid = False
+        for run in [self.run] + self.run_queue:
+            if run is not None and run.line is None:
+                run.line = result
         for p in range(b.pixels):
             if flagged[p]:
                 record = pack_pixel_record(line, p, d_to_binary32(scores[p]),
                                            ctx["time_tag"], sat=int(sat[p]),
                                            uncorr=int(uncorr[p]),
                                            no_stats=int(pixel_no_stats[p]),
-                                           stale=stale,
-                                           host=host & int(not pixel_no_stats[p]))
+                                           stale=int(pixel_stale[p]),
+                                           host=int(pixel_host[p]))
                 result.records.append((last_cycle + b.t_rec(p), record))
         summary = pack_summary_record(
-            line, ctx["time_tag"], no_stats=int(no_stats), stale=stale,
-            host=host & int(not all(pixel_no_stats)),
+            line, ctx["time_tag"], no_stats=int(no_stats), stale=int(stale),
+            host=int(pixel_host.any()),
             dropped=self.dropped_pending,
             window=result.window,
             saturated=int(sat.sum()), excluded=int(excluded.sum()),
@@ -927,30 +1134,35 @@ class RxdModel:
     # ------------------------------------------------------------------
     # Factorization engine
     # ------------------------------------------------------------------
-    def _start_run(self, block, cycle):
+    def _schedule_run(self, block, seg, cycle):
         window = [k for k in range(block - self.build.window_blocks, block)
-                  if k in self.blocks]
-        live = [k for k in window if k not in self.dead_blocks]
+                  if (k, seg) in self.seg_stats]
+        live = [k for k in window if self.region_live(k, seg)]
         run = FactorRun(block, cycle, self.epoch, window, live, self.load_shift,
-                        self.min_count)
+                        self.min_count, segment=seg, segmented=self.segmented)
+        if self.run is None:
+            self._start_run(run)
+        else:
+            self.run_queue.append(run)
+        return run
+
+    def _start_run(self, run):
         self.run = run
         self.low_count_status = False
         self.counters["fact_starts"] += 1
         self.runs.append(run)
-        return run
 
     def tick(self, cycle):
         """settle the run once its budget has passed"""
-        run = self.run
-        if run is not None and cycle >= run.start + self.build.factor_cycles:
-            self.settle_run()
+        while self.run is not None and cycle >= self.run.start + self.build.factor_cycles:
+            self._settle_one()
 
     def ring_error(self, block, run_pass=1):
         """a live entry of the running window dies in steps 1 and 2 of a pass"""
         assert self.run is not None and block in self.run.live, \
             f"block {block} is not live in a running window"
         self.run.ring_errors.append((block, run_pass))
-        self.dead_blocks.add(block)
+        self.dead.setdefault((block, self.run.segment), "complete")
 
     def stop_run(self):
         """HOST_MODE or an open upload in a cycle of step 5"""
@@ -962,13 +1174,13 @@ class RxdModel:
         assert self.run is not None, "no run in progress"
         self.run.work_error = True
 
-    def window_sums(self, blocks):
+    def window_sums(self, blocks, seg=0):
         det = self.build.det_bands
         count = 0
         sums = [0] * det
         packed = [0] * (det * (det + 1) // 2)
         for k in blocks:
-            stats = self.blocks[k]
+            stats = self.seg_stats[(k, seg)]
             count += stats.count
             for i in range(det):
                 sums[i] += int(stats.sums[i])
@@ -977,16 +1189,21 @@ class RxdModel:
         return count, sums, packed
 
     def settle_run(self):
+        """settle every run of the last line"""
+        run = None
+        while self.run is not None:
+            run = self._settle_one()
+        return run
+
+    def _settle_one(self):
         run = self.run
-        if run is None:
-            return None
         self.run = None
         first = {k for k, p in run.ring_errors if p == 1}
         second = {k for k, p in run.ring_errors if p == 2}
         assert first or not second, "a second-pass ring error needs a first"
         run.blocks = [k for k in run.live if k not in first]
         run.mask = run.window_mask(self.build.window_blocks)
-        count, sums, packed = self.window_sums(run.blocks)
+        count, sums, packed = self.window_sums(run.blocks, run.segment)
         if second:
             result = None
             run.outcome = "abort"
@@ -1000,13 +1217,19 @@ class RxdModel:
                 run.outcome = "stop"
         run.result = result
         self._run_outcome(run)
+        if self.run_queue:
+            self._start_run(self.run_queue.pop(0))
         return run
 
     def _run_outcome(self, run):
-        inactive = self.banks[1 - self.active]
+        seg = run.segment
+        inactive = self.inactive_bank(seg)
         cause = 0
         if run.outcome == "low_count":
-            self.restart_request = True
+            if run.segmented:
+                self.seg_restart_request.add(seg)
+            else:
+                self.restart_request = True
             self.counters["low_counts"] += 1
             self.irq_events.add("low_count")
             self.low_count_status = True
@@ -1020,7 +1243,7 @@ class RxdModel:
                 self.counters["range_fails"] += 1
             # the host owns the banks while HOST_MODE is set
             if not self.host_mode:
-                self.banks[self.active].stale = True
+                self.active_bank(seg).stale = True
         elif run.outcome == "stop":
             self.counters["fact_stops"] += 1
             inactive.valid = False
@@ -1042,11 +1265,12 @@ class RxdModel:
             inactive.window = run.mask
             inactive.run = run
             self.counters["fact_runs"] += 1
-        self.fact_status = FACT_OUTCOME[run.outcome] | cause << 4
+        self.fact_status = FACT_OUTCOME[run.outcome] | cause << 4 | seg << 8
+        self.seg_outcome[seg] = FACT_OUTCOME[run.outcome]
 
     def window_vectors(self, run):
         """the binned vectors that a run's window holds"""
-        rows = [res.x[~res.excluded] for res in self.lines
+        rows = [res.x[~res.excluded & (res.pixel_seg == run.segment)] for res in self.lines
                 if res.epoch == run.epoch and res.block in run.blocks]
         return np.concatenate(rows) if rows else np.zeros((0, self.build.det_bands))
 
@@ -1059,6 +1283,8 @@ class RxdModel:
         Blocks older than k - WINDOW_BLOCKS leave at cycle 0 of the first line
         of block k, and a block becomes complete at the end of its last line,
         so WINDOW_BLOCKS + 1 complete blocks are held after a block's last line.
+        A block whose every active region died while it accumulated leaves at
+        its end.
         """
         lines_done = self.block_line
         if lines_done == 0:
@@ -1066,23 +1292,61 @@ class RxdModel:
         done = lines_done // self.build.block_lines
         current = (lines_done - 1) // self.build.block_lines
         first = max(0, current - self.build.window_blocks)
-        return list(range(first, done))
+        return [k for k in range(first, done)
+                if not all(self.dead.get((k, g)) == "accumulating"
+                           for g in self.active_segments)]
+
+    @property
+    def current_block(self):
+        return max(0, self.block_line - 1) // self.build.block_lines
+
+    def region_dead(self, block, seg=0):
+        return (block, seg) in self.dead
+
+    def entry_dead(self, block):
+        """entry state DEAD: every active region of it is dead"""
+        return all(self.region_dead(block, g) for g in self.active_segments)
+
+    def region_live(self, block, seg=0):
+        return (block, seg) in self.seg_stats and not self.region_dead(block, seg)
+
+    @property
+    def dead_blocks(self):
+        return {k for k in self.blocks if self.entry_dead(k)}
 
     def complete_blocks(self):
-        return [k for k in self.retained_blocks() if k not in self.dead_blocks]
+        return [k for k in self.retained_blocks() if not self.entry_dead(k)]
 
     def held_dead_blocks(self):
-        return [k for k in self.retained_blocks() if k in self.dead_blocks]
+        return [k for k in self.retained_blocks() if self.entry_dead(k)]
 
-    def kill_block(self, block):
-        """an uncorrectable word in the block's complete entry
+    def live_blocks(self, seg=0):
+        """complete blocks of the current block's window not dead in the segment"""
+        if self.block_line == 0:
+            return []
+        current = self.current_block
+        return [k for k in self.retained_blocks()
+                if current - self.build.window_blocks <= k < current
+                and not self.region_dead(k, seg)]
+
+    def dead_flags(self, block):
+        return sum(1 << g for g in range(self.build.segments) if self.region_dead(block, g))
+
+    def kill_block(self, block, seg=0):
+        """an uncorrectable word in region seg of the block's complete entry
 
         A block that a running window holds counts as a ring error of the
         run's first pass; ring_error names the pass.
         """
-        if self.run is not None and block in self.run.live and block not in self.dead_blocks:
+        run = self.run
+        if (run is not None and run.segment == seg and block in run.live
+                and not self.region_dead(block, seg)):
             self.ring_error(block)
-        self.dead_blocks.add(block)
+        self.dead.setdefault((block, seg), "complete")
+
+    def accumulating_error(self, seg=0):
+        """an uncorrectable scatter read of region seg of the accumulating pair"""
+        self.dead.setdefault((self.current_block, seg), "accumulating")
 
     def mark_uncorrectable(self, pixels):
         """pixels of the next accepted line hit by an uncorrectable word"""
@@ -1107,20 +1371,36 @@ class RxdModel:
         """records lost after the tap, reported by the next summary"""
         self.dropped_pending += count
 
-    def invalidate_active_bank(self):
-        self.banks[self.active].valid = False
+    def invalidate_active_bank(self, seg=0):
+        self.active_bank(seg).valid = False
 
     def bank_upset(self, kind, slot, index):
-        """an uncorrectable word of the active bank, first read in the next
-        accepted line as W word or mu band `index` of pixel slot `slot`"""
+        """an uncorrectable word of the active half of the slot's segment,
+        first read in the next accepted line as W word or mu band `index` of
+        pixel slot `slot`"""
         self.bank_upsets.append((kind, slot, index))
 
     def table_error(self, table):
         """an uncorrectable word in the active band map or mask"""
         self.table_bad.add(table)
 
-    def block_stats(self, block):
-        return self.blocks[block]
+    def block_stats(self, block, seg=0):
+        return self.seg_stats[(block, seg)]
+
+    # ------------------------------------------------------------------
+    # Register views
+    # ------------------------------------------------------------------
+    def build2(self):
+        return self.build.segments | self.build.runs_per_line << 4
+
+    def seg_status(self, seg):
+        """SEG_STATUS of a segment"""
+        active = self.active_bank(seg)
+        filled = self.fill[seg] == self.build.window_blocks
+        return (int(active.valid) | int(active.valid and active.host) << 1
+                | int(active.stale) << 2 | int(self.inactive_bank(seg).pending) << 3
+                | self.seg_active[seg] << 4 | int(filled) << 5
+                | len(self.live_blocks(seg)) << 8 | self.seg_outcome[seg] << 12)
 
 
 # ============================================================================

@@ -11,7 +11,8 @@ module ino_rxd_tb
     parameter int LANES         = 4,
     parameter int BLOCK_LINES   = 8,
     parameter int WINDOW_BLOCKS = 8,
-    parameter int FIFO_WORDS    = 256
+    parameter int FIFO_WORDS    = 256,
+    parameter int SEGMENTS      = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -130,7 +131,8 @@ module ino_rxd_tb
       .LANES        (LANES),
       .BLOCK_LINES  (BLOCK_LINES),
       .WINDOW_BLOCKS(WINDOW_BLOCKS),
-      .FIFO_WORDS   (FIFO_WORDS)
+      .FIFO_WORDS   (FIFO_WORDS),
+      .SEGMENTS     (SEGMENTS)
   ) u_dut (
 `endif
       .i_clk           (clk),

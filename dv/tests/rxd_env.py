@@ -134,7 +134,7 @@ def build_from_env(dut):
         values = [int(v) for v in text.split(",")]
         return rm.Build(*values)
     names = ["PIXELS", "IN_BANDS", "DET_BANDS", "LANES", "BLOCK_LINES",
-             "WINDOW_BLOCKS", "FIFO_WORDS"]
+             "WINDOW_BLOCKS", "FIFO_WORDS", "SEGMENTS"]
     return rm.Build(*[int(getattr(dut, n).value) for n in names])
 
 

@@ -18,7 +18,7 @@ COPY_STATE = "q_r"
 TB_TOP = "ino_rxd_tb"
 DUT = "u_dut"
 PARAMETERS = ("PIXELS", "IN_BANDS", "DET_BANDS", "LANES", "BLOCK_LINES",
-              "WINDOW_BLOCKS", "FIFO_WORDS")
+              "WINDOW_BLOCKS", "FIFO_WORDS", "SEGMENTS")
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
 
