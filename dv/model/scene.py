@@ -49,6 +49,7 @@ class Scene:
         self.overrides = []
         self.targets = []
         self.bad_columns = []
+        self.materials = []
 
     # ------------------------------------------------------------------
     # Edits
@@ -58,6 +59,19 @@ class Scene:
         value = self.x[line, pixel] + np.rint(amplitude * np.asarray(spectrum))
         self.x[line, pixel] = np.clip(value, 0, widths * SAMPLE_MAX).astype(np.int64)
         self.targets.append((line, pixel))
+
+    def paint(self, pixels, level, cond, sigma_max, seed):
+        """a second background material over a range of pixels"""
+        det_bands = len(self.bandmap)
+        widths = np.array([w for _, w in self.bandmap], dtype=np.float64)
+        rng = np.random.default_rng(seed)
+        mean = widths * level
+        cov = covariance(det_bands, cond, sigma_max, seed + 1000)
+        pixels = list(pixels)
+        draw = rng.multivariate_normal(mean, cov, size=(self.lines, len(pixels)),
+                                       method="cholesky")
+        self.x[:, pixels] = np.clip(np.rint(draw), 0, widths * SAMPLE_MAX).astype(np.int64)
+        self.materials.append((pixels[0], pixels[-1], mean, cov))
 
     def saturate(self, line, pixel, in_band, value=0x3FFF):
         self.overrides.append((line, in_band, pixel, value))

@@ -686,3 +686,277 @@ def test_stale_taken_at_cycle_one():
     res, _ = feed(model, beats, cycle, cycle)
     assert res.stale
     assert all(rm.decode_record(r)["stale"] == 1 for _, r in res.records)
+
+
+# ============================================================================
+# Segmented statistics
+# ============================================================================
+SEG4 = rm.Build(pixels=32, in_bands=16, det_bands=8, lanes=4, block_lines=4,
+                window_blocks=2, segments=4)
+RUNS3 = rm.Build(pixels=1024, in_bands=8, det_bands=8, lanes=1, block_lines=2,
+                 window_blocks=2, segments=5)
+
+
+def test_segment_constants():
+    assert rm.Build().entry_words == 2144 and rm.Build().runs_per_line == 1
+    odd = rm.Build(pixels=20, in_bands=13, det_bands=12, lanes=3, block_lines=3,
+                   window_blocks=3, segments=3)
+    assert [odd.seg_slots(g) for g in range(3)] == [3, 2, 2]
+    assert [odd.seg_first_slot(g) for g in range(3)] == [0, 3, 5]
+    assert list(odd.seg_pixels(2)) == [15, 16, 17, 18, 19]
+    assert [odd.seg_of_slot(s) for s in range(7)] == [0, 0, 0, 1, 1, 2, 2]
+    assert RUNS3.factor_cycles == 4842 and RUNS3.runs_per_line == 3
+    assert [RUNS3.seg_slots(g) for g in range(5)] == [205, 205, 205, 205, 204]
+    assert [RUNS3.run_place(g) for g in range(5)] == [(0, 0), (0, 1), (0, 2), (1, 0), (1, 1)]
+    assert not RUNS3.check() and not SEG4.check()
+    assert rm.Build(pixels=16, in_bands=16, det_bands=8, lanes=4, block_lines=2,
+                    window_blocks=2, segments=4).check()
+    assert rm.Build(pixels=16, in_bands=8, det_bands=8, lanes=4, block_lines=8,
+                    window_blocks=2, segments=5).check()
+    assert rm.Build(segments=9).check() and rm.Build(segments=0).check()
+
+
+class Stream:
+    """accepted lines at LINE_MIN for the model alone"""
+
+    def __init__(self, build, lines=40, seed=3, segmented=True, host=False, flag=18 << 16):
+        self.build = build
+        self.model = rm.RxdModel(build)
+        self.model.set_ctrl(True, host, segmented=segmented)
+        self.model.set_flag_threshold(flag)
+        self.bandmap = [(2 * i, 2) for i in range(build.det_bands)]
+        for band, (first, width) in enumerate(self.bandmap):
+            self.model.write_bandmap(band, first, width)
+        assert self.model.commit_bandmap()
+        self.scene = Scene(build.pixels, build.in_bands, self.bandmap, lines, cond=1e3,
+                           sigma_max=150.0, level=2000, seed=seed)
+        self.cycle = 100
+        self.next = 0
+
+    def line(self, rows=None):
+        rows = self.next if rows is None else rows
+        self.next += 1
+        res, last = feed(self.model, self.scene.beats(rows), self.cycle, rows)
+        self.cycle = last + self.build.line_min + 5
+        self.model.tick(self.cycle)
+        return res
+
+    def lines(self, count):
+        return [self.line() for _ in range(count)]
+
+
+def test_segmented_window_fill_and_swaps():
+    b = SEG4
+    stream = Stream(b)
+    model = stream.model
+    fill = b.block_lines * (b.window_blocks + 1)
+    lines = stream.lines(fill + b.block_lines)
+    assert lines[0].restart and lines[0].mode_change and lines[0].segmented
+    assert all(res.no_stats for res in lines[:fill])
+    assert not any(res.no_stats for res in lines[fill:])
+
+    # One run per segment, in line g of each block
+    first = [r for r in model.runs if r.block == b.window_blocks]
+    assert [(r.segment, r.outcome) for r in first] == [(g, "ok") for g in range(4)]
+    for g, run in enumerate(first):
+        assert run.line is lines[b.block_lines * b.window_blocks + g]
+        assert run.start == run.line.last_cycle + rm.INGEST_LAT
+        assert run.blocks == [0, 1] and run.mask == 0b11
+
+    # Every pixel scored with its own segment's statistics
+    res = lines[fill]
+    for g in range(4):
+        pixels = list(b.seg_pixels(g))
+        bank = model.active_bank(g)
+        assert bank.run is first[g]
+        want = rm.score_vectors(res.x[pixels], bank.wm, bank.ew, bank.mu)
+        assert [res.scores[p] for p in pixels] == want
+        count, _, _ = model.window_sums([0, 1], g)
+        assert count == sum(model.block_stats(k, g).count for k in (0, 1))
+    assert len({tuple(model.active_bank(g).mu) for g in range(4)}) == 4
+    summary = rm.decode_record(res.records[-1][1])
+    assert summary["window"] == 0b11 and not summary["host"]
+    assert [model.seg_status(g) & 0x21 for g in range(4)] == [0x21] * 4
+
+
+def test_global_mode_unchanged_by_segments():
+    base = rm.Build(pixels=32, in_bands=16, det_bands=8, lanes=4, block_lines=4,
+                    window_blocks=2, segments=1)
+    one, four = Stream(base, segmented=False), Stream(SEG4, segmented=False)
+    for _ in range(base.block_lines * 4):
+        a, b = one.line(), four.line()
+        assert a.records == b.records and not b.mode_change
+    assert one.model.fact_status == four.model.fact_status
+    assert [(r.block, r.outcome) for r in one.model.runs] == \
+        [(r.block, r.outcome) for r in four.model.runs]
+
+
+def test_runs_in_run_slots():
+    b = RUNS3
+    model = rm.RxdModel(b)
+    model.set_ctrl(True, False, segmented=True)
+    beats = [0x0800080008000800] * b.beats_per_line
+    cycle = 100
+    for _ in range(b.block_lines * b.window_blocks + 2):
+        res, last = feed(model, beats, cycle, cycle)
+        cycle = last + b.line_min + 3
+
+    # The engine settles the runs of a line in turn
+    assert model.run is not None and model.run.segment == 3
+    model.tick(model.run.start + b.factor_cycles)
+    assert model.run.segment == 4 and model.counters["fact_starts"] == 5
+    model.settle_run()
+    starts = [(r.segment, r.start - r.line.last_cycle - rm.INGEST_LAT, r.line.line)
+              for r in model.runs]
+    assert starts == [(0, 0, 4), (1, 4842, 4), (2, 9684, 4), (3, 0, 5), (4, 4842, 5)]
+    assert model.fact_status == rm.FACT_OUTCOME["pivot"] | 4 << 8
+
+
+def test_mode_change_lead_and_drops():
+    b = SEG4
+    model = rm.RxdModel(b)
+    model.set_ctrl(True, False)
+    beats = [0x0100010001000100] * b.beats_per_line
+    res, last = feed(model, beats, 100, 0)
+    assert not res.restart
+
+    # Written one cycle ahead of the first beat: the line after sees it
+    model.set_ctrl(True, False, segmented=True, cycle=last + b.line_min - 1)
+    res, last = feed(model, beats, last + b.line_min, 1)
+    assert not res.restart and not model.segmented
+    res, last = feed(model, beats, last + b.line_min, 2)
+    assert res.restart and res.mode_change and model.segmented and res.epoch == 1
+
+    # A dropped line leaves the mode, and a bit written back is never seen
+    model.set_ctrl(True, False, segmented=False)
+    res, _ = feed(model, beats[:3], last + b.line_min, 3)
+    assert res is None and model.segmented
+    res, last = feed(model, beats, last + 2 * b.line_min, 4)
+    assert res.mode_change and not res.segmented and res.epoch == 2
+    model.set_ctrl(True, False, segmented=True, cycle=last + 10)
+    model.set_ctrl(True, False, segmented=False, cycle=last + 20)
+    res, last = feed(model, beats, last + b.line_min, 5)
+    assert not res.restart and res.epoch == 2
+
+
+def test_mode_change_keeps_host_halves_of_the_new_mode():
+    b = SEG4
+    model = rm.RxdModel(b)
+    model.set_ctrl(True, True)
+    wm = [1 << 20 if i == j else 0 for i, j in rm.tri_pairs(b.det_bands)]
+    mu = [0] * b.det_bands
+    beats = [0x0100010001000100] * b.beats_per_line
+
+    # Segment 0 uploaded in the global mode, then segments 1 and 2 after
+    # the bit is set
+    assert model.host_upload(wm, -20, mu)
+    model.set_ctrl(True, True, segmented=True)
+    for g in (1, 2):
+        assert model.set_upload_seg(g)
+        assert model.host_upload(wm, -20, mu)
+    res, last = feed(model, beats, 100, 0)
+    assert res.mode_change
+    assert [model.active_bank(g).valid for g in range(4)] == [False, True, True, False]
+    assert [bool(res.pixel_host[b.seg_pixels(g)[0]]) for g in range(4)] == \
+        [False, True, True, False]
+    assert rm.decode_record(res.records[-1][1])["host"] == 1
+
+    # Back to the global mode: segment 0 has no half of that mode
+    model.set_ctrl(True, True, segmented=False)
+    res, _ = feed(model, beats, last + b.line_min, 1)
+    assert res.mode_change and res.no_stats and not res.host
+    assert not any(bank.valid for halves in model.seg_banks for bank in halves)
+
+
+def test_upload_segment_register():
+    model = rm.RxdModel(SEG4)
+    model.set_ctrl(True, True, segmented=True)
+    assert not model.set_upload_seg(4) and model.upload_seg == 0
+    assert model.set_upload_seg(3) and model.upload_write()
+    assert not model.set_upload_seg(1) and model.upload_seg == 3
+    assert model.set_upload_seg(3)
+    assert model.upload_done()
+    bank = model.inactive_bank(3)
+    assert bank.valid and bank.pending and bank.host and bank.mode
+    assert not model.inactive_bank(0).pending
+    assert model.set_upload_seg(1)
+
+
+def test_segment_low_count_restarts_one_segment():
+    b = SEG4
+    stream = Stream(b)
+    model = stream.model
+
+    # Segment 1 masked from the start, so its window count is 0
+    for p in b.seg_pixels(1):
+        model.mask_shadow[p] = 1
+    model.commit_mask()
+    fill = b.block_lines * (b.window_blocks + 1)
+    lines = stream.lines(fill + 2 * b.block_lines)
+    outcomes = [(r.block, r.segment, r.outcome) for r in model.runs]
+    assert (2, 1, "low_count") in outcomes and (3, 1, "low_count") not in outcomes
+    assert model.seg_restarts[0] == (b.block_lines * b.window_blocks + 2, 1)
+    assert model.counters["low_counts"] == 1 and model.low_count_status is False
+    assert "low_count" in model.irq_events
+
+    # The others keep scoring, segment 1 waits for a refill
+    for res in lines[fill:]:
+        assert not res.pixel_no_stats[list(b.seg_pixels(0))].any()
+        assert res.pixel_no_stats[list(b.seg_pixels(1))].all()
+    assert all(model.region_dead(k, 1) for k in (0, 1, 2))
+    assert model.fill[1] == 1 and model.fill[0] == b.window_blocks
+
+
+def test_segment_pivot_failure_marks_one_segment():
+    b = SEG4
+    stream = Stream(b)
+    model = stream.model
+    uniform = b.seg_pixels(2)
+    stream.scene.x[:, list(uniform)] = stream.scene.mean.astype(np.int64)
+    fill = b.block_lines * (b.window_blocks + 1)
+    lines = stream.lines(fill + b.block_lines)
+    assert [(r.segment, r.outcome) for r in model.runs[:4]] == \
+        [(0, "ok"), (1, "ok"), (2, "pivot"), (3, "ok")]
+    assert model.fact_status == rm.FACT_OUTCOME["pivot"] | 2 << 8 or \
+        model.runs[-1].segment != 2
+    res = lines[fill]
+    assert res.pixel_no_stats[list(uniform)].all() and res.pixel_stale[list(uniform)].all()
+    assert not res.pixel_stale[list(b.seg_pixels(0))].any()
+    summary = rm.decode_record(res.records[-1][1])
+    assert summary["stale"] == 1 and summary["no_stats"] == 1
+    assert summary["window"] == 0
+    assert model.seg_status(2) >> 12 == rm.FACT_OUTCOME["pivot"]
+
+
+def test_summary_window_fewest_blocks():
+    b = SEG4
+    stream = Stream(b)
+    model = stream.model
+    fill = b.block_lines * (b.window_blocks + 1)
+    stream.lines(fill - 2)
+
+    # Region 3 of block 0 dies before segment 3's run, so its mask has one
+    # block and the summary names it
+    model.kill_block(0, seg=3)
+    lines = stream.lines(2 + b.block_lines)
+    assert [r.mask for r in model.runs[:4]] == [0b11, 0b11, 0b11, 0b10]
+    assert lines[2].window == 0b10
+    assert rm.decode_record(lines[2].records[-1][1])["window"] == 0b10
+    assert model.dead_flags(0) == 0b1000 and not model.entry_dead(0)
+
+
+def test_bank_word_bad_in_one_segment():
+    b = SEG4
+    stream = Stream(b)
+    model = stream.model
+    fill = b.block_lines * (b.window_blocks + 1)
+    stream.lines(fill)
+    first = b.seg_first_slot(2)
+    model.bank_upset("W bank", first, 0)
+    res = stream.line()
+    lost = [s for s in range(b.slots) if res.pixel_no_stats[s * b.lanes]]
+    assert lost == [first, first + 1]
+    assert not model.active_bank(2).valid and model.active_bank(1).valid
+    assert not res.pixel_host.any()
+    res = stream.line()
+    assert [s for s in range(b.slots) if res.pixel_no_stats[s * b.lanes]] == [first, first + 1]
