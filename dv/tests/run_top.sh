@@ -38,39 +38,43 @@ wanted=("$@")
 # ============================================================================
 # Builds
 # ============================================================================
-# name  modules  PIXELS IN_BANDS DET_BANDS LANES BLOCK_LINES WINDOW_BLOCKS FIFO_WORDS  filter
+# name  modules  PIXELS IN_BANDS DET_BANDS LANES BLOCK_LINES WINDOW_BLOCKS FIFO_WORDS SEGMENTS  filter
 # The range builds come first because they run longest.
 runs=(
-  "range_d64    test_range                                     16   64  64  1  2  2  256  test_window_fill(_onboard)?$"
-  "range_mid    test_range                                   1028   40  36  7  2  2  256  test_window_fill(_onboard)?$"
-  "range_bl16   test_range,test_top,test_review                24   12   8  5 16  2  256  test_(window_fill|window_fill_onboard|single_bit_upsets|double_bit_\w+|reset_mid_traffic|reset_first_cycle|axi_backpressure|axi_random_backpressure)$"
-  "range_wb8    test_range,test_top,test_review,test_walker    24   16   8  6  2  8  256  test_(window_fill|window_fill_onboard|walker_sweep_period|single_bit_upsets|double_bit_\w+|reset_mid_traffic|reset_first_cycle|axi_backpressure|axi_random_backpressure)$"
-  "range_p2048  test_range                                   2048    8   8  8  2  2  256  test_window_fill(_onboard)?$"
-  "walker_d36   test_walker                                    64   40  36  1  2  2  256  test_walker_sweep_period$"
-  "target_d64   test_factor_top                                16   64  64  1  2  2  256  test_factor_targets$"
-  "target_d36   test_factor_top                                16   40  36  1  2  2  256  test_factor_targets$"
-  "small_up   test_top,test_walker,test_midline   16   12   8  2  2  2  256  test_(window_statistics|single_bit_upsets|uniform_scene|double_bit_\w+|walker_sweep_period|midline_\w+)$"
-  "small_l2   test_top               16   12   8  2  2  2  256  \.test_(?!full_output_ring|window_statistics|single_bit_upsets|uniform_scene|double_bit_)"
-  "review     test_review            16   12   8  2  2  2  256  \.test_(?!axi_random_backpressure)"
-  "tmr        test_tmr_upsets        16   12   8  2  2  2  256  test_tmr_\w+$"
-  "odd        test_top,test_walker,test_corners,test_midline   20   13  12  3  3  3  256  test_(host_end_to_end|window_statistics|double_bit_transposer|ram_inventory|walker_sweep_period|bandmap_commit_just_before_first_beat|midline_\w+)$"
-  "lanes3     test_top               24   16   8  3  2  2  256  test_(host_end_to_end|window_statistics|ram_inventory)$"
-  "lanes8     test_top,test_review   32   16   8  8  2  2  256  test_(host_end_to_end|no_statistics|double_bit_w_bank|ram_inventory|axi_random_backpressure)$"
-  "lanes1     test_top               16    8   8  1  2  2  256  test_(host_end_to_end|no_statistics|ram_inventory)$"
-  "lanes7     test_top,test_walker   28   16   8  7  2  2  256  test_(host_end_to_end|window_statistics|walker_sweep_period)$"
-  "ring_f16   test_top               32    8   8  4  2  2   16  test_full_output_ring"
-  "factor_a   test_factor_top        16   16   8  4  2  2  256  test_(onboard_window_fill|pivot_failure_midstream|uniform_from_start|ring_error_at_swap|ring_error_restart_then_abort|double_bit_work_ram)$"
-  "factor_b   test_factor_top        16   16   8  4  2  2  256  test_(bandmap_change_onboard|background_change|host_mode_toggle|pending_bank_not_written|single_bit_work_ram|reset_mid_run|factor_targets|factor_target_beyond_range)$"
-  "outcomes   test_outcomes          16   16   8  4  2  2  256  test_outcome_\w+$"
-  "once       test_outcomes          16   16   8  4  2  2  256  test_report_once_\w+$"
-  "factor_odd test_factor_top        20   13  12  3  3  3  256  test_(onboard_window_fill|ring_error_at_swap|pivot_failure_midstream|factor_targets)$"
-  "soak_odd   test_soak              20   13  12  3  3  3  256  test_soak"
-  "soak_small test_soak              16   12   8  2  2  2  256  test_soak"
-  "soak_bl4   test_soak              32   16   8  4  4  2  256  test_soak"
-  "corners    test_corners           64   16   8  4  2  2   16  test_corners\.test_\w+$"
-  "default    test_top_default     1024  256  64  4  8  8  256  test_default_two_lines$"
-  "defwin_long  test_top_default     1024  256  64  4  2  2  256  test_default_window_fill$"
-  "fullwin_long test_top_default     1024  256  64  4  8  8  256  test_default_first_window$"
+  "range_d64    test_range                                     16   64  64  1  2  2  256  2  test_window_fill(_onboard)?$"
+  "range_mid    test_range                                   1028   40  36  7  2  2  256  2  test_window_fill(_onboard)?$"
+  "range_bl16   test_range,test_top,test_review                24   12   8  5 16  2  256  4  test_(window_fill|window_fill_onboard|single_bit_upsets|double_bit_\w+|reset_mid_traffic|reset_first_cycle|axi_backpressure|axi_random_backpressure)$"
+  "range_wb8    test_range,test_top,test_review,test_walker    24   16   8  6  2  8  256  2  test_(window_fill|window_fill_onboard|walker_sweep_period|single_bit_upsets|double_bit_\w+|reset_mid_traffic|reset_first_cycle|axi_backpressure|axi_random_backpressure)$"
+  "range_p2048  test_range                                   2048    8   8  8  2  2  256  2  test_window_fill(_onboard)?$"
+  "range_seg1   test_segments                                  16    8   8  1  2  2  256  1  test_segmented_window_fill$"
+  "range_seg8   test_segments                                  32    8   8  4  8  2  256  8  test_segmented_window_fill$"
+  "walker_d36   test_walker                                    64   40  36  1  2  2  256  2  test_walker_sweep_period$"
+  "target_d64   test_factor_top                                16   64  64  1  2  2  256  2  test_factor_targets$"
+  "target_d36   test_factor_top                                16   40  36  1  2  2  256  2  test_factor_targets$"
+  "small_up   test_top,test_walker,test_midline   16   12   8  2  2  2  256  2  test_(window_statistics|single_bit_upsets|uniform_scene|double_bit_\w+|walker_sweep_period|midline_\w+)$"
+  "small_l2   test_top               16   12   8  2  2  2  256  2  \.test_(?!full_output_ring|window_statistics|single_bit_upsets|uniform_scene|double_bit_)"
+  "review     test_review            16   12   8  2  2  2  256  2  \.test_(?!axi_random_backpressure)"
+  "tmr        test_tmr_upsets        16   12   8  2  2  2  256  2  test_tmr_\w+$"
+  "odd        test_top,test_walker,test_corners,test_midline,test_segments   20   13  12  3  3  3  256  3  test_(host_end_to_end|window_statistics|double_bit_transposer|ram_inventory|walker_sweep_period|bandmap_commit_just_before_first_beat|midline_\w+|segmented_window_fill)$"
+  "lanes3     test_top               24   16   8  3  2  2  256  2  test_(host_end_to_end|window_statistics|ram_inventory)$"
+  "lanes8     test_top,test_review   32   16   8  8  2  2  256  2  test_(host_end_to_end|no_statistics|double_bit_w_bank|ram_inventory|axi_random_backpressure)$"
+  "lanes1     test_top               16    8   8  1  2  2  256  2  test_(host_end_to_end|no_statistics|ram_inventory)$"
+  "lanes7     test_top,test_walker   28   16   8  7  2  2  256  2  test_(host_end_to_end|window_statistics|walker_sweep_period)$"
+  "ring_f16   test_top               32    8   8  4  2  2   16  2  test_full_output_ring"
+  "factor_a   test_factor_top        16   16   8  4  2  2  256  2  test_(onboard_window_fill|pivot_failure_midstream|uniform_from_start|ring_error_at_swap|ring_error_restart_then_abort|double_bit_work_ram)$"
+  "factor_b   test_factor_top        16   16   8  4  2  2  256  2  test_(bandmap_change_onboard|background_change|host_mode_toggle|pending_bank_not_written|single_bit_work_ram|reset_mid_run|factor_targets|factor_target_beyond_range)$"
+  "outcomes   test_outcomes          16   16   8  4  2  2  256  2  test_outcome_\w+$"
+  "once       test_outcomes          16   16   8  4  2  2  256  2  test_report_once_\w+$"
+  "factor_odd test_factor_top        20   13  12  3  3  3  256  3  test_(onboard_window_fill|ring_error_at_swap|pivot_failure_midstream|factor_targets)$"
+  "soak_odd   test_soak              20   13  12  3  3  3  256  3  test_soak"
+  "soak_small test_soak              16   12   8  2  2  2  256  2  test_soak"
+  "soak_bl4   test_soak              32   16   8  4  4  2  256  4  test_soak"
+  "corners    test_corners           64   16   8  4  2  2   16  2  test_corners\.test_\w+$"
+  "seg_runs   test_segments        1024    8   8  1  2  2  256  5  test_(segmented_window_fill|materials_by_segment)$"
+  "seg_bl4    test_segments          32   16   8  4  4  2  256  4  test_(segment_\w+|upload_by_segment|walker_global_mode|diagnostic_window_regions|mode_changes)$"
+  "default    test_top_default     1024  256  64  4  8  8  256  4  test_default_two_lines$"
+  "defwin_long  test_top_default     1024  256  64  4  2  2  256  2  test_default_window_fill$"
+  "fullwin_long test_top_default     1024  256  64  4  8  8  256  4  test_default_first_window$"
 )
 
 # ============================================================================
@@ -133,6 +137,8 @@ import re
 import sys
 
 here, measured, seed = sys.argv[1:4]
+sys.path.insert(0, os.path.join(here, "..", "model"))
+import rxd_model  # noqa: E402
 pattern = re.compile(r"@cocotb\.test\b[^\n]*\n(?:@[^\n]*\n)*async def (test_\w+)")
 names = {}
 
@@ -154,7 +160,11 @@ for path in (seed, measured):
 jobs = []
 for order, entry in enumerate(os.environ["ENTRIES"].splitlines()):
     words = entry.split()
-    name, modules, flt = words[0], words[1].split(","), words[9]
+    name, modules, flt = words[0], words[1].split(","), words[10]
+    problems = rxd_model.Build(*[int(v) for v in words[2:10]]).check()
+    if problems:
+        print(f"run_top: build {name}: {'; '.join(problems)}", file=sys.stderr)
+        sys.exit(2)
     found = [t for m in modules for t in tests(m) if re.search(flt, t)]
     if not found:
         print(f"run_top: build {name} selects no test", file=sys.stderr)
@@ -195,15 +205,17 @@ entry_of() {
 # A job writes its exit status and wall time beside its log. A test whose
 # compile failed is not started and fails.
 job_body() {
-  local name="${1%%.*}" rest="" entry module pixels in_bands det lanes block window fifo filter
+  local name="${1%%.*}" rest="" entry module pixels in_bands det lanes block window fifo segments
+  local filter
   local status=0
   [[ "$1" == *.* ]] && rest="${1#*.}"
   entry="$(entry_of "$name")" || { echo "run_top: no job $1" > "$out/$1.log"; return 2; }
-  read -r _ module pixels in_bands det lanes block window fifo filter <<<"$entry"
-  local env=(INO_BUILD="$pixels,$in_bands,$det,$lanes,$block,$window,$fifo")
+  read -r _ module pixels in_bands det lanes block window fifo segments filter <<<"$entry"
+  local env=(INO_BUILD="$pixels,$in_bands,$det,$lanes,$block,$window,$fifo,$segments")
   local opts=(-t ino_rxd_tb -f "$flist" -p "$here:$root/dv/model" -k "$here/known_issues.txt"
               -G PIXELS="$pixels" -G IN_BANDS="$in_bands" -G DET_BANDS="$det" -G LANES="$lanes"
-              -G BLOCK_LINES="$block" -G WINDOW_BLOCKS="$window" -G FIFO_WORDS="$fifo")
+              -G BLOCK_LINES="$block" -G WINDOW_BLOCKS="$window" -G FIFO_WORDS="$fifo"
+              -G SEGMENTS="$segments")
 
   # Runner, shared compile and compile-only switch of the build's simulator
   local runner="$root/tools/run-cocotb.sh" shared=(SIM_CACHE="$out/$name/cache")

@@ -36,6 +36,7 @@ REG_BUILD1      = 0x0008
 REG_SLOT_CYCLES = 0x000C
 REG_REC_BASE    = 0x0010
 REG_LINE_MIN    = 0x0014
+REG_BUILD2      = 0x0018
 REG_CTRL        = 0x0020
 REG_CMD         = 0x0024
 REG_STATUS      = 0x0028
@@ -52,7 +53,10 @@ REG_RING_HEAD   = 0x0058
 REG_RING_TAIL   = 0x005C
 REG_IRQ_STATUS  = 0x0060
 REG_IRQ_ENABLE  = 0x0064
+REG_FACT_STATUS = 0x00BC
 REG_W_EXP       = 0x0400
+REG_UPLOAD_SEG  = 0x0404
+REG_SEG_STATUS  = 0x0500
 REG_BANDMAP     = 0x1000
 REG_MASK        = 0x1400
 REG_DIAG        = 0x2000
@@ -64,6 +68,8 @@ DIAG_COUNT      = 0x040
 DIAG_SEL        = 0x100
 DIAG_STATUS     = 0x104
 DIAG_DATA       = 0x108
+DIAG_DEAD       = 0x180
+DIAG_SEG_COUNT  = 0x400
 
 COUNTERS = {
     "accepted": 0x70, "short": 0x74, "long": 0x78, "overrun": 0x7C,
@@ -76,6 +82,7 @@ FACTOR_COUNTERS = ("pivot_fails", "fact_aborts", "low_counts", "fact_runs")
 
 CTRL_ENABLE     = 1 << 0
 CTRL_HOST_MODE  = 1 << 1
+CTRL_SEGMENTED  = 1 << 2
 
 CMD_STATS_RESTART  = 1 << 0
 CMD_BANDMAP_COMMIT = 1 << 1
@@ -99,6 +106,7 @@ ST_STALE           = 1 << 11
 ST_UPLOAD_OPEN     = 1 << 12
 ST_FACT_RUN        = 1 << 13
 ST_LOW_COUNT       = 1 << 14
+ST_SEGMENTED       = 1 << 15
 
 IRQ_LINE_DONE      = 1 << 0
 IRQ_LINE_DROP      = 1 << 1
@@ -453,10 +461,20 @@ class RxdEnv:
             await self.write(REG_MIN_COUNT, min_count)
             self.model.set_min_count(min_count)
 
-    async def set_ctrl(self, enable=True, host=False):
+    async def set_ctrl(self, enable=True, host=False, segmented=None):
+        """CTRL write; segmented None keeps CTRL.SEGMENTED as it is"""
+        if segmented is None:
+            segmented = self.model.ctrl_segmented
         await self.write(REG_CTRL, (CTRL_ENABLE if enable else 0)
-                         | (CTRL_HOST_MODE if host else 0))
-        self.model.set_ctrl(enable, host)
+                         | (CTRL_HOST_MODE if host else 0)
+                         | (CTRL_SEGMENTED if segmented else 0))
+        self.model.set_ctrl(enable, host, segmented)
+
+    async def set_upload_seg(self, seg):
+        """UPLOAD_SEG write, refused with SLVERR where the model refuses it"""
+        accepted = self.model.set_upload_seg(seg)
+        await self.write(REG_UPLOAD_SEG, seg, expect=RESP_OKAY if accepted else RESP_SLVERR)
+        return accepted
 
     async def set_ring(self, records, base=None):
         self.ring_base = self.ring_base if base is None else base
@@ -695,27 +713,49 @@ class RxdEnv:
         return value
 
     async def check_window(self, read_words=True):
-        """complete ring entries against an exact recompute of their blocks"""
+        """complete ring entries against an exact recompute of their blocks
+
+        Every region of an active segment that is not dead is checked, with
+        its count and dead flag. In the global mode the counts of the other
+        segments must read 0.
+        """
+        model = self.model
         table = await self.ring_table()
         complete = {t["block"]: t for t in table if t["state"] == rm.ENTRY_COMPLETE}
-        expected = self.model.complete_blocks()
+        expected = model.complete_blocks()
         assert sorted(complete) == expected, \
             f"complete blocks {sorted(complete)}, expected {expected}"
         dead = sorted(t["block"] for t in table if t["state"] == rm.ENTRY_DEAD)
-        assert dead == self.model.held_dead_blocks(), \
-            f"dead blocks {dead}, expected {self.model.held_dead_blocks()}"
+        assert dead == model.held_dead_blocks(), \
+            f"dead blocks {dead}, expected {model.held_dead_blocks()}"
+        segments = model.active_segments
+        active = sum(1 << g for g in segments)
         for block in expected:
-            stats = recompute_block(self.model, block)
             entry = complete[block]
-            assert entry["count"] == stats.count, \
-                f"block {block}: count {entry['count']}, expected {stats.count}"
-            if not read_words:
-                continue
-            words = stats.ring_words()
-            for w, want in enumerate(words):
-                got = await self.ring_word(entry["entry"], w)
-                assert got == want, (f"block {block} word {w}: expected {want:048x}, "
-                                     f"seen {got:048x}")
+            e = entry["entry"]
+            flags = await self.read(REG_DIAG + DIAG_DEAD + 4 * e)
+            assert flags & active == model.dead_flags(block) & active, \
+                f"block {block}: dead flags 0x{flags:x}, expected 0x{model.dead_flags(block):x}"
+            for g in range(self.build.segments):
+                count = await self.read(REG_DIAG + DIAG_SEG_COUNT + 32 * e + 4 * g)
+                if g not in segments:
+                    assert count == 0, f"block {block}: count {count} in idle segment {g}"
+                    continue
+                if model.region_dead(block, g):
+                    continue
+                stats = recompute_block(model, block, g)
+                assert count == stats.count, \
+                    f"block {block} segment {g}: count {count}, expected {stats.count}"
+                if g == 0:
+                    assert entry["count"] == stats.count, \
+                        f"block {block}: count {entry['count']}, expected {stats.count}"
+                if not read_words:
+                    continue
+                base = g * self.build.ring_words
+                for w, want in enumerate(stats.ring_words()):
+                    got = await self.ring_word(e, base + w)
+                    assert got == want, (f"block {block} segment {g} word {w}: expected "
+                                         f"{want:048x}, seen {got:048x}")
         return expected
 
 
@@ -753,8 +793,8 @@ def stale_bit(record):
     return 0
 
 
-def recompute_block(model, block):
-    """exact block statistics from the binned lines and their exclusions"""
+def recompute_block(model, block, seg=0):
+    """exact block statistics of a segment from the binned lines and their exclusions"""
     b = model.build
     stats = rm.BlockStats(b.det_bands)
     epoch_lines = [res for res in model.lines
@@ -764,6 +804,8 @@ def recompute_block(model, block):
     outer = np.zeros((b.det_bands, b.det_bands), dtype=object)
     for res in epoch_lines:
         for p in range(b.pixels):
+            if res.pixel_seg[p] != seg:
+                continue
             if res.sat[p] or res.masked[p]:
                 continue
             if res.uncorr is not None and res.uncorr[p]:

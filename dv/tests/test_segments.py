@@ -1,0 +1,919 @@
+# ============================================================================
+# test_segments.py : segmented statistics at the top level
+# ============================================================================
+
+import cocotb
+import numpy as np
+from cocotb.handle import HierarchyArrayObject, HierarchyObject
+from cocotb.triggers import FallingEdge
+
+import rx_float
+import rxd_env as env_mod
+import rxd_model as rm
+from ram_paths import flip_bits, read_word, storage
+from rxd_env import (EXCL_D, FLAG_D, RxdEnv, bring_up, finish, fit_host_coefficients,
+                     recompute_block, small_bandmap)
+from scene import Scene, target_spectrum
+
+TIMEOUT_MS = 40
+
+SCORE_TARGET = 2.0 ** -10
+FLAG_MARGIN = 0.01
+COND_LIMIT = 1e5
+
+RING_MEM = 2
+W_MEM = 3
+MU_MEM = 4
+
+FACT_REGS = {"fact_discards": 0xAC, "fact_stops": 0xB0, "fact_abandons": 0xB4,
+             "fact_starts": 0xB8, "range_fails": 0xA8}
+
+# SEG_STATUS fields
+SEG_VALID = 1 << 0
+SEG_HOST = 1 << 1
+SEG_STALE = 1 << 2
+SEG_PENDING = 1 << 3
+SEG_BANK = 1 << 4
+SEG_FILLED = 1 << 5
+SEG_BANK_FIELDS = SEG_VALID | SEG_HOST | SEG_STALE | SEG_PENDING | SEG_BANK
+SEG_FILL_FIELDS = SEG_FILLED | 0xF << 8
+
+
+# ============================================================================
+# Set-up and stimulus
+# ============================================================================
+async def seg_up(dut, lines, segmented=True, host=False, flag=FLAG_D, excl=EXCL_D,
+                 load_shift=8, min_count=0, seed=3, mask=(5,)):
+    env, scene, _ = await bring_up(dut, host=False, lines=lines, flag=flag, excl=excl,
+                                   seed=seed, mask=mask)
+    await env.set_engine(load_shift=load_shift, min_count=min_count)
+    await env.write(env_mod.REG_IRQ_ENABLE, env_mod.IRQ_UNCORR | env_mod.IRQ_LOW_COUNT
+                    | env_mod.IRQ_PIVOT)
+    await env.set_ctrl(True, host, segmented=segmented)
+    return env, scene
+
+
+async def send_rows(env, scene, rows):
+    for row in rows:
+        await env.send_line(scene.beats(row))
+
+
+async def after_schedule(env, margin=16):
+    """wait until the last line's schedule, its scatter included, has ended"""
+    await env.wait_cycle(env.model.prev_last + rm.INGEST_LAT + env.build.sched_cycles + margin)
+
+
+async def after_runs(env, margin=16):
+    """wait until every run of the last line has ended"""
+    b = env.build
+    await env.wait_cycle(env.model.prev_last + rm.INGEST_LAT
+                         + b.runs_per_line * b.factor_cycles + margin)
+
+
+def fill_lines(build):
+    """lines up to and including the last one scored without statistics"""
+    return build.block_lines * (build.window_blocks + 1)
+
+
+def seg_pixels(build, seg):
+    return list(build.seg_pixels(seg))
+
+
+def lost_slots(build, res):
+    return [s for s in range(build.slots) if res.pixel_no_stats[s * build.lanes]]
+
+
+def seg_runs(env):
+    return [(r.block, r.segment, r.outcome) for r in env.model.runs]
+
+
+def uniform_segment(scene, build, seg):
+    """every pixel of a segment equal in every line, so its pivot fails"""
+    pixels = seg_pixels(build, seg)
+    scene.x[:, pixels] = np.rint(scene.mean).astype(np.int64)
+    scene.overrides = [o for o in scene.overrides if o[2] not in pixels]
+
+
+# ============================================================================
+# RAMs found at run time
+# ============================================================================
+def find_rams(root, prefix=""):
+    """paths of every RAM storage below root, relative to root"""
+    found = []
+    for child in root:
+        if not isinstance(child, (HierarchyObject, HierarchyArrayObject)):
+            continue
+        name = child._name
+        path = f"{prefix}.{name}" if prefix else name
+        if isinstance(child, HierarchyArrayObject):
+            for k, element in enumerate(child):
+                found += find_rams(element, f"{path}[{k}]")
+            continue
+        if name == "u_ram" and hasattr(child, "mem"):
+            found.append(path)
+        else:
+            found += find_rams(child, path)
+    return found
+
+
+def coef_rams(env):
+    """W and mu RAM paths below u_dut, told apart by their word counts and widths"""
+    b = env.build
+    top = env.dut.u_dut
+    rams = {"W bank": [], "mu bank": []}
+    for path in find_rams(top.u_coef, "u_coef"):
+        array = storage(top, path)
+        words, width = len(array), len(array[0])
+        if words == b.w_words and width > 96:
+            rams["W bank"].append(path)
+        elif words == b.det_bands and width < 48:
+            rams["mu bank"].append(path)
+    assert len(rams["W bank"]) == 2 * b.segments and len(rams["mu bank"]) == 2 * b.segments, \
+        f"coefficient RAMs {rams}"
+    return top, rams
+
+
+def ring_rams(env):
+    b = env.build
+    top = env.dut.u_dut
+    paths = [p for p in find_rams(top.u_ring, "u_ring")
+             if len(storage(top, p)) == b.entry_words]
+    assert len(paths) == b.ring_entries, f"ring RAMs {paths}"
+    return top, paths
+
+
+def w_word(bank, word):
+    packed = 0
+    for n in range(4):
+        entry = 4 * word + n
+        value = bank.wm[entry] if entry < len(bank.wm) else 0
+        packed |= (value & 0xFFFFFF) << (24 * n)
+    return packed
+
+
+def holder(top, paths, want, mask):
+    owners = [p for p in paths if ((read_word(top, p, 0) or 0) & mask) == want]
+    assert len(owners) == 1, f"word 0x{want:x} held by {owners}"
+    return owners[0]
+
+
+def inject(env, kind, path, addr, bits=(0, 1)):
+    top = env.dut.u_dut
+    assert flip_bits(top, path, addr, list(bits)) is not None, \
+        f"{kind} word {addr} of {path} holds no data"
+    env.dut._log.info("double-bit upset: %s %s word %d at cycle %d", kind, path, addr,
+                      env.cycle)
+
+
+# ============================================================================
+# Checks
+# ============================================================================
+async def check_segment_registers(env, label=""):
+    """BUILD2, STATUS, FACT_STATUS, the run counters and every SEG_STATUS"""
+    model = env.model
+    b = env.build
+    problems = []
+    build2 = await env.read(env_mod.REG_BUILD2)
+    if build2 != model.build2():
+        problems.append(f"BUILD2 0x{build2:x}, expected 0x{model.build2():x}")
+
+    status = await env.read(env_mod.REG_STATUS)
+    active, inactive = model.active_bank(0), model.inactive_bank(0)
+    want = ((env_mod.ST_ACTIVE_VALID if active.valid else 0)
+            | (env_mod.ST_ACTIVE_HOST if active.valid and active.host else 0)
+            | (env_mod.ST_ACTIVE_BANK if model.seg_active[0] else 0)
+            | (env_mod.ST_PENDING if inactive.pending else 0)
+            | (env_mod.ST_STALE if active.stale else 0)
+            | (env_mod.ST_SEGMENTED if model.segmented else 0)
+            | (env_mod.ST_LOW_COUNT if model.low_count_status else 0))
+    fields = (env_mod.ST_ACTIVE_VALID | env_mod.ST_ACTIVE_HOST | env_mod.ST_ACTIVE_BANK
+              | env_mod.ST_PENDING | env_mod.ST_STALE | env_mod.ST_SEGMENTED
+              | env_mod.ST_LOW_COUNT)
+    if status & fields != want:
+        problems.append(f"STATUS 0x{status:x}, expected 0x{want:x} in 0x{fields:x}")
+
+    fact = await env.read(env_mod.REG_FACT_STATUS)
+    if fact != model.fact_status:
+        problems.append(f"FACT_STATUS 0x{fact:x}, expected 0x{model.fact_status:x}")
+    for name, address in FACT_REGS.items():
+        value = await env.read(address)
+        if value != model.counters[name]:
+            problems.append(f"{name} {value}, expected {model.counters[name]}")
+
+    # The fill and window fields are defined for the active segments only
+    for g in range(b.segments):
+        value = await env.read(env_mod.REG_SEG_STATUS + 4 * g)
+        want = model.seg_status(g)
+        fields = SEG_BANK_FIELDS | 0xF << 12
+        if g in model.active_segments:
+            fields |= SEG_FILL_FIELDS
+        if value & fields != want & fields:
+            problems.append(f"SEG_STATUS_{g} 0x{value:x}, expected 0x{want:x} "
+                            f"in 0x{fields:x}")
+    resp = await read_response(env, env_mod.REG_SEG_STATUS + 4 * b.segments)
+    if resp != env_mod.RESP_SLVERR:
+        problems.append(f"SEG_STATUS past the last segment: response {resp}")
+    for text in problems:
+        env.dut._log.error("registers %s: %s", label, text)
+    assert not problems, f"{len(problems)} register faults {label}"
+
+
+async def read_response(env, addr):
+    resp = await env.axil.read(addr, 4)
+    return int(resp.resp)
+
+
+def check_seg_banks(env):
+    """every segment of every segmented line against the run that made its half
+
+    A line of block k takes, in each segment, the result of that segment's
+    run at block k - 1 whenever the run wrote its half.
+    """
+    model = env.model
+    runs = {(r.epoch, r.block, r.segment): r for r in model.runs}
+    problems = []
+    for res in model.lines:
+        if not res.segmented:
+            continue
+        for g, taken in enumerate(res.seg_banks):
+            previous = runs.get((res.epoch, res.block - 1, g))
+            run = taken.run
+            if run is None:
+                continue
+            if previous is not None and previous.outcome == "ok" and run is not previous:
+                problems.append(f"line {res.line} segment {g}: W not from the run of "
+                                f"block {previous.block}")
+            if run.segment != g or run.epoch != res.epoch or run.block >= res.block:
+                problems.append(f"line {res.line} segment {g}: W from segment {run.segment} "
+                                f"block {run.block} epoch {run.epoch}")
+    for text in problems[:12]:
+        env.dut._log.error("segment banks: %s", text)
+    assert not problems, f"{len(problems)} segment bank faults"
+
+
+async def finish_seg(env, memory=True, window=True):
+    await finish(env, memory=memory)
+    check_seg_banks(env)
+    await check_segment_registers(env)
+    if window:
+        await env.check_window()
+
+
+def segment_accuracy(env, lines, threshold):
+    """worst relative score error of each segment against a float64 RX of its
+    own window, and the flags that disagree outside the margin"""
+    b = env.build
+    model = env.model
+    rows = {}
+    compared, disagree = 0, []
+    for res in lines:
+        for g, taken in enumerate(res.seg_banks):
+            run = taken.run
+            if run is None:
+                continue
+            pixels = [p for p in range(b.pixels) if res.pixel_seg[p] == g
+                      and not res.masked[p] and not res.pixel_no_stats[p]]
+            mean, cov = rx_float.mean_covariance(model.window_vectors(run),
+                                                 load_shift=run.load_shift)
+            exact = rx_float.rx_scores(res.x[pixels], mean, cov)
+            fixed = np.array([res.scores[p] for p in pixels], dtype=np.float64) / 65536.0
+            rel = float((np.abs(fixed - exact) / exact).max())
+            row = rows.setdefault(g, [rx_float.condition_number(cov), 0.0, 0])
+            row[1] = max(row[1], rel)
+            row[2] += len(pixels)
+            for k, p in enumerate(pixels):
+                if abs(exact[k] - threshold) <= FLAG_MARGIN * threshold:
+                    continue
+                compared += 1
+                if (fixed[k] >= threshold) != (exact[k] >= threshold):
+                    disagree.append((res.line, p, float(fixed[k]), float(exact[k])))
+    for g, (cond, worst, count) in sorted(rows.items()):
+        env.dut._log.info("segment %d: loaded condition %.3g, worst relative error %.3g "
+                          "(2^%.2f) over %d scores", g, cond, worst, np.log2(worst), count)
+    env.dut._log.info("%d flags compared against float64, %d disagree %s", compared,
+                      len(disagree), disagree[:8])
+    return rows, compared, disagree
+
+
+# ============================================================================
+# Window fill and swaps
+# ============================================================================
+@cocotb.test(timeout_time=6 * TIMEOUT_MS, timeout_unit="ms")
+async def test_segmented_window_fill(dut):
+    probe = env_mod.build_from_env(dut)
+    fill = fill_lines(probe)
+    lines = fill + probe.block_lines + 1
+    env, scene = await seg_up(dut, lines)
+    b = env.build
+    model = env.model
+    await check_segment_registers(env, "before the first line")
+
+    await send_rows(env, scene, range(2, 2 + lines))
+    await after_runs(env)
+    await finish_seg(env)
+
+    # One run per segment and block, each in its own line and run slot
+    wb, bl = b.window_blocks, b.block_lines
+    want = [(k, g, "ok") for k in (wb, wb + 1) for g in range(b.segments)]
+    assert seg_runs(env)[:len(want)] == want, seg_runs(env)
+    for run in model.runs:
+        row, place = b.run_place(run.segment)
+        assert run.line.block == run.block and run.line.line == run.block * bl + row
+        assert run.start == run.line.last_cycle + rm.INGEST_LAT + place * b.factor_cycles
+    assert [res.no_stats for res in model.lines] == [True] * fill + [False] * (lines - fill)
+    assert model.lines[0].mode_change and model.segmented
+    flagged = sum(int(res.flagged.sum()) for res in model.lines[fill:])
+    dut._log.info("%d segments, runs %s, %d pixels flagged after the fill", b.segments,
+                  seg_runs(env), flagged)
+
+
+# ============================================================================
+# Backgrounds that differ across the swath
+# ============================================================================
+MATERIALS = (None, (3500, 1e4, 300.0), (1200, 1e2, 80.0), (2600, 1e5, 200.0),
+             (800, 1e3, 60.0))
+MATERIAL_LOAD_SHIFT = 16
+
+
+def material_scene(build, rows, seed=7):
+    bandmap = small_bandmap(build)
+    scene = Scene(build.pixels, build.in_bands, bandmap, rows, cond=1e3, sigma_max=150.0,
+                  level=2000, seed=seed)
+    for g in range(build.segments):
+        material = MATERIALS[g % len(MATERIALS)]
+        if material:
+            level, cond, sigma = material
+            scene.paint(build.seg_pixels(g), level, cond, sigma, seed=100 + g)
+    rng = np.random.default_rng(seed)
+    for row in range(rows - build.block_lines, rows):
+        for g in range(build.segments):
+            pixel = int(rng.choice(seg_pixels(build, g)))
+            scene.implant(row, pixel, target_spectrum(build.det_bands,
+                                                      ("fire", "plume")[g % 2]), 900.0)
+    return scene
+
+
+def background_flags(lines, scene, first_row):
+    targets = set(scene.targets)
+    flags = set()
+    for k, res in enumerate(lines):
+        row = first_row + k
+        flags |= {(row, int(p)) for p in np.flatnonzero(res.flagged) if (row, p) not in targets}
+    return flags
+
+
+@cocotb.test(timeout_time=12 * TIMEOUT_MS, timeout_unit="ms")
+async def test_materials_by_segment(dut):
+    b = env_mod.build_from_env(dut)
+    fill = fill_lines(b)
+    rows = fill + b.block_lines
+    scene = material_scene(b, rows)
+    env = RxdEnv(dut)
+    model = env.model
+    await env.reset()
+    await env.set_ring(16384)
+    accepted, _ = await env.load_bandmap(scene.bandmap)
+    assert accepted
+    await env.load_mask([5])
+    await env.set_thresholds(FLAG_D, EXCL_D)
+    await env.set_engine(load_shift=MATERIAL_LOAD_SHIFT, min_count=0)
+    await env.set_ctrl(True, False, segmented=True)
+
+    # Segmented pass: fill, one run per segment, one block scored
+    await send_rows(env, scene, range(rows))
+    await after_runs(env)
+    await finish_seg(env)
+    segmented = model.lines[fill:]
+    assert all(res.segmented and not res.no_stats for res in segmented)
+    threshold = FLAG_D / 65536.0
+    accuracy, compared, disagree = segment_accuracy(env, segmented, threshold)
+    assert sorted(accuracy) == list(range(b.segments))
+    checked = [row for row in accuracy.values() if row[0] <= COND_LIMIT]
+    assert checked and max(row[0] for row in checked) >= COND_LIMIT / 10
+    worst = max(row[1] for row in checked)
+    assert worst <= SCORE_TARGET, f"score error {worst:.3g} above 2^-10"
+    assert compared and not disagree, f"{len(disagree)} of {compared} flags differ"
+
+    # Global pass over the same rows, after the change of mode
+    await env.set_ctrl(True, False, segmented=False)
+    await send_rows(env, scene, range(rows))
+    await after_runs(env)
+    await finish_seg(env)
+    global_lines = model.lines[rows + fill:]
+    assert model.lines[rows].mode_change and not model.lines[rows].segmented
+    assert all(not res.no_stats for res in global_lines)
+    _, compared, disagree = segment_accuracy(env, global_lines, threshold)
+    assert compared and not disagree, f"{len(disagree)} of {compared} global flags differ"
+
+    segmented_flags = background_flags(segmented, scene, fill)
+    global_flags = background_flags(global_lines, scene, fill)
+    targets = [(row, p) for row, p in scene.targets]
+    found = [sum(bool(res.flagged[p]) for res in segmented if res.line % rows == row)
+             for row, p in targets]
+    dut._log.info("background flags: segmented %d, global %d, global alone %d; "
+                  "targets flagged in the segmented mode %d of %d",
+                  len(segmented_flags), len(global_flags),
+                  len(global_flags - segmented_flags), sum(found), len(targets))
+    assert global_flags - segmented_flags, "the global mode flags no extra background"
+
+
+# ============================================================================
+# Outcomes of one segment
+# ============================================================================
+@cocotb.test(timeout_time=4 * TIMEOUT_MS, timeout_unit="ms")
+async def test_segment_pivot_failure(dut):
+    probe = env_mod.build_from_env(dut)
+    fill = fill_lines(probe)
+    lines = fill + probe.block_lines
+    env, scene = await seg_up(dut, lines)
+    b = env.build
+    model = env.model
+    victim = b.segments // 2
+    uniform_segment(scene, b, victim)
+
+    await send_rows(env, scene, range(2, 2 + lines))
+    await after_runs(env)
+    await finish_seg(env)
+
+    # The victim fails in every block, the others swap
+    wb = b.window_blocks
+    for block in (wb, wb + 1):
+        got = [(g, o) for k, g, o in seg_runs(env) if k == block]
+        assert got == [(g, "pivot" if g == victim else "ok") for g in range(b.segments)], got
+    for res in model.lines[fill:]:
+        pixels = seg_pixels(b, victim)
+        others = [p for p in range(b.pixels) if p not in pixels]
+        assert res.pixel_no_stats[pixels].all() and not res.pixel_no_stats[others].any()
+        assert res.pixel_stale[pixels].all() and not res.pixel_stale[others].any()
+        assert res.stale and res.window == 0
+    assert model.counters["pivot_fails"] == 2
+    assert "pivot" in model.irq_events
+    status = await env.read(env_mod.REG_SEG_STATUS + 4 * victim)
+    assert status & SEG_STALE and status >> 12 == rm.FACT_OUTCOME["pivot"], f"0x{status:x}"
+
+
+@cocotb.test(timeout_time=6 * TIMEOUT_MS, timeout_unit="ms")
+async def test_segment_low_count(dut):
+    probe = env_mod.build_from_env(dut)
+    bl, wb = probe.block_lines, probe.window_blocks
+    victim = 1
+    masked = [5] + seg_pixels(probe, victim)
+    lines = bl * (wb + 5)
+    env, scene = await seg_up(dut, lines, mask=masked)
+    b = env.build
+    model = env.model
+
+    # The victim's window holds no pixel, so its run ends on a low count and
+    # restarts that segment alone at the next line
+    await send_rows(env, scene, range(2, 2 + fill_lines(b) - bl + 2))
+    await after_runs(env)
+    lows = [(k, g) for k, g, o in seg_runs(env) if o == "low_count"]
+    assert lows == [(wb, victim)], seg_runs(env)
+    await send_rows(env, scene, [2 + len(model.lines)])
+    assert model.seg_restarts == [(model.lines[-1].line, victim)], model.seg_restarts
+    await env.drain()
+    await check_segment_registers(env, "after the segment restart")
+    await env.check_window(read_words=False)
+    irq = await env.read(env_mod.REG_IRQ_STATUS)
+    assert irq & env_mod.IRQ_LOW_COUNT, f"IRQ_STATUS 0x{irq:x}"
+
+    # The mask is lifted, so the victim refills from the next block
+    await env.load_mask([5])
+    while len(model.lines) < lines:
+        await send_rows(env, scene, [2 + len(model.lines)])
+    await after_runs(env)
+    await finish_seg(env)
+    pixels = seg_pixels(b, victim)
+    back = [res.line for res in model.lines if not res.pixel_no_stats[pixels].any()]
+    others = [res.line for res in model.lines
+              if not res.pixel_no_stats[[p for p in range(b.pixels) if p not in pixels]].any()]
+    dut._log.info("runs %s, victim scored from line %s, others from line %s",
+                  seg_runs(env), back[:1], others[:1])
+    assert others and others[0] == fill_lines(b)
+    assert back, "the victim never scored again"
+    assert model.counters["low_counts"] == 1
+
+
+# ============================================================================
+# Uncorrectable ring words in one region
+# ============================================================================
+async def accumulating_entry(env, seg):
+    """the entry of the accumulating pair that the segment's next slot reads"""
+    b = env.build
+    model = env.model
+    table = await env.ring_table()
+    pair = [t["entry"] for t in table if t["state"] == rm.ENTRY_ACCUMULATING]
+    assert len(pair) == 2, table
+    word = seg * b.ring_words + b.ring_words - 1
+    want = model.block_stats(model.current_block, seg).ring_words()[-1]
+    heads = [e for e in pair if await env.ring_word(e, word) == want]
+    assert len(heads) == 1, f"segment {seg} partial sums in entries {heads} of {pair}"
+    return heads[0]
+
+
+async def check_ring_log(env, words):
+    counts = await env.error_counts(RING_MEM)
+    status, log = await env.error_log()
+    ring_log = [e for e in log if e["mem"] == RING_MEM]
+    env.dut._log.info("ring errors %s, log (LOG_STATUS 0x%x) %s", counts, status, ring_log)
+    logged = {(e["inst"], e["addr"]) for e in ring_log if e["dbl"]}
+    assert counts["uncorrectable"] == len(words), counts
+    assert logged == set(words), f"logged {sorted(logged)}, injected {sorted(words)}"
+
+
+@cocotb.test(timeout_time=6 * TIMEOUT_MS, timeout_unit="ms")
+async def test_segment_ring_upsets(dut):
+    probe = env_mod.build_from_env(dut)
+    bl, wb = probe.block_lines, probe.window_blocks
+    lines = bl * (wb + 4)
+    env, scene = await seg_up(dut, lines)
+    b = env.build
+    model = env.model
+    top, paths = ring_rams(env)
+
+    # Region 2 of block 1, complete, before any run reads it
+    await send_rows(env, scene, range(2, 2 + bl * wb))
+    await env.drain()
+    table = await env.ring_table()
+    entry = next(t["entry"] for t in table
+                 if t["state"] == rm.ENTRY_COMPLETE and t["block"] == 1)
+    word = 2 * b.ring_words
+    stored = read_word(top, paths[entry], word)
+    assert stored is not None and stored & ((1 << 192) - 1) == \
+        recompute_block(model, 1, 2).ring_words()[0], f"entry {entry} does not hold block 1"
+    inject(env, "ring", paths[entry], word)
+    model.kill_block(1, seg=2)
+    injected = [(entry, word)]
+    await env.cycles(4 * (2 * b.entry_words + b.det_bands))
+
+    # Region 1 of the accumulating pair, between two lines of block 3
+    await send_rows(env, scene, range(2 + bl * wb, 2 + bl * (wb + 1) + 2))
+    await env.drain()
+    await after_schedule(env)
+    head = await accumulating_entry(env, 1)
+    word = b.ring_words
+    inject(env, "ring", paths[head], word)
+    model.accumulating_error(seg=1)
+    injected.append((head, word))
+
+    while len(model.lines) < lines:
+        await send_rows(env, scene, [2 + len(model.lines)])
+    await after_runs(env)
+    await finish_seg(env)
+    await check_ring_log(env, injected)
+
+    masks = {(r.block, r.segment): r.mask for r in model.runs}
+    dut._log.info("run masks %s", masks)
+    assert masks[(wb, 2)] == 0b01 and masks[(wb, 1)] == 0b11
+    assert masks[(wb + 2, 1)] == 0b01 and masks[(wb + 2, 0)] == 0b11
+    assert all(o == "ok" for _, _, o in seg_runs(env))
+
+
+# ============================================================================
+# Uncorrectable W and mu words of one segment
+# ============================================================================
+@cocotb.test(timeout_time=6 * TIMEOUT_MS, timeout_unit="ms")
+async def test_segment_bank_upsets(dut):
+    probe = env_mod.build_from_env(dut)
+    fill = fill_lines(probe)
+    lines = fill + 2 * probe.block_lines
+    env, scene = await seg_up(dut, lines)
+    b = env.build
+    model = env.model
+    top, rams = coef_rams(env)
+    await send_rows(env, scene, range(2, 2 + fill + 1))
+    await after_runs(env)
+    await env.drain()
+
+    # W of segment 2 and mu of segment 3, found by their walkers between lines
+    w_seg, mu_seg = 2 % b.segments, 3 % b.segments
+    w_path = holder(top, rams["W bank"], w_word(model.active_bank(w_seg), 0),
+                    (1 << 96) - 1)
+    mu_path = holder(top, rams["mu bank"], model.active_bank(mu_seg).mu[0], (1 << 32) - 1)
+    injected = [(W_MEM, 2 * w_seg + model.seg_active[w_seg]),
+                (MU_MEM, 2 * mu_seg + model.seg_active[mu_seg])]
+    inject(env, "W bank", w_path, 0)
+    inject(env, "mu bank", mu_path, 0)
+    model.invalidate_active_bank(w_seg)
+    model.invalidate_active_bank(mu_seg)
+    await env.cycles(64 * b.slot_cycles)
+
+    while len(model.lines) < lines:
+        await send_rows(env, scene, [2 + len(model.lines)])
+    await after_runs(env)
+    await finish_seg(env)
+
+    # The two segments lose their statistics until the next swap
+    hit = seg_pixels(b, w_seg) + seg_pixels(b, mu_seg)
+    for res in model.lines[fill + 1:]:
+        lost = res.pixel_no_stats
+        if res.block == model.lines[fill].block:
+            assert lost[hit].all() and lost.sum() == len(hit), lost_slots(b, res)
+        else:
+            assert not lost.any(), lost_slots(b, res)
+    status, log = await env.error_log()
+    logged = {(e["mem"], e["inst"]) for e in log if e["dbl"]}
+    dut._log.info("log (LOG_STATUS 0x%x) %s", status, log)
+    assert logged == set(injected), f"logged {sorted(logged)}, expected {injected}"
+    for mem in (W_MEM, MU_MEM):
+        counts = await env.error_counts(mem)
+        assert counts["uncorrectable"] == 1, counts
+
+
+# ============================================================================
+# Changes of mode
+# ============================================================================
+async def ctrl_before_first_beat(env, scene, row, value, offset):
+    """a CTRL write accepted offset cycles ahead of a line's first beat"""
+    model = env.model
+    segmented = bool(value & env_mod.CTRL_SEGMENTED)
+    host = bool(value & env_mod.CTRL_HOST_MODE)
+
+    # Write latency of the register port, measured on a harmless register
+    start = env.cycle
+    accepted, resp = await env.raw_write(env_mod.REG_LOAD_SHIFT, model.load_shift)
+    latency = accepted - start - 1
+    assert resp == env_mod.RESP_OKAY and 0 <= latency < 8, (accepted, start, resp)
+
+    def on_accept():
+        model.set_ctrl(True, host, segmented, cycle=env.cycle)
+
+    await env.space_for(env.build.beats_per_line)
+    first, (cycle, resp) = await env.drive_line(scene.beats(row), latency + offset,
+                                                (env_mod.REG_CTRL, value, on_accept))
+    assert resp == env_mod.RESP_OKAY
+    env.dut._log.info("CTRL 0x%x accepted at cycle %d, first beat at %d", value, cycle, first)
+    return first - cycle
+
+
+@cocotb.test(timeout_time=8 * TIMEOUT_MS, timeout_unit="ms")
+async def test_mode_changes(dut):
+    probe = env_mod.build_from_env(dut)
+    bl, wb = probe.block_lines, probe.window_blocks
+    env, scene = await seg_up(dut, 6 * bl * (wb + 2), segmented=False, host=True)
+    b = env.build
+    model = env.model
+    row = iter(range(2, scene.lines))
+
+    def fit(seg=None):
+        pixels = seg_pixels(b, seg) if seg is not None else list(range(b.pixels))
+        return fit_host_coefficients(scene.x[:2, pixels].reshape(-1, b.det_bands),
+                                     load_shift=8)[:3]
+
+    # Global mode with a host bank
+    await env.upload(*fit())
+    await send_rows(env, scene, [next(row), next(row)])
+    assert model.lines[-1].host and not model.lines[-1].segmented
+
+    # Segmented mode set, segments 1 and 2 uploaded before a line sees it
+    await env.set_ctrl(True, True, segmented=True)
+    for g in (1, 2):
+        await env.set_upload_seg(g)
+        await env.upload(*fit(g))
+    await env.set_upload_seg(0)
+    await send_rows(env, scene, [next(row)])
+    res = model.lines[-1]
+    assert res.mode_change and res.segmented
+    assert [bool(res.pixel_host[seg_pixels(b, g)].all()) for g in range(b.segments)] == \
+        [g in (1, 2) for g in range(b.segments)]
+    await finish_seg(env, window=False)
+
+    # On-board statistics, then back to the global mode during a run
+    await env.set_ctrl(True, False)
+    while not any(r.line is model.lines[-1] for r in model.runs):
+        await send_rows(env, scene, [next(row)])
+    await env.wait_cycle(model.prev_last + rm.INGEST_LAT + 40)
+    status = await env.read(env_mod.REG_STATUS)
+    assert status & env_mod.ST_FACT_RUN, f"no run in progress, STATUS 0x{status:x}"
+    await env.set_ctrl(True, False, segmented=False)
+    await send_rows(env, scene, [next(row)])
+    res = model.lines[-1]
+    assert res.mode_change and not res.segmented and res.no_stats
+    assert not any(bank.valid for halves in model.seg_banks for bank in halves)
+    await finish_seg(env)
+
+    # Global fill, run and swap
+    while model.lines[-1].no_stats:
+        await send_rows(env, scene, [next(row)])
+    await after_runs(env)
+    await finish_seg(env)
+    assert [(r.segment, r.outcome) for r in model.runs if r.epoch == model.epoch] \
+        == [(0, "ok"), (0, "ok")]
+
+    # A change one cycle short of the lead is seen one line late, one at the
+    # lead at once, and one written back is never seen
+    value = env_mod.CTRL_ENABLE | env_mod.CTRL_SEGMENTED
+    lead = await ctrl_before_first_beat(env, scene, next(row), value, rm.RESTART_LEAD - 1)
+    assert lead == rm.RESTART_LEAD - 1 and not model.lines[-1].restart
+    await send_rows(env, scene, [next(row)])
+    assert model.lines[-1].mode_change and model.segmented
+    lead = await ctrl_before_first_beat(env, scene, next(row), env_mod.CTRL_ENABLE,
+                                        rm.RESTART_LEAD)
+    assert lead == rm.RESTART_LEAD and model.lines[-1].mode_change and not model.segmented
+    value = env_mod.CTRL_ENABLE | env_mod.CTRL_SEGMENTED
+    await ctrl_before_first_beat(env, scene, next(row), value, rm.RESTART_LEAD)
+    assert model.lines[-1].mode_change and model.segmented
+    await env.set_ctrl(True, False, segmented=False)
+    await env.set_ctrl(True, False, segmented=True)
+    await send_rows(env, scene, [next(row)])
+    assert not model.lines[-1].restart
+    await finish_seg(env)
+
+    # Statistics restart and band-map commit in the segmented mode
+    epoch = model.epoch
+    await env.write(env_mod.REG_CMD, env_mod.CMD_STATS_RESTART)
+    model.stats_restart()
+    await send_rows(env, scene, [next(row)])
+    assert model.lines[-1].restart and model.epoch == epoch + 1
+    await finish_seg(env)
+    accepted, _ = await env.load_bandmap(scene.bandmap)
+    assert accepted
+    await send_rows(env, scene, [next(row)])
+    assert model.lines[-1].restart and model.epoch == epoch + 2 and model.segmented
+    fill = len(model.lines) - 1 + fill_lines(b)
+    while len(model.lines) < fill + 1:
+        await send_rows(env, scene, [next(row)])
+    await after_runs(env)
+    await finish_seg(env)
+    assert not model.lines[-1].no_stats
+    dut._log.info("runs %s", [(r.epoch, r.block, r.segment, r.outcome) for r in model.runs])
+
+
+# ============================================================================
+# Host upload by segment
+# ============================================================================
+@cocotb.test(timeout_time=4 * TIMEOUT_MS, timeout_unit="ms")
+async def test_upload_by_segment(dut):
+    probe = env_mod.build_from_env(dut)
+    env, scene = await seg_up(dut, 3 * probe.block_lines, segmented=False, host=True)
+    b = env.build
+    model = env.model
+
+    def fit(seg):
+        pixels = seg_pixels(b, seg)
+        return fit_host_coefficients(scene.x[:2, pixels].reshape(-1, b.det_bands),
+                                     load_shift=8)[:3]
+
+    # A segment that the global mode does not use is uploaded and never swapped
+    idle = b.segments - 1
+    await env.set_upload_seg(idle)
+    await env.upload(*fit(idle))
+    await env.send_line(scene.beats(2))
+    status = await env.read(env_mod.REG_SEG_STATUS + 4 * idle)
+    assert status & SEG_PENDING and not status & SEG_VALID, f"0x{status:x}"
+    assert model.lines[-1].no_stats
+
+    # Refused selects leave UPLOAD_SEG as it is
+    await env.set_ctrl(True, True, segmented=True)
+    assert not await env.set_upload_seg(b.segments)
+    assert not await env.set_upload_seg(8)
+    assert await env.read(env_mod.REG_UPLOAD_SEG) == idle
+    await env.set_upload_seg(0)
+    wm, ew, mu = fit(0)
+    await env.upload_begin(wm, ew, mu)
+    if b.segments > 1:
+        assert not await env.set_upload_seg(1)
+    assert await env.set_upload_seg(0)
+    assert await env.read(env_mod.REG_UPLOAD_SEG) == 0
+    status = await env.read(env_mod.REG_STATUS)
+    assert status & env_mod.ST_UPLOAD_OPEN, f"STATUS 0x{status:x}"
+    await env.upload(wm, ew, mu)
+
+    # The latched segment takes UPLOAD_DONE
+    uploaded = [0]
+    for g in range(1, b.segments - 1, 2):
+        await env.set_upload_seg(g)
+        await env.upload(*fit(g))
+        uploaded.append(g)
+    await env.set_upload_seg(0)
+    for g in range(b.segments):
+        status = await env.read(env_mod.REG_SEG_STATUS + 4 * g)
+        assert bool(status & SEG_PENDING) == (g in uploaded or g == idle), \
+            f"SEG_STATUS_{g} 0x{status:x}"
+
+    # The change of mode drops the half loaded under the global mode
+    await env.send_line(scene.beats(3))
+    res = model.lines[-1]
+    assert res.mode_change
+    for g in range(b.segments):
+        host = res.pixel_host[seg_pixels(b, g)]
+        assert host.all() if g in uploaded else not host.any(), (g, uploaded)
+    await env.send_line(scene.beats(4))
+    await finish_seg(env, window=False)
+
+
+# ============================================================================
+# Walker and diagnostic window
+# ============================================================================
+class RingWalkers:
+    """highest walker address of every ring entry RAM, sampled every cycle"""
+
+    def __init__(self, env):
+        self.env = env
+        top, paths = ring_rams(env)
+        wrappers = [p.rpartition(".")[0] for p in paths]
+        self.go = [getattr(self.resolve(top, w), "walk_go") for w in wrappers]
+        self.addr = [getattr(self.resolve(top, w), "walk_addr") for w in wrappers]
+        self.highest = -1
+        self.reads = 0
+        self.running = False
+
+    @staticmethod
+    def resolve(top, path):
+        handle = top
+        for part in path.split("."):
+            if "[" in part:
+                name, index = part[:-1].split("[")
+                handle = getattr(handle, name)[int(index)]
+            else:
+                handle = getattr(handle, part)
+        return handle
+
+    async def _run(self):
+        while self.running:
+            await FallingEdge(self.env.dut.clk)
+            for go, addr in zip(self.go, self.addr):
+                if int(go.value):
+                    self.reads += 1
+                    self.highest = max(self.highest, int(addr.value))
+
+    def start(self):
+        self.running = True
+        self.highest = -1
+        self.reads = 0
+        cocotb.start_soon(self._run())
+
+    def stop(self):
+        self.running = False
+
+
+async def check_no_ring_errors(env):
+    counts = await env.error_counts(RING_MEM)
+    status, log = await env.error_log()
+    assert counts == {"corrected": 0, "uncorrectable": 0, "not_written": 0}, counts
+    assert not [e for e in log if e["mem"] == RING_MEM], log
+
+
+@cocotb.test(timeout_time=6 * TIMEOUT_MS, timeout_unit="ms")
+async def test_walker_global_mode(dut):
+    probe = env_mod.build_from_env(dut)
+    bl, wb = probe.block_lines, probe.window_blocks
+    lines = bl * (wb + 2)
+    env, scene = await seg_up(dut, 2 * lines, segmented=False)
+    b = env.build
+    walkers = RingWalkers(env)
+
+    # Global mode: region 0 only, never-written regions never read
+    walkers.start()
+    await send_rows(env, scene, range(2, 2 + lines))
+    await env.cycles(b.line_min)
+    walkers.stop()
+    sweeps = walkers.reads // b.ring_words
+    dut._log.info("global mode: %d walker reads (%d sweeps of region 0), highest word %d",
+                  walkers.reads, sweeps, walkers.highest)
+    assert sweeps >= 100 and walkers.highest == b.ring_words - 1
+    await check_no_ring_errors(env)
+    await finish_seg(env, window=False)
+
+    # Segmented mode: every region once the entries are complete again
+    await env.set_ctrl(True, False, segmented=True)
+    await send_rows(env, scene, range(2 + lines, 2 + lines + 2 * bl))
+    walkers.start()
+    await env.cycles(b.line_min)
+    walkers.stop()
+    dut._log.info("segmented mode: %d walker reads, highest word %d", walkers.reads,
+                  walkers.highest)
+    assert walkers.highest == b.entry_words - 1
+    await check_no_ring_errors(env)
+    await finish_seg(env)
+
+
+@cocotb.test(timeout_time=4 * TIMEOUT_MS, timeout_unit="ms")
+async def test_diagnostic_window_regions(dut):
+    probe = env_mod.build_from_env(dut)
+    bl, wb = probe.block_lines, probe.window_blocks
+    env, scene = await seg_up(dut, bl * (wb + 1))
+    b = env.build
+    await send_rows(env, scene, range(2, 2 + bl * (wb + 1)))
+    await after_runs(env)
+    await finish_seg(env)
+
+    # The last word of the last region, then selects past either end
+    table = await env.ring_table()
+    entry = next(t["entry"] for t in table if t["state"] == rm.ENTRY_COMPLETE)
+    last = await env.ring_word(entry, b.entry_words - 1)
+    block = table[entry]["block"]
+    want = recompute_block(env.model, block, b.segments - 1).ring_words()[-1]
+    assert last == want, f"last word {last:x}, expected {want:x}"
+    for select in (entry | b.entry_words << 16, b.ring_entries,
+                   entry | (b.entry_words + b.ring_words) << 16, entry | 0xFFF << 16):
+        resp = await env.write(env_mod.REG_DIAG + env_mod.DIAG_SEL, select, expect=None)
+        assert resp == env_mod.RESP_SLVERR, f"DIAG_SEL 0x{select:x}: response {resp}"
+        await env.cycles(8)
+        data = 0
+        for k in range(6):
+            data |= (await env.read(env_mod.REG_DIAG + env_mod.DIAG_DATA + 4 * k)) << (32 * k)
+        assert data == last, f"DIAG_SEL 0x{select:x} started a read"
+    for g in range(b.segments):
+        count = await env.read(env_mod.REG_DIAG + env_mod.DIAG_SEG_COUNT + 32 * entry + 4 * g)
+        assert count == recompute_block(env.model, block, g).count
