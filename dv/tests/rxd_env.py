@@ -140,6 +140,10 @@ def build_from_env(dut):
     text = os.environ.get("INO_BUILD")
     if text:
         values = [int(v) for v in text.split(",")]
+
+        # A list without SEGMENTS takes it from the wrapper
+        if len(values) == 7:
+            values.append(int(dut.SEGMENTS.value))
         return rm.Build(*values)
     names = ["PIXELS", "IN_BANDS", "DET_BANDS", "LANES", "BLOCK_LINES",
              "WINDOW_BLOCKS", "FIFO_WORDS", "SEGMENTS"]
