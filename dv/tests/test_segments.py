@@ -471,6 +471,7 @@ async def test_segment_low_count(dut):
     assert lows == [(wb, victim)], seg_runs(env)
     await send_rows(env, scene, [2 + len(model.lines)])
     assert model.seg_restarts == [(model.lines[-1].line, victim)], model.seg_restarts
+    await after_runs(env)
     await env.drain()
     await check_segment_registers(env, "after the segment restart")
     await env.check_window(read_words=False)
