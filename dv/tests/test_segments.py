@@ -535,6 +535,7 @@ async def test_segment_ring_upsets(dut):
     # Region 2 of block 1, complete, before any run reads it
     await send_rows(env, scene, range(2, 2 + bl * wb))
     await env.drain()
+    await after_schedule(env)
     table = await env.ring_table()
     entry = next(t["entry"] for t in table
                  if t["state"] == rm.ENTRY_COMPLETE and t["block"] == 1)
