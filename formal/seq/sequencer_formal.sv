@@ -279,7 +279,7 @@ module sequencer_formal
   assign engine_base = ctx.line.restart ? '0 : engine_blocks_r;
   assign engine_run  = sched.line_start && ctx.block_first && !ctx.line.restart
                        && (int'(engine_blocks_r) >= WINDOW);
-  assign fill_0      = u_sequencer.u_segments.fill_r.fill[0];
+  assign fill_0      = u_sequencer.u_segments.fill_r.fill[BLOCKS_W-1:0];
   assign tainted_0   = u_sequencer.u_segments.fill_r.tainted[0];
 
   always_ff @(posedge i_clk) begin

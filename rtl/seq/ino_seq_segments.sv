@@ -79,10 +79,12 @@ module ino_seq_segments
     logic        restart;    // the scheduled line is a restart line
   } slot_state_t;
 
+  // The fill counts are one flat vector, because Verilator 5.052 crashes on
+  // a packed array of one element when it builds with --public-flat-rw.
   typedef struct packed {
-    logic [SEGMENTS-1:0][FILL_W-1:0] fill;
-    logic [SEGMENTS-1:0]             tainted;
-    logic [SEGMENTS-1:0]             pending;
+    logic [SEGMENTS*FILL_W-1:0] fill;
+    logic [SEGMENTS-1:0]        tainted;
+    logic [SEGMENTS-1:0]        pending;
   } fill_state_t;
 
   typedef struct packed {
@@ -216,14 +218,14 @@ module ino_seq_segments
         for (int g = 0; g < SEGMENTS; g++) begin
           if (i_block_first) begin
             if (fill_r.tainted[g]) begin
-              fill_nxt.fill[g] = '0;
-            end else if (fill_r.fill[g] != FILL_W'(WINDOW_BLOCKS)) begin
-              fill_nxt.fill[g] = fill_r.fill[g] + 1'b1;
+              fill_nxt.fill[g*FILL_W+:FILL_W] = '0;
+            end else if (fill_r.fill[g*FILL_W+:FILL_W] != FILL_W'(WINDOW_BLOCKS)) begin
+              fill_nxt.fill[g*FILL_W+:FILL_W] = fill_r.fill[g*FILL_W+:FILL_W] + 1'b1;
             end
             fill_nxt.tainted[g] = 1'b0;
           end
           if (restart_mask[g]) begin
-            fill_nxt.fill[g]    = '0;
+            fill_nxt.fill[g*FILL_W+:FILL_W]    = '0;
             fill_nxt.tainted[g] = 1'b1;
           end
         end
@@ -234,7 +236,7 @@ module ino_seq_segments
   always_comb begin
     filled_nxt = '0;
     for (int g = 0; g < SEGMENTS; g++) begin
-      filled_nxt[g] = active_nxt[g] && (fill_nxt.fill[g] == FILL_W'(WINDOW_BLOCKS));
+      filled_nxt[g] = active_nxt[g] && (fill_nxt.fill[g*FILL_W+:FILL_W] == FILL_W'(WINDOW_BLOCKS));
     end
   end
 
@@ -393,12 +395,12 @@ module ino_seq_segments
   for (genvar g = 0; g < SEGMENTS; g++) begin : g_fill_checks
     a_fill_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fill_r.fill[g] <= FILL_W'(WINDOW_BLOCKS));
+      fill_r.fill[g*FILL_W+:FILL_W] <= FILL_W'(WINDOW_BLOCKS));
 
     // A segment restart leaves its segment tainted until the next block start
     a_restart_taints :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_seg.seg_restart[g] |-> fill_r.tainted[g] && (fill_r.fill[g] == '0));
+      o_seg.seg_restart[g] |-> fill_r.tainted[g] && (fill_r.fill[g*FILL_W+:FILL_W] == '0));
   end
 
   // The last slot of a segment in the last line of a block is odd
