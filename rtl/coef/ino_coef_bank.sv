@@ -339,8 +339,8 @@ module ino_coef_bank
   for (genvar g = 0; g < SEGMENTS; g++) begin : g_seg
     localparam logic [SEGMENT_W-1:0] SEG_ID = SEGMENT_W'(g);
 
-    assign w_rd_seg[g]  = i_w_rd & (i_seg.score_seg == SEG_ID);
-    assign mu_rd_seg[g] = i_mu_rd & (i_seg.feed_seg == SEG_ID);
+    assign w_rd_seg[g]  = i_w_rd & i_seg.score_mask[g];
+    assign mu_rd_seg[g] = i_mu_rd & i_seg.feed_mask[g];
     if (g == 0) begin : g_first
       assign in_use[g] = 1'b1;
     end else begin : g_other

@@ -318,6 +318,8 @@ package ino_pkg;
     logic [SEGMENT_W-1:0]    feed_seg;     // segment of pixel slot q
     logic [SEGMENT_W-1:0]    score_seg;    // segment of pixel slot q - 1
     logic [SEGMENT_W-1:0]    scat_seg;     // segment of pixel slot q - 2
+    logic [MAX_SEGMENTS-1:0] feed_mask;    // feed_seg, one-hot
+    logic [MAX_SEGMENTS-1:0] score_mask;   // score_seg, one-hot
     logic                    scat_first;   // q - 2 opens its segment in the line
     logic                    scat_last;    // q - 2 closes its segment in the line
     logic                    scat_odd;     // odd slots left in the block, q - 2 counted

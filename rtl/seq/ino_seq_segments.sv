@@ -141,9 +141,13 @@ module ino_seq_segments
       .o_q    (fill_r)
   );
 
+  // Segment 0 in both masks from reset, like the indices
+  localparam seg_sched_t SEG_RESET = '{feed_mask: MAX_SEGMENTS'(1), score_mask: MAX_SEGMENTS'(1),
+                                       default: '0};
+
   ino_tmr_reg #(
       .WIDTH      ($bits(seg_sched_t)),
-      .RESET_VALUE('0)
+      .RESET_VALUE(SEG_RESET)
   ) u_seg_tmr (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -321,6 +325,8 @@ module ino_seq_segments
       seg_nxt.feed_seg    = '0;
       seg_nxt.score_seg   = '0;
       seg_nxt.scat_seg    = '0;
+      seg_nxt.feed_mask   = MAX_SEGMENTS'(1);
+      seg_nxt.score_mask  = MAX_SEGMENTS'(1);
       seg_nxt.scat_first  = 1'b0;
       seg_nxt.scat_last   = 1'b0;
       seg_nxt.scat_odd    = 1'b0;
@@ -332,6 +338,8 @@ module ino_seq_segments
       if (i_slot_next) begin
         seg_nxt.feed_seg   = slot_nxt.feed.seg;
         seg_nxt.score_seg  = seg_r.feed_seg;
+        seg_nxt.feed_mask  = MAX_SEGMENTS'(1) << slot_nxt.feed.seg;
+        seg_nxt.score_mask = seg_r.feed_mask;
         seg_nxt.scat_seg   = seg_r.score_seg;
         seg_nxt.scat_first = slot_r.score.first;
         seg_nxt.scat_last  = slot_r.score.last;
@@ -364,6 +372,11 @@ module ino_seq_segments
                          && (o_seg.score_seg == '0) && (o_seg.scat_seg == '0)
                          && (o_seg.run_seg == '0) && (o_seg.seg_restart == '0)
                          && (o_seg.filled[MAX_SEGMENTS-1:1] == '0));
+
+  a_seg_masks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_seg.feed_mask == (MAX_SEGMENTS'(1) << o_seg.feed_seg))
+    && (o_seg.score_mask == (MAX_SEGMENTS'(1) << o_seg.score_seg)));
 
   a_seg_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
