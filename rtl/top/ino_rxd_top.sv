@@ -294,8 +294,8 @@ module ino_rxd_top
   logic                   err_corr;
   logic [11:0]            line_flags;
 
-  // The RAMs of segments above 0 are logged after every release 1.0 source,
-  // so that the global mode logs exactly as before
+  // The bank RAMs of segments above 0 come after every other source, so the
+  // sources of the global mode keep their places in the log's order
   if (SEGMENTS > 1) begin : g_evt_seg
     assign evt_all = {evt_coef[4*SEGMENTS-1:4], evt_work, evt_fifo, evt_ring, evt_coef[3:0],
                       evt_transp, evt_ingest};
