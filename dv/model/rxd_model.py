@@ -1397,7 +1397,7 @@ class RxdModel:
         """SEG_STATUS of a segment"""
         active = self.active_bank(seg)
         filled = self.fill[seg] == self.build.window_blocks
-        return (int(active.valid) | int(active.valid and active.host) << 1
+        return (int(active.valid) | int(active.host) << 1
                 | int(active.stale) << 2 | int(self.inactive_bank(seg).pending) << 3
                 | self.seg_active[seg] << 4 | int(filled) << 5
                 | len(self.live_blocks(seg)) << 8 | self.seg_outcome[seg] << 12)

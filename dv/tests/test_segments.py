@@ -180,7 +180,7 @@ async def check_segment_registers(env, label=""):
     status = await env.read(env_mod.REG_STATUS)
     active, inactive = model.active_bank(0), model.inactive_bank(0)
     want = ((env_mod.ST_ACTIVE_VALID if active.valid else 0)
-            | (env_mod.ST_ACTIVE_HOST if active.valid and active.host else 0)
+            | (env_mod.ST_ACTIVE_HOST if active.host else 0)
             | (env_mod.ST_ACTIVE_BANK if model.seg_active[0] else 0)
             | (env_mod.ST_PENDING if inactive.pending else 0)
             | (env_mod.ST_STALE if active.stale else 0)
@@ -592,13 +592,16 @@ async def test_segment_bank_upsets(dut):
     w_path = holder(top, rams["W bank"], w_word(model.active_bank(w_seg), 0),
                     (1 << 96) - 1)
     mu_path = holder(top, rams["mu bank"], model.active_bank(mu_seg).mu[0], (1 << 32) - 1)
+    # The log takes one event a cycle, so the second upset waits for the
+    # first to be found
     injected = [(W_MEM, 2 * w_seg + model.seg_active[w_seg]),
                 (MU_MEM, 2 * mu_seg + model.seg_active[mu_seg])]
     inject(env, "W bank", w_path, 0)
-    inject(env, "mu bank", mu_path, 0)
     model.invalidate_active_bank(w_seg)
+    await env.cycles(32 * b.slot_cycles)
+    inject(env, "mu bank", mu_path, 0)
     model.invalidate_active_bank(mu_seg)
-    await env.cycles(64 * b.slot_cycles)
+    await env.cycles(32 * b.slot_cycles)
 
     while len(model.lines) < lines:
         await send_rows(env, scene, [2 + len(model.lines)])
