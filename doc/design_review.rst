@@ -165,3 +165,76 @@ test or run that covers the fix.
      - low
      - The specification states each, section 10.1, 10.9, 5.5 and 9.
      - run-end cycle checks of every factorization unit test, test_pivot_failure_midstream, test_stats_restart_midstream (top)
+
+2 Segmented Statistics
+======================
+
+The plan of the segmented statistics (Inowroclaw-RXD Specification,
+section 11) was reviewed before its design. The findings below were each
+shown with a failing case, and the last column names the test or run that
+covers the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A SEGMENTS 4 build in the global mode writes only region 0 of each
+       ring entry, while the walker swept every word of a complete entry.
+       About 970 never-written words per entry read as uncorrectable, were
+       reported on every sweep and killed every entry, so the detector never
+       got statistics.
+     - high
+     - The walker sweeps only the regions of the active segments, and the
+       sweep period is stated per mode.
+     - test_walker_global_mode (top, build seg_bl4), test_walker_range
+       (statistics unit), walker sweep tests of the range builds
+   * - S2
+     - Host banks were kept across a change of CTRL.SEGMENTED. Leaving the
+       segmented mode, segment 0's host W, fitted to pixels 0 to 255, scored
+       all 1,024 pixels for 72 lines without a stale mark, and entering it
+       brought back old host halves of other segments.
+     - high
+     - A change of CTRL.SEGMENTED invalidates every bank half, except a host
+       half uploaded while CTRL.SEGMENTED already held the new mode.
+     - test_mode_changes (top, build seg_bl4), test_mode_change_invalidates
+       (coefficient unit)
+   * - S3
+     - Changing the upload segment in the middle of an upload wrote into
+       another segment's pending half, which UPLOAD_DONE then marked pending
+       again, so a half-written mix was swapped in.
+     - medium
+     - The segment is latched at the first write of an upload, UPLOAD_DONE
+       acts on it, and a segment change while an upload is open is refused
+       with SLVERR.
+     - test_upload_by_segment (top, build seg_bl4), test_upload_seg and
+       test_upload_open_edge (register unit), test_seg_uploads (coefficient
+       unit)
+   * - S4
+     - "SEGMENTS divides SLOTS" and "SEGMENTS <= BLOCK_LINES" left the odd
+       build (7 slots) and every BLOCK_LINES 2 build without useful
+       segmentation, and made a slot count such as 293 unsegmentable.
+     - medium
+     - Segments of ceil or floor of SLOTS / SEGMENTS slots, with the scatter
+       chain's parity taken from the slots a segment has left in the block,
+       and several run slots a line where FACTOR_CYCLES fits LINE_MIN more
+       than once, with the build check SEGMENTS <= BLOCK_LINES x
+       RUNS_PER_LINE.
+     - test_segmented_window_fill (top, builds odd with 7 slots in 3
+       segments and seg_runs with RUNS_PER_LINE 3, BLOCK_LINES 2 and 5
+       segments), test_segmented_chains (statistics unit), segment tests of
+       the sequencer unit, the sequencer's run-slot proof
+   * - S5
+     - The ring's diagnostic window addressed 1,024 words and one count per
+       entry, so regions 2 and 3 of a default entry and the per-segment
+       counts could not be read, and a select above 1,023 wrapped silently.
+     - medium
+     - The diagnostic window reaches every word of every region and every
+       per-segment count, and refuses a select past the entry with SLVERR.
+     - test_diagnostic_window_regions (top, build seg_bl4), test_diag_window
+       (statistics unit), test_diag_window_extent (register unit)

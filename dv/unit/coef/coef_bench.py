@@ -23,7 +23,8 @@ SCHED_FIELDS = [("run", 1), ("line_start", 1), ("slot_start", 1),
                 ("slot", 12), ("cyc", 10)]
 SEG_FIELDS = [
     ("segmented", 1), ("last_seg", 3), ("feed_seg", 3), ("score_seg", 3),
-    ("scat_seg", 3), ("scat_first", 1), ("scat_last", 1), ("scat_odd", 1),
+    ("scat_seg", 3), ("feed_mask", 8), ("score_mask", 8),
+    ("scat_first", 1), ("scat_last", 1), ("scat_odd", 1),
     ("run_start", 1), ("run_seg", 3), ("seg_restart", 8), ("filled", 8),
 ]
 HOST_REQ_FIELDS = [("req", 1), ("we", 1), ("addr", 16), ("wdata", 32)]
@@ -91,7 +92,8 @@ class CoefBench:
     def drive_seg(self, score_seg=0, feed_seg=0, seg_restart=0):
         self.dut.i_seg.value = pack(SEG_FIELDS, segmented=self.segmented,
                                     last_seg=self.last_seg, score_seg=score_seg,
-                                    feed_seg=feed_seg, seg_restart=seg_restart)
+                                    feed_seg=feed_seg, seg_restart=seg_restart,
+                                    feed_mask=1 << feed_seg, score_mask=1 << score_seg)
 
     async def set_host_mode(self, mode):
         self.dut.i_host_mode.value = int(mode)

@@ -19,7 +19,8 @@ SEQ_CTX_FIELDS = [
 SCHED_FIELDS = [("run", 1), ("line_start", 1), ("slot_start", 1),
                 ("slot", 12), ("cyc", 10)]
 SEG_FIELDS = [("segmented", 1), ("last_seg", 3), ("feed_seg", 3), ("score_seg", 3),
-              ("scat_seg", 3), ("scat_first", 1), ("scat_last", 1), ("scat_odd", 1),
+              ("scat_seg", 3), ("feed_mask", 8), ("score_mask", 8),
+    ("scat_first", 1), ("scat_last", 1), ("scat_odd", 1),
               ("run_start", 1), ("run_seg", 3), ("seg_restart", 8), ("filled", 8)]
 STAT_W = 3  # pix_status_t: masked, uncorr, sat
 

@@ -54,7 +54,8 @@ def sched_word(run, line_start, slot_start, slot, cyc):
 
 
 SEG_FIELDS = [("segmented", 1), ("last_seg", 3), ("feed_seg", 3), ("score_seg", 3),
-              ("scat_seg", 3), ("scat_first", 1), ("scat_last", 1), ("scat_odd", 1),
+              ("scat_seg", 3), ("feed_mask", 8), ("score_mask", 8),
+    ("scat_first", 1), ("scat_last", 1), ("scat_odd", 1),
               ("run_start", 1), ("run_seg", 3), ("seg_restart", 8), ("filled", 8)]
 
 
