@@ -95,8 +95,12 @@ class WalkerMonitor:
         for kind in SWEPT:
             for path in table[kind]:
                 wrapper_path = path.rpartition(".")[0]
+                # The global mode sweeps region 0 of a ring entry alone
+                words = ram_words(top, path)
+                if kind == "ring":
+                    words = env.build.ring_words
                 self.rams.append(WalkedRam(kind, wrapper_path, resolve(top, wrapper_path),
-                                           ram_words(top, path), periods[kind]))
+                                           words, periods[kind]))
         self.window_read = env.dut.u_dut.u_ring.i_win_rd
         self.runs = []
         self.running = False
