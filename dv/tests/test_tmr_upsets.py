@@ -354,7 +354,7 @@ async def test_tmr_inventory(dut):
     b = env.build
     walked = sorted(discover(dut.u_dut))
     params = dict(zip(PARAMETERS, (b.pixels, b.in_bands, b.det_bands, b.lanes, b.block_lines,
-                                   b.window_blocks, b.fifo_words)))
+                                   b.window_blocks, b.fifo_words, b.segments)))
     listed, listing = elaborate(os.getcwd(), params)
     widths = {path: len(copy_states(dut.u_dut, path)[0]) for path in walked}
     dut._log.info("%d triplicated registers, %d bits a copy, per unit %s", len(walked),
