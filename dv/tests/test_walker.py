@@ -94,6 +94,10 @@ class WalkerMonitor:
         self.rams = []
         for kind in SWEPT:
             for path in table[kind]:
+                # Bank RAMs of segments above 0 are never valid in the
+                # global mode, so their walkers stay idle
+                if kind in ("W bank", "mu bank") and "g_seg[0]" not in path:
+                    continue
                 wrapper_path = path.rpartition(".")[0]
                 # The global mode sweeps region 0 of a ring entry alone
                 words = ram_words(top, path)
