@@ -1,8 +1,8 @@
 # Changelog
 
-## Unreleased
+## 1.0
 
-Changes since the previous landing.
+Release 1.0. Changes since the previous landing.
 
 ### Design
 * The read flags and read address of every SECDED RAM wrapper, the flag and

@@ -12,6 +12,8 @@ code. Configuration, sequencer state, the write steering of every SRAM but
 the factorization engine's work RAM, and the control of the record path are
 triplicated.
 
+This is release 1.0.
+
 ## Block diagram
 
 ```
@@ -125,7 +127,7 @@ Targets outside CI:
 | `make eq-pnr` | equivalence of both routed netlists with the RTL, after `make pnr` | 2 to 7 min |
 | `make gl-long` | synthesized small build through `test_host_end_to_end` (eight lines) | synthesis, then 5 to 16 min |
 | `make test-long` | default datapath, BLOCK_LINES 2 and WINDOW_BLOCKS 2, through a window fill, on a Verilator model (`make test-long-sim` on the simulator) | 15 min on one core (75 min on the simulator) |
-| `make test-default-window` | default build through its first window fill and swap (73 lines), on a Verilator model (`make test-default-window-sim` on the simulator) | predicted 85 to 100 min on one core, not run to the end on this version (known issue 1) |
+| `make test-default-window` | default build through its first window fill and swap (73 lines), on a Verilator model (`make test-default-window-sim` on the simulator) | 115 min on one core with other work on the machine |
 | `make coverage-long` | coverage with the engine at D = 64 | not measured |
 | `make -C formal secded-every-width` | SECDED single and double flips with free data, BDD proofs at every data width from 4 to 256 bits | 22 min on three jobs |
 
@@ -180,6 +182,7 @@ which reach every end of the parameter ranges with on-board statistics.
 | Score error against float64, host-loaded W, condition numbers up to 1e5 | worst 2^-14.1 (small build), 2^-14.4 (default build) | within 2^-10 | `make test` |
 | Flags against float64, pixels more than 1 % from the threshold | 587 compared at D = 8, 12, 36 and 64, no disagreement | all agree | `make test` |
 | Default datapath with on-board statistics (BLOCK_LINES 2, WINDOW_BLOCKS 2) | window fill, three runs and two swaps in 9 lines at LINE_MIN, every record and summary bit-exact and at its cycle, tready high, 3,057 flags against float64 with no disagreement, 888 s on the Verilator model | as specified | `make test-long` |
+| Default build with on-board statistics (BLOCK_LINES 8, WINDOW_BLOCKS 8) | window fill over 72 lines at LINE_MIN, runs at blocks 8 and 9 and their swaps, one line scored with on-board W: 82 records, summaries included, bit-exact and at their cycles, tready high, 1,023 flags against float64 with no disagreement, worst score error 2^-13.95 at a loaded condition number up to 1.21e3, 115 min on the Verilator model with other work on the machine | as specified | `make test-default-window` |
 | Single-bit upsets in every memory kind, the work RAM included | no output bit or cycle changed | invisible | `make test` |
 | Double-bit upsets in every memory kind | handled as the error table states | as specified | `make test` |
 | Upsets in one copy of the triplicated steering registers of the tables, ring, scatter accumulator, coefficient banks, transposer and row accumulator | no misdirected or lost write in the unit testbenches, every bit of every copy flipped | invisible | `make test` |
@@ -199,8 +202,8 @@ which reach every end of the parameter ranges with on-board statistics.
 | SECDED RAM wrapper, TMR register, sequencer latency | one access per cycle, write-back cancelled by an owner write, corrected read, also with one bit of one copy of a read or write-back register flipped in any cycle, a bad word reported exactly when it is not held, single upset never seen, fixed start latency at the small, default, odd, min and max builds: unbounded proofs | pass | `make formal` |
 | Formal run | every task passes: 57 proofs and the planted codec faults, each rejected | pass | `make formal` |
 | Line and branch coverage | 98.4 % lines, 98.4 % branches over 150 runs, the engine at D = 8, 12 and 36 and the range build range_bl16 included; lowest unit rtl/prim at 91.5 % lines | 90 % | `make coverage` |
-| Cover points | 71 points: 69 hit, 2 unreachable by construction (known issue 5) | every point | `make coverage` |
-| Mutants | 59 rows in every unit: 48 killed, 9 proved equivalent by a sequential miter, each proof also finding a planted fault (known issue 3), 2 waived (M08, M10) | all accounted for | `make mutants` |
+| Cover points | 71 points: 69 hit, 2 unreachable by construction (known issue 4) | every point | `make coverage` |
+| Mutants | 59 rows in every unit: 48 killed, 9 proved equivalent by a sequential miter, each proof also finding a planted fault (known issue 2), 2 waived (M08, M10) | all accounted for | `make mutants` |
 | Synthesis, default build, slow corner | 506,348 cells, 121,558 registers, 341,306 µm² with SRAM macros | | `make synth-check` |
 | Timing at 1,875 ps, static timing of the synthesized netlist, data pins | worst slack +10.2 ps (the event writer's record valid flag through the record FIFO's RAM request into the RAM wrapper's triplicated read address), total negative slack 0 | 0 or more | `make synth-check` |
 | Triplicated registers kept by synthesis | 3,623 bits in each of three copies: sequencer 541, ring 994, ingest 427, writer 702, register file 253, coefficient banks 215, factorization engine 178, scatter accumulator 165, transposer 148 | every copy | `make synth-check` |
@@ -208,7 +211,7 @@ which reach every end of the parameter ranges with on-board statistics.
 | Equivalence, routed netlists | both proved in the strict form, top level in 308 s, engine in 70 s, with other work on the machine | exit 0 | `make eq-pnr` |
 | Gate level, synthesized small build (258,392 cells) | from unknown state with the kit's cell models, every control output known from the second reset cycle on; `test_long_line` with cell models written from the Liberty functions, every record at its cycle and in memory | pass | `make gl` |
 | Gate level, eight lines (258,392 cells) | `test_host_end_to_end` passes with every record at its cycle, 928 s of simulation with other work on the machine | pass | `make gl-long` |
-| CI time, clean clone, empty HOME, 8 cores | 96 min in a clean clone with layouts, equivalence checks and long simulations on the machine: checks, tests and coverage 83 min, then the mutants 13 min (51 min for the previous version in CI) | near 30 min | `.ci/run` |
+| CI time, clean clone, empty HOME, 8 cores | 61 min (3,668 s) in CI; 96 min in a rehearsal with layouts, equivalence checks and long simulations on the machine (checks, tests and coverage 83 min, then the mutants 13 min) | near 30 min | `.ci/run` |
 
 The worst setup slack, cells and area of each unit from the same synthesis
 run are listed below (static timing of the synthesized netlist, data pins
@@ -235,22 +238,15 @@ score engine.
 
 Each item is a missing feature, a missed target or a known weakness.
 
-1. The default build's first window fill and swap (`make test-default-window`,
-   73 lines) has not been run to the end on this version. It runs on a
-   Verilator model that makes only the testbench's top level visible, at 63
-   to 69 s a line on a quiet machine (85 to 100 minutes for the run),
-   against about 220 s a line on the simulator. A run of this version on
-   that model had accepted 25 of the 73 lines, with no failure and no
-   assertion, when it was stopped after 54 minutes, slowed to 90 to 150 s a
-   line by other work on the machine.
-2. CI is not near half an hour, after two attempts. The previous version
-   passed CI in 51 minutes. A rehearsal of this version in a clean clone
-   took 96 minutes (83 for the checks, tests and coverage), on a machine
-   also running layouts, equivalence checks and long simulations. The
+1. CI is not near half an hour, after two attempts. This version passed CI
+   in 61 minutes (3,668 s) on 8 cores, just over the hour. A rehearsal in a
+   clean clone took 96 minutes (83 for the checks, tests and coverage), on
+   a machine also running layouts, equivalence checks and long
+   simulations. The
    simulators' own cost per cycle sets the floor: about 0.25 ms of CPU a
    cycle for the smallest top-level build on the simulator and about 1 ms
    under Verilator with coverage.
-3. The mutant proofs use a sequential miter of the original and mutated unit
+2. The mutant proofs use a sequential miter of the original and mutated unit
    proved by abc's `dprove`, each with a planted fault that the same proof
    must find, and not eqy. eqy's SAT strategy was seen to pass a planted
    fault in a partition that holds a register of one side only, because its
@@ -259,25 +255,25 @@ Each item is a missing feature, a missed target or a known weakness.
    and 12 only, because at D = 64 the planted fault was not found in 1,535 s.
    The TMR register has one mutant, because only its vote line takes an
    operator of the fixed list.
-4. `test_factor_target_beyond_range` fails its 2^-10 check at a loaded
+3. `test_factor_target_beyond_range` fails its 2^-10 check at a loaded
    condition number of 1.49e5 (D = 8), beyond the target's range, with
    2^-9.53. W keeps nine bits of headroom over its largest diagonal entry, so
    the smallest columns of W carry fewer bits. Inside the range the worst is
    2^-10.99 (D = 12), at a loaded condition number of only 99, less than one
    bit from the target.
-5. Two cover points, `err_rowacc_lost` and `err_fifo_lost`, cannot be hit,
+4. Two cover points, `err_rowacc_lost` and `err_fifo_lost`, cannot be hit,
    because those RAMs have no write-back. Three points are hit once only
    (`err_ring_lost`, `err_mask_lost`, `err_mubank_dbl`).
-6. A swept memory holds up to four reported bad words. A fifth bad word in
+5. A swept memory holds up to four reported bad words. A fifth bad word in
    the same ring entry, bank RAM or table copy is counted and logged on
    every read until a held word is rewritten (specification, section 7).
-7. Synthesis slack moves by up to about 140 ps with small changes elsewhere
+6. Synthesis slack moves by up to about 140 ps with small changes elsewhere
    in the design, and the worst paths have only tens of picoseconds: the
    event writer's record valid flag through the record FIFO's RAM request
    into the RAM wrapper's triplicated read address (+10.2 ps) and the ring's
    window adder (+14.1 ps). Synthesis meets the clock with buffer trees on
    nets of 16 or more register pins and a 5 % derate in its layout estimate.
-8. Some flops stay plain, because one upset there changes one result, like
+7. Some flops stay plain, because one upset there changes one result, like
    any datapath flop, and can neither misplace a stored word nor lose,
    repeat or reorder a record. The factorization engine's datapath, its work
    RAM requests and their address tags can write a wrong work RAM word, and
@@ -288,19 +284,19 @@ Each item is a missing feature, a missed target or a known weakness.
    stay plain, with the effects that the specification, section 7, lists
    (one word or one event, never a write to a wrong address). Record data
    registers in the FIFO and the writer change bits of one record only.
-9. The top level's layout is at 190,005 cells, not near 40,000, and
+8. The top level's layout is at 190,005 cells, not near 40,000, and
    its hold margin at the fast corner is +5.46 ps. The SRAM macros
    have one typical Liberty view, read at both corners.
-10. The engine's abandon path (a statistics restart during a run) cannot be
+9. The engine's abandon path (a statistics restart during a run) cannot be
     reached at the top level, because a run ends before the next line starts.
     Only the engine's own testbench exercises it.
-11. The line summary carries only the low 7 bits of the line number, because
+10. The line summary carries only the low 7 bits of the line number, because
     the counts, the window mask and the time tag fill the other bits.
-12. A strict equivalence check of a routed netlist with a planted fault (one
+11. A strict equivalence check of a routed netlist with a planted fault (one
     XOR cell made an XNOR) ended with no answer (exit 2) after 1,547 s, and
     again from reset after 1,500 s, never with a difference. A failing check
     cannot pass, but it may not point at its cause.
-13. The eight-line gate-level run (`make gl-long`) takes 5 to 14 minutes
+12. The eight-line gate-level run (`make gl-long`) takes 5 to 14 minutes
     and stays outside CI. The gate-level runs other than the start from
     unknown state use cell models written from the Liberty functions,
     because the kit's models are six to seven times slower.
