@@ -1,5 +1,41 @@
 # Changelog
 
+## Unreleased
+
+Changes since release 1.0.
+
+### Design
+* Segmented statistics: build parameter SEGMENTS (1 to 8, default 4) and
+  CTRL.SEGMENTED. Each segment of contiguous pixel slots keeps its own
+  region of every ring entry with its own counts and dead flags, its own
+  window and fill count, its own factorization run in a run slot of its
+  line, and its own W and mu RAMs, flags, exponent and bank select. With
+  the bit clear the block is the global detector of release 1.0.
+* The sequencer broadcasts the segment of each slot, the scatter chain's
+  parity, the run starts and the segment restarts, and it starts the
+  factorization runs, which the engine counted itself before.
+* The ring walker sweeps only the regions of the active segments. The ring
+  diagnostic window reaches every word of every region, the dead flags and
+  every per-segment count, and refuses a select past the entry.
+* The RAM wrapper's walker takes its last word from a port.
+* New registers BUILD2, UPLOAD_SEG and SEG_STATUS, and the fields
+  CTRL.SEGMENTED, STATUS.SEGMENTED and FACT_STATUS.SEGMENT. C header
+  updated.
+
+### Specification
+* Section 11, Segmented Statistics, and the interface specification's
+  registers, diagnostic window and concurrent requests for the new mode.
+* The design review record gains the findings of the segmented plan, S1 to
+  S5, each with its covering tests.
+
+### Verification
+* The model follows the segmented mode. New top-level tests of a scene of
+  several materials, per-segment outcomes, mode changes, uploads by
+  segment, the walker in the global mode and the diagnostic window, on new
+  builds with SEGMENTS 1, 3, 4, 5 and 8, one with RUNS_PER_LINE 3.
+* Every build of the suite names SEGMENTS, and the existing tests run in
+  the global mode on builds with SEGMENTS 2 to 4.
+
 ## 1.0
 
 Release 1.0. Changes since the previous landing.

@@ -10,9 +10,11 @@ summaries into a memory ring. Records leave the core at a cycle fixed by
 build parameters and the pixel index. Every SRAM carries a Hsiao SECDED
 code. Configuration, sequencer state, the write steering of every SRAM but
 the factorization engine's work RAM, and the control of the record path are
-triplicated.
+triplicated. In the segmented mode the swath is split across track into
+segments with statistics, runs and coefficients of their own.
 
-This is release 1.0.
+This is release 1.0 with the segmented statistics added (CHANGELOG.md,
+Unreleased).
 
 ## Block diagram
 
@@ -69,6 +71,9 @@ This is release 1.0.
   word over a newer one. The control of the record FIFO and of the event
   writer (pointers, counts, flags, burst tables and AXI handshakes) is
   triplicated too, so that an upset cannot lose, repeat or reorder a record.
+* Segmented statistics (below): up to 8 segments of contiguous pixel slots,
+  each with its own window, runs, W, mu and bank swaps, selected at run time
+  by CTRL.SEGMENTED. With the bit clear the block is the global detector.
 * AXI4-Lite register file, C header in `sw/ino_rxd_regs.h`.
 
 ## Record timing
@@ -90,6 +95,47 @@ REC_BASE and LINE_MIN read back the values of the build.
 | odd (20 / 13 / 12 / 3) | 34 | 117 | 5,920 |
 | min (16 / 8 / 8 / 1) | 18 | 73 | 4,842 |
 | max (2048 / 256 / 64 / 8) | 542 | 1,646 | 140,405 |
+
+## Segmented statistics
+
+The build parameter SEGMENTS (1 to 8, default 4) sets the memories, and
+CTRL.SEGMENTED selects the mode at run time. While the bit is clear one
+segment covers the swath and the block gives the records, summaries, register
+reads and cycles of the global detector. While it is set, each of the
+SEGMENTS segments keeps its own block statistics in its own region of every
+ring entry, its own window and fill count, its own factorization run in a run
+slot of its line, and its own W and mu in two bank RAMs of its own, so a
+swap, failure, restart or upload in one segment never moves another. Every
+pixel is scored with its own segment's coefficients. A change of the bit
+takes effect at the first line that meets the lead of CMD.STATS_RESTART and
+restarts every segment (Inowroclaw-RXD Specification, section 11).
+
+The elaboration stops on a build that breaks SEGMENTS <= ceil(PIXELS /
+LANES) or SEGMENTS <= BLOCK_LINES x RUNS_PER_LINE, where RUNS_PER_LINE =
+floor(LINE_MIN / FACTOR_CYCLES) is 1 at the default build. Segments are cut
+on slot boundaries, the first ones one slot longer when SEGMENTS does not
+divide the slot count.
+
+The registers below are added (Inowroclaw-RXD Interface Specification,
+section 4).
+
+| Register | Offset | Content |
+|---|---|---|
+| BUILD2 | 0x0018 | SEGMENTS and RUNS_PER_LINE |
+| CTRL.SEGMENTED | 0x0020 bit 2 | mode select, reset 0 |
+| STATUS.SEGMENTED | 0x0028 bit 15 | mode in force |
+| FACT_STATUS.SEGMENT | 0x00BC bits 10:8 | segment of the last run outcome |
+| UPLOAD_SEG | 0x0404 | segment of the next host upload, refused with SLVERR while an upload is open |
+| SEG_STATUS_g | 0x0500 + 4g | valid, host, stale, pending, active bank, filled, live blocks and last outcome of segment g |
+| Ring diagnostic window | 0x2000 | DIAG_SEL reaches every word of every region, dead flags at 0x2180, per-segment counts at 0x2400 |
+
+The memory that the segments add at the default build is listed below.
+
+| Memory | SEGMENTS 1 | SEGMENTS 4 (default) |
+|---|---|---|
+| Ring entries | 10 x 536 x 201 bits | 10 x 2,144 x 201 bits (4.31 Mbit) |
+| W RAMs | 2 x 520 x 104 bits | 8 x 520 x 104 bits |
+| mu RAMs | 2 x 64 x 39 bits | 8 x 64 x 39 bits |
 
 ## Documents
 
@@ -141,9 +187,10 @@ reduced build keeps every datapath width (25 x 25 lane multipliers, the
 36 x 36 engine multiplier, 48-bit sums, the 72-bit form) and places SRAM
 macros. No legal build comes near 40,000 cells, because memories under the
 macro limit stay in flops. The figures below were measured by `make pnr`
-on this version, in 10 minutes on three cores with other work on the
-machine, and `make eq-pnr` proves both routed netlists equal to the RTL in
-the strict form.
+on release 1.0, before the segmented statistics, in 10 minutes on three
+cores with other work on the machine, and `make eq-pnr` proved both routed
+netlists equal to that RTL in the strict form. The layout of this version,
+whose reduced build has SEGMENTS 2, has not been run (known issue 13).
 
 | Figure | Top level (32 / 12 / 12 / 1 / 2 / 2) | Factorization engine (D = 64) |
 |---|---|---|
@@ -183,6 +230,12 @@ which reach every end of the parameter ranges with on-board statistics.
 | Flags against float64, pixels more than 1 % from the threshold | 587 compared at D = 8, 12, 36 and 64, no disagreement | all agree | `make test` |
 | Default datapath with on-board statistics (BLOCK_LINES 2, WINDOW_BLOCKS 2) | window fill, three runs and two swaps in 9 lines at LINE_MIN, every record and summary bit-exact and at its cycle, tready high, 3,057 flags against float64 with no disagreement, 888 s on the Verilator model | as specified | `make test-long` |
 | Default build with on-board statistics (BLOCK_LINES 8, WINDOW_BLOCKS 8) | window fill over 72 lines at LINE_MIN, runs at blocks 8 and 9 and their swaps, one line scored with on-board W: 82 records, summaries included, bit-exact and at their cycles, tready high, 1,023 flags against float64 with no disagreement, worst score error 2^-13.95 at a loaded condition number up to 1.21e3, 115 min on the Verilator model with other work on the machine | as specified | `make test-default-window` |
+| Global mode on builds with SEGMENTS 2 to 4 | every top-level test of the release passes unchanged with CTRL.SEGMENTED clear, on builds with SEGMENTS 2, 3 and 4 | as before | `make test` |
+| Segmented window fill, SEGMENTS 1, 3, 4, 5 and 8 | on-board statistics through a window fill and the swaps of every segment, every record and summary bit-exact and at its cycle, on builds with 16 slots in 1 segment, 7 slots in 3, 8 in 4, 1,024 in 5 (RUNS_PER_LINE 3, BLOCK_LINES 2) and 8 in 8 | as specified | `make test` |
+| Scene of five materials across the swath, 1,024 pixels in 5 segments | segmented mode: worst score error 2^-12.63 against a float64 RX per segment at loaded condition numbers 94 to 4.89e4, 2,040 flags compared with no disagreement, 39 background pixels flagged and all 10 targets; global mode on the same lines: 202 background pixels flagged, 186 of them only in the global mode | within 2^-10, flags agree | `make test` |
+| Per-segment outcomes | a pivot failure in one segment marks it stale while the others swap; a low count restarts one segment alone, which scores again from line 24 while the others score from line 12; double-bit upsets in one region of a complete entry and of the accumulating entry, and in one segment's W and mu RAMs, act on that segment only | as specified | `make test` |
+| Mode changes and uploads | global to segmented and back in mid-stream and during a run with host banks present, a restart and a band-map commit in the segmented mode, uploads of several segments, a segment change during an open upload refused with SLVERR | as specified | `make test` |
+| Walker in the global mode, SEGMENTS 4 | 115,332 ring walker reads, about 10,500 sweeps of region 0, no read past word RING_WORDS - 1 and no ring error; in the segmented mode every word of every region read | never-written regions untouched | `make test` |
 | Single-bit upsets in every memory kind, the work RAM included | no output bit or cycle changed | invisible | `make test` |
 | Double-bit upsets in every memory kind | handled as the error table states | as specified | `make test` |
 | Upsets in one copy of the triplicated steering registers of the tables, ring, scatter accumulator, coefficient banks, transposer and row accumulator | no misdirected or lost write in the unit testbenches, every bit of every copy flipped | invisible | `make test` |
@@ -204,13 +257,13 @@ which reach every end of the parameter ranges with on-board statistics.
 | Line and branch coverage | 98.4 % lines, 98.4 % branches over 150 runs, the engine at D = 8, 12 and 36 and the range build range_bl16 included; lowest unit rtl/prim at 91.5 % lines | 90 % | `make coverage` |
 | Cover points | 71 points: 69 hit, 2 unreachable by construction (known issue 4) | every point | `make coverage` |
 | Mutants | 59 rows in every unit: 48 killed, 9 proved equivalent by a sequential miter, each proof also finding a planted fault (known issue 2), 2 waived (M08, M10) | all accounted for | `make mutants` |
-| Synthesis, default build, slow corner | 506,348 cells, 121,558 registers, 341,306 µm² with SRAM macros | | `make synth-check` |
-| Timing at 1,875 ps, static timing of the synthesized netlist, data pins | worst slack +10.2 ps (the event writer's record valid flag through the record FIFO's RAM request into the RAM wrapper's triplicated read address), total negative slack 0 | 0 or more | `make synth-check` |
-| Triplicated registers kept by synthesis | 3,623 bits in each of three copies: sequencer 541, ring 994, ingest 427, writer 702, register file 253, coefficient banks 215, factorization engine 178, scatter accumulator 165, transposer 148 | every copy | `make synth-check` |
-| Equivalence, synthesized default build (497,582 cells with 118 macros) | proved in the strict form, from any power-up state with x in the RTL free, in 565 s with other work on the machine | exit 0 | `make eq` |
-| Equivalence, routed netlists | both proved in the strict form, top level in 308 s, engine in 70 s, with other work on the machine | exit 0 | `make eq-pnr` |
+| Synthesis, default build (SEGMENTS 4), slow corner | 616,971 cells, 146,373 registers, 542,426 µm² with SRAM macros | | `make synth-check` |
+| Timing at 1,875 ps, static timing of the synthesized netlist, data pins | worst slack +12.8 ps (the ring's window snapshot through the live set into the window count of the run's segment), total negative slack 0 | 0 or more | `make synth-check` |
+| Triplicated registers kept by synthesis | 5,464 bits in each of three copies: ring 2,063, coefficient banks 808, writer 702, sequencer 642, ingest 430, register file 257, scatter accumulator 230, factorization engine 178, transposer 148, record former 6 | every copy | `make synth-check` |
+| Equivalence, synthesized default build of release 1.0 (497,582 cells with 118 macros) | proved in the strict form, from any power-up state with x in the RTL free, in 565 s with other work on the machine; not run on this version (known issue 13) | exit 0 | `make eq` |
+| Equivalence, routed netlists of release 1.0 | both proved in the strict form, top level in 308 s, engine in 70 s, with other work on the machine; not run on this version (known issue 13) | exit 0 | `make eq-pnr` |
 | Gate level, synthesized small build (258,392 cells) | from unknown state with the kit's cell models, every control output known from the second reset cycle on; `test_long_line` with cell models written from the Liberty functions, every record at its cycle and in memory | pass | `make gl` |
-| Gate level, eight lines (258,392 cells) | `test_host_end_to_end` passes with every record at its cycle, 928 s of simulation with other work on the machine | pass | `make gl-long` |
+| Gate level, eight lines, release 1.0 (258,392 cells) | `test_host_end_to_end` passes with every record at its cycle, 928 s of simulation with other work on the machine; not run on this version | pass | `make gl-long` |
 | CI time, clean clone, empty HOME, 8 cores | 61 min (3,668 s) in CI; 96 min in a rehearsal with layouts, equivalence checks and long simulations on the machine (checks, tests and coverage 83 min, then the mutants 13 min) | near 30 min | `.ci/run` |
 
 The worst setup slack, cells and area of each unit from the same synthesis
@@ -221,18 +274,18 @@ score engine.
 
 | Unit | Slack (ps) | Cells | Area (µm²) |
 |---|---|---|---|
-| score engine (lanes included) | +79.5 | 235,331 | 35,124.6 |
-| scatter accumulator (lanes included) | +248.2 | 60,932 | 9,371.1 |
-| ingest | +123.0 | 31,598 | 7,259.5 |
-| transposer | +361.2 | 6,951 | 161,981.3 |
-| statistics ring | +14.1 | 64,254 | 91,715.5 |
-| coefficient banks | +93.9 | 27,444 | 10,886.5 |
-| record former | +246.8 | 2,744 | 317.9 |
-| event writer | +10.2 | 16,462 | 5,346.1 |
-| error log | +178.9 | 9,517 | 1,298.7 |
-| register file | +179.3 | 7,497 | 976.2 |
-| sequencer | +251.3 | 6,589 | 869.5 |
-| factorization engine | +148.3 | 45,053 | 16,667.0 |
+| score engine (lanes included) | +114.8 | 235,811 | 35,221.2 |
+| scatter accumulator (lanes included) | +263.4 | 64,545 | 9,591.4 |
+| ingest | +127.3 | 31,502 | 7,253.0 |
+| transposer | +388.9 | 7,071 | 161,997.4 |
+| statistics ring | +12.8 | 89,503 | 260,016.3 |
+| coefficient banks | +60.5 | 106,907 | 43,001.2 |
+| record former | +192.7 | 3,556 | 424.0 |
+| event writer | +160.5 | 16,314 | 5,337.8 |
+| error log | +147.8 | 11,758 | 1,569.9 |
+| register file | +134.7 | 7,941 | 1,015.0 |
+| sequencer | +291.2 | 7,891 | 1,041.2 |
+| factorization engine | +220.9 | 45,248 | 16,693.3 |
 
 ## Known issues
 
@@ -269,10 +322,12 @@ Each item is a missing feature, a missed target or a known weakness.
    every read until a held word is rewritten (specification, section 7).
 6. Synthesis slack moves by up to about 140 ps with small changes elsewhere
    in the design, and the worst paths have only tens of picoseconds: the
-   event writer's record valid flag through the record FIFO's RAM request
-   into the RAM wrapper's triplicated read address (+10.2 ps) and the ring's
-   window adder (+14.1 ps). Synthesis meets the clock with buffer trees on
-   nets of 16 or more register pins and a 5 % derate in its layout estimate.
+   ring's window snapshot into the window count of the run's segment
+   (+12.8 ps) and the ring's window adder. With the segments the first
+   synthesis missed the clock by 32.7 ps on the read steering of the
+   segments' mu RAMs, which the one-hot segment fields of the sequencer
+   fixed (+60.5 ps now). Synthesis meets the clock with buffer trees on nets
+   of 16 or more register pins and a 5 % derate in its layout estimate.
 7. Some flops stay plain, because one upset there changes one result, like
    any datapath flop, and can neither misplace a stored word nor lose,
    repeat or reorder a record. The factorization engine's datapath, its work
@@ -300,3 +355,16 @@ Each item is a missing feature, a missed target or a known weakness.
     and stays outside CI. The gate-level runs other than the start from
     unknown state use cell models written from the Liberty functions,
     because the kit's models are six to seven times slower.
+13. The segmented statistics are not closed. Not yet done: formal proofs
+    that no ring entry, W RAM or mu RAM sees two accesses in one cycle and
+    that every segment's chain ends the block in the same entry (the
+    concurrent assertions hold in every simulation), cover points for the
+    per-segment outcomes and mode changes, mutants in the new lines beyond
+    the scatter accumulator's, the layout of the reduced build with
+    SEGMENTS 2 and the equivalence checks of this version's synthesized and
+    routed netlists, and the default datapath with SEGMENTS 4, BLOCK_LINES 4
+    and WINDOW_BLOCKS 2 through a segmented window fill.
+14. A segment restart that lands on the first line of a block is not reached
+    by any top-level test. The model and the units follow the specification
+    there (the new accumulating entry's region is marked dead), but only the
+    sequencer's and the ring's unit tests exercise it.
