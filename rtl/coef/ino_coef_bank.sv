@@ -475,6 +475,7 @@ module ino_coef_bank
   // ==========================================================================
   // Assertions
   // ==========================================================================
+`ifndef SYNTHESIS
   initial begin
     assert (SEGMENTS >= 1 && SEGMENTS <= MAX_SEGMENTS)
     else $fatal(1, "ino_coef_bank: SEGMENTS out of range");
@@ -519,5 +520,6 @@ module ino_coef_bank
     fact_en && (i_fact_wr || i_fact_mu_wr || i_fact_done || i_fact_fail)
     |-> (int'(i_fact_seg) < SEGMENTS))
   else $error("run result for a segment outside the build");
+`endif
 
 endmodule

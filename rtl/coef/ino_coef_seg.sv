@@ -498,6 +498,7 @@ module ino_coef_seg
   // ==========================================================================
   // Assertions
   // ==========================================================================
+`ifndef SYNTHESIS
   a_swap_at_block_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (active_r != $past(
       active_r
@@ -571,5 +572,6 @@ module ino_coef_seg
   a_done_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_upload_done && i_fact_done))
   else $error("segment %0d: upload and run end in one cycle", SEG);
+`endif
 
 endmodule

@@ -63,6 +63,7 @@ class EdacRam:
         self.dut.i_wdata.value = 0
         self.dut.i_free.value = free
         self.dut.i_sweep_en.value = sweep_en
+        self.dut.i_sweep_last.value = self.words - 1
 
     async def tick(self, req=0, we=0, addr=0, wdata=0, free=0, sweep_en=1):
         """Apply inputs for one rising edge and return the outputs after it."""
@@ -274,6 +275,34 @@ async def sweep_corrects_in_free_cycles(dut):
     assert set(flipped[1:]) <= sweep_singles
     assert dbl_pulses >= 1 and all(e["addr"] == bad for e in events if e["dbl"])
     assert not any(e["lost"] for e in events)
+
+
+@cocotb.test()
+async def sweep_stops_at_last_word(dut):
+    """a lowered sweep end leaves the words above it alone until it rises"""
+    ram = await setup(dut)
+    if not ram.sweep or ram.words < 8:
+        return
+    last = ram.words // 2 - 1
+    low = ram.rng.randrange(last + 1)
+    high = ram.rng.randrange(last + 1, ram.words)
+    await ram.flip(low, ram.rng.randrange(ram.data_w))
+    await ram.flip(high, ram.rng.randrange(ram.data_w))
+    dut.i_sweep_last.value = last
+    found = set()
+    for _ in range(4 * ram.words):
+        out = await ram.tick(free=1)
+        found |= {e["addr"] for e in out["evt"] if e["valid"] and e["sweep"]}
+    assert found == {low}, f"sweep to word {last} found {sorted(found)}"
+    assert ram.stored(high) != ram.encode(ram.model[high])
+
+    # The full range again
+    dut.i_sweep_last.value = ram.words - 1
+    for _ in range(4 * ram.words):
+        out = await ram.tick(free=1)
+        found |= {e["addr"] for e in out["evt"] if e["valid"] and e["sweep"]}
+    assert found == {low, high}, f"full sweep found {sorted(found)}"
+    assert ram.stored(high) == ram.encode(ram.model[high])
 
 
 @cocotb.test()
