@@ -14,7 +14,8 @@ SBY_edac   := edac/edac.sby
 SBY_fifo   := fifo/fifo.sby
 SBY_seq    := seq/sequencer.sby
 SBY_writer := writer/writer.sby
-PARTS      := seq tmr edac fifo writer secded
+SBY_seg    := seg/seg.sby
+PARTS      := seq tmr edac fifo writer secded seg
 
 tasks_of = $(shell sed -n '/^\[tasks\]/,/^$$/p' $(FORM)/$(SBY_$(1)) | sed '1d;/^$$/d')
 
@@ -27,18 +28,18 @@ PROOFS := $(foreach part,$(PARTS),$(addprefix $(part)/,$(call tasks_of,$(part)))
 EVERY_WIDTH := $(filter-out $(BDD),$(foreach width,$(shell seq 4 256), \
                  secded/w$(width)_single_bdd secded/w$(width)_double_bdd))
 
-.PHONY: all list secded-every-width $(PROOFS) $(BDD) $(EVERY_WIDTH) secded/planted
+.PHONY: all list secded-every-width $(PROOFS) $(BDD) $(EVERY_WIDTH) secded/planted seg/planted
 
 # A failed or undecided task exits non-zero, and so fails the target.
 # ABC hangs under a long TMPDIR, so the runs use /tmp.
 all:
-	@$(MAKE) -s -j$(NPROC) -f $(FORM)/Makefile $(PROOFS) $(BDD) secded/planted
+	@$(MAKE) -s -j$(NPROC) -f $(FORM)/Makefile $(PROOFS) $(BDD) secded/planted seg/planted
 
 secded-every-width:
 	@$(MAKE) -s -j$(NPROC) -f $(FORM)/Makefile $(BDD) $(EVERY_WIDTH)
 
 list:
-	@printf '%s\n' $(PROOFS) $(BDD) secded/planted
+	@printf '%s\n' $(PROOFS) $(BDD) secded/planted seg/planted
 
 $(PROOFS):
 	@mkdir -p $(BUILD)
@@ -72,4 +73,13 @@ secded/planted:
 	  status=$$?; \
 	  printf '%-28s %5ss  %s\n' $@ $$(( $$(date +%s) - start )) \
 	    "$$(grep -c ': rejected$$' $(BUILD)/secded_planted.log) of 5 faults rejected"; \
+	  exit $$status
+
+seg/planted:
+	@mkdir -p $(BUILD)
+	@start=$$(date +%s); \
+	  TMPDIR=/tmp $(FORM)/seg/planted.sh $(BUILD)/seg_planted > $(BUILD)/seg_planted.log 2>&1; \
+	  status=$$?; \
+	  printf '%-28s %5ss  %s\n' $@ $$(( $$(date +%s) - start )) \
+	    "$$(grep -c ': rejected' $(BUILD)/seg_planted.log) of 4 faults rejected"; \
 	  exit $$status
