@@ -113,7 +113,8 @@ test-top-long:
 # tests on the simulator, in a folder of their own.
 TOP_RUN_SIM := cd $(ROOT) && BUILD_DIR=$(BUILD)/top-sim TOP_VERILATOR_BUILDS= dv/tests/run_top.sh
 
-.PHONY: test-long test-long-sim test-default-window test-default-window-sim
+.PHONY: test-long test-long-sim test-default-window test-default-window-sim \
+        test-segment-window
 
 # Default datapath at BLOCK_LINES 2 and WINDOW_BLOCKS 2, on-board statistics
 test-long:
@@ -128,4 +129,9 @@ test-default-window:
 
 test-default-window-sim:
 	@$(TOP_RUN_SIM) fullwin_long
+
+# Default datapath, segmented, BLOCK_LINES 4 and WINDOW_BLOCKS 2, through
+# the runs of all four segments and their swaps
+test-segment-window:
+	@$(TOP_RUN) segwin_long
 

@@ -75,6 +75,7 @@ runs=(
   "default    test_top_default     1024  256  64  4  8  8  256  4  test_default_two_lines$"
   "defwin_long  test_top_default     1024  256  64  4  2  2  256  2  test_default_window_fill$"
   "fullwin_long test_top_default     1024  256  64  4  8  8  256  4  test_default_first_window$"
+  "segwin_long  test_top_default     1024  256  64  4  4  2  256  4  test_default_segmented_window$"
 )
 
 # ============================================================================
@@ -85,7 +86,7 @@ runs=(
 # keeps the concurrent assertions and gives VPI access to the wrapper alone,
 # because the long tests reach no signal below its ports. One thread is the
 # default because a threaded model slows down badly on a loaded machine.
-verilator_builds="${TOP_VERILATOR_BUILDS-defwin_long fullwin_long}"
+verilator_builds="${TOP_VERILATOR_BUILDS-defwin_long fullwin_long segwin_long}"
 verilator_env=(VERILATOR_COVERAGE=0 VERILATOR_PUBLIC_DEPTH=1
                VERILATOR_OPT="${TOP_VERILATOR_OPT:--O2}"
                VERILATOR_THREADS="${TOP_VERILATOR_THREADS:-1}")

@@ -13,6 +13,8 @@ import rxd_model as rm
 from rxd_env import RxdEnv, finish, fit_host_coefficients, float_accuracy
 from scene import Scene, target_spectrum
 from test_factor_top import check_bank_windows, check_factor_state
+from test_segments import (COND_LIMIT, SEG_PENDING, check_seg_banks, check_segment_registers,
+                           segment_accuracy)
 
 NOMINAL_LINE = 177_667
 
@@ -203,3 +205,152 @@ async def test_default_first_window(dut):
     wb = env.build.window_blocks
     runs = [(r.block, r.outcome) for r in env.model.runs]
     assert runs == [(wb, "ok"), (wb + 1, "ok")], runs
+
+
+# ============================================================================
+# Segmented window fill
+# ============================================================================
+# Segment 0 keeps the scene's own background
+SEGMENT_MATERIALS = (None, (3500, 1e3, 200.0), (1200, 1e2, 80.0), (1800, 3e3, 150.0))
+
+
+def segment_scene(b, lines, seed):
+    width = b.in_bands // b.det_bands
+    bandmap = [(width * k, width) for k in range(b.det_bands)]
+    scene = Scene(b.pixels, b.in_bands, bandmap, lines, cond=1e4,
+                  sigma_max=300.0, level=2500, seed=seed)
+    for g in range(b.segments):
+        material = SEGMENT_MATERIALS[g % len(SEGMENT_MATERIALS)]
+        if material:
+            level, cond, sigma = material
+            scene.paint(b.seg_pixels(g), level, cond, sigma, seed=seed + 100 + g)
+
+    # Targets, saturation and the bad column go over the painted cube
+    rng = np.random.default_rng(seed)
+    for line in range(lines):
+        for pixel in rng.choice(b.pixels, 4, replace=False):
+            kind = ("fire", "plume")[line % 2]
+            scene.implant(line, int(pixel), target_spectrum(b.det_bands, kind), 1500.0)
+    scene.saturate(1, 100, bandmap[7][0])
+    scene.saturate(lines - 1, 700, bandmap[60][0])
+    scene.bad_column(513)
+    return scene, bandmap
+
+
+def segment_thresholds(b, scene, fill):
+    """flag and exclusion thresholds over float fits of each segment's own window"""
+    window_lines = b.block_lines * b.window_blocks
+    scores = []
+    for g in range(b.segments):
+        pixels = [p for p in b.seg_pixels(g) if p not in scene.bad_columns]
+        window = scene.x[:window_lines, pixels].reshape(-1, b.det_bands)
+        wm, ew, mu, _, _ = fit_host_coefficients(window, load_shift=8)
+        for line in range(fill - 2, fill + 1):
+            scores.append(rm.score_vectors(scene.x[line, pixels], wm, ew, mu))
+    scores = np.concatenate(scores)
+    return tuple(int(np.percentile(scores, share)) for share in (99.0, 99.7))
+
+
+async def sample_run(env, run):
+    """STATUS and the run's SEG_STATUS just after its start and just after its budget"""
+    b = env.build
+    seg_status = env_mod.REG_SEG_STATUS + 4 * run.segment
+    await env.wait_cycle(run.start + 32)
+    during = (await env.read(env_mod.REG_STATUS), await env.read(seg_status))
+    await env.wait_cycle(run.start + b.factor_cycles + 32)
+    after = (await env.read(env_mod.REG_STATUS), await env.read(seg_status))
+    return during, after
+
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def test_default_segmented_window(dut):
+    probe = env_mod.build_from_env(dut)
+    bl, wb = probe.block_lines, probe.window_blocks
+    fill = bl * (wb + 1)
+    lines = fill + 1
+    env = RxdEnv(dut, tag_per_cycle=False,
+                 max_cycles=(lines + 4) * probe.line_min + 2_000_000)
+    b = env.build
+    model = env.model
+    assert b.segments == 4 and b.runs_per_line == 1, (b.segments, b.runs_per_line)
+    await env.reset()
+    scene, bandmap = segment_scene(b, lines, seed=31)
+    flag, excl = segment_thresholds(b, scene, fill)
+    dut._log.info("%d lines, %d segments, flag threshold %g, exclusion threshold %g", lines,
+                  b.segments, flag / 65536.0, excl / 65536.0)
+
+    await env.set_ring(8192)
+    accepted, _ = await env.load_bandmap(bandmap)
+    assert accepted
+    await env.load_mask([513])
+    await env.set_thresholds(flag, excl)
+    await env.set_engine(load_shift=8, min_count=0)
+    await env.set_ctrl(True, False, segmented=True)
+    await check_segment_registers(env, "before the first line")
+
+    # Lines at the minimum period, each run sampled in the background
+    start_stalls = env.stalls
+    started = time.monotonic()
+    samplers = []
+    for line in range(lines):
+        env.tag = 0x5C00_0000_0000_0000 + line
+        dut.time_tag.value = env.tag
+        await env.send_line(scene.beats(line))
+        env.beats.clear()
+        for run in model.runs[len(samplers):]:
+            samplers.append((run, cocotb.start_soon(sample_run(env, run))))
+        dut._log.info("line %d accepted at cycle %d, %.0f s", line, env.cycle,
+                      time.monotonic() - started)
+    assert env.stalls == start_stalls, f"tready low for {env.stalls - start_stalls} beats"
+    samples = [(run, await task) for run, task in samplers]
+    await env.wait_cycle(model.prev_last + rm.INGEST_LAT + b.factor_cycles + 16)
+
+    # Records, ring memory, counters, banks and registers
+    await finish(env)
+    check_seg_banks(env)
+    await check_segment_registers(env, "after the fill")
+    await check_factor_state(env)
+    blocks = await env.check_window()
+    assert model.lines[0].mode_change and model.segmented
+
+    # One run per segment in its own line of block WINDOW_BLOCKS, at cycle 0
+    want = [(wb, g, "ok") for g in range(b.segments)] + [(wb + 1, 0, "ok")]
+    got = [(r.block, r.segment, r.outcome) for r in model.runs]
+    assert got == want, got
+    problems = []
+    for run, ((status, during), (status_after, after)) in samples:
+        row, place = b.run_place(run.segment)
+        if run.line.line != run.block * bl + row or \
+                run.start != run.line.last_cycle + rm.INGEST_LAT + place * b.factor_cycles:
+            problems.append(f"run of segment {run.segment}, block {run.block}: line "
+                            f"{run.line.line}, start {run.start}")
+        if not status & env_mod.ST_FACT_RUN or during & SEG_PENDING:
+            problems.append(f"run of segment {run.segment}, block {run.block}: STATUS "
+                            f"0x{status:x}, SEG_STATUS 0x{during:x} after its start")
+        if status_after & env_mod.ST_FACT_RUN or not after & SEG_PENDING \
+                or (after >> 12) & 0xF != rm.FACT_OUTCOME["ok"]:
+            problems.append(f"run of segment {run.segment}, block {run.block}: STATUS "
+                            f"0x{status_after:x}, SEG_STATUS 0x{after:x} after its budget")
+    for text in problems:
+        dut._log.error("%s", text)
+    assert not problems, f"{len(problems)} run faults"
+
+    # Every segment swapped at the first line of the next block
+    assert [res.no_stats for res in model.lines] == [True] * fill + [False] * (lines - fill)
+    for res in model.lines[fill:]:
+        taken = [(bank.run.block, bank.run.segment) if bank.run else None
+                 for bank in res.seg_banks]
+        assert taken == [(wb, g) for g in range(b.segments)], (res.line, taken)
+        assert not res.pixel_no_stats.any() and res.window
+
+    # Each segment's scores against a float64 RX of its own window
+    threshold = flag / 65536.0
+    rows, compared, disagree = segment_accuracy(env, model.lines[fill:], threshold)
+    assert sorted(rows) == list(range(b.segments)), sorted(rows)
+    checked = [row[1] for row in rows.values() if row[0] <= COND_LIMIT]
+    assert checked, "every segment's loaded condition above 1e5"
+    assert max(checked) <= SCORE_TARGET, f"score error {max(checked):.3g} above 2^-10"
+    assert compared and not disagree, f"{len(disagree)} of {compared} flags differ"
+    dut._log.info("runs %s, window blocks %s, %d records at their cycles, simulated %d "
+                  "cycles in %.0f s", got, blocks, len(env.seen), env.cycle,
+                  time.monotonic() - started)
