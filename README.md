@@ -174,6 +174,7 @@ Targets outside CI:
 | `make gl-long` | synthesized small build through `test_host_end_to_end` (eight lines) | synthesis, then 5 to 16 min |
 | `make test-long` | default datapath, BLOCK_LINES 2 and WINDOW_BLOCKS 2, through a window fill, on a Verilator model (`make test-long-sim` on the simulator) | 15 min on one core (75 min on the simulator) |
 | `make test-default-window` | default build through its first window fill and swap (73 lines), on a Verilator model (`make test-default-window-sim` on the simulator) | 115 min on one core with other work on the machine |
+| `make test-segment-window` | default datapath with SEGMENTS 4, BLOCK_LINES 4 and WINDOW_BLOCKS 2 through a segmented window fill (13 lines), on a Verilator model | compile, then 17 min on one core with other work on the machine |
 | `make coverage-long` | coverage with the engine at D = 64 | not measured |
 | `make -C formal secded-every-width` | SECDED single and double flips with free data, BDD proofs at every data width from 4 to 256 bits | 22 min on three jobs |
 
@@ -187,22 +188,22 @@ reduced build keeps every datapath width (25 x 25 lane multipliers, the
 36 x 36 engine multiplier, 48-bit sums, the 72-bit form) and places SRAM
 macros. No legal build comes near 40,000 cells, because memories under the
 macro limit stay in flops. The figures below were measured by `make pnr`
-on release 1.0, before the segmented statistics, in 10 minutes on three
-cores with other work on the machine, and `make eq-pnr` proved both routed
-netlists equal to that RTL in the strict form. The layout of this version,
-whose reduced build has SEGMENTS 2, has not been run (known issue 13).
+on this version, whose reduced build has SEGMENTS 2, in 87 minutes on
+three cores with a CI run and other work on the machine, and `make eq-pnr`
+proves both routed netlists equal to the RTL in the strict form (top level
+in 672 s, engine in 259 s).
 
-| Figure | Top level (32 / 12 / 12 / 1 / 2 / 2) | Factorization engine (D = 64) |
+| Figure | Top level (32 / 12 / 12 / 1 / 2 / 2, SEGMENTS 2) | Factorization engine (D = 64) |
 |---|---|---|
-| Cells after synthesis | 178,511 | 44,921 |
-| Cells after layout (no fill, decap or tap) | 190,005 | 50,405 |
+| Cells after synthesis | 208,475 | 44,799 |
+| Cells after layout | 221,517 | 51,495 |
 | SRAM macros | 59 | 3 |
-| Setup worst slack and TNS, slow corner | +279.68 ps, 0 | +388.61 ps, 0 |
-| Setup worst slack and TNS, fast corner | +916.81 ps, 0 | +844.18 ps, 0 |
-| Hold worst slack and TNS, slow corner | +30.35 ps, 0 | +38.35 ps, 0 |
-| Hold worst slack and TNS, fast corner | +5.46 ps, 0 | +7.19 ps, 0 |
-| Core area, utilization | 83,650.5 µm², 42.1 % | 41,808.4 µm², 41.8 % |
-| Unrouted nets | 0 of 196,230 | 0 of 51,998 |
+| Setup worst slack and TNS, slow corner | +266.81 ps, 0 | +330.26 ps, 0 |
+| Setup worst slack and TNS, fast corner | +880.61 ps, 0 | +842.43 ps, 0 |
+| Hold worst slack and TNS, slow corner | +35.54 ps, 0 | +34.95 ps, 0 |
+| Hold worst slack and TNS, fast corner | +6.67 ps, 0 | +7.01 ps, 0 |
+| Core area, utilization | 94,176.5 µm², 42.2 % | 41,797.3 µm², 41.9 % |
+| Unrouted nets | 0 of 227,774 | 0 of 53,093 |
 | Router DRC violations | 0 | 0 |
 
 The build of the top level is PIXELS / IN_BANDS / DET_BANDS / LANES /
@@ -232,6 +233,7 @@ which reach every end of the parameter ranges with on-board statistics.
 | Default build with on-board statistics (BLOCK_LINES 8, WINDOW_BLOCKS 8) | window fill over 72 lines at LINE_MIN, runs at blocks 8 and 9 and their swaps, one line scored with on-board W: 82 records, summaries included, bit-exact and at their cycles, tready high, 1,023 flags against float64 with no disagreement, worst score error 2^-13.95 at a loaded condition number up to 1.21e3, 115 min on the Verilator model with other work on the machine | as specified | `make test-default-window` |
 | Global mode on builds with SEGMENTS 2 to 4 | every top-level test of the release passes unchanged with CTRL.SEGMENTED clear, on builds with SEGMENTS 2, 3 and 4 | as before | `make test` |
 | Segmented window fill, SEGMENTS 1, 3, 4, 5 and 8 | on-board statistics through a window fill and the swaps of every segment, every record and summary bit-exact and at its cycle, on builds with 16 slots in 1 segment, 7 slots in 3, 8 in 4, 1,024 in 5 (RUNS_PER_LINE 3, BLOCK_LINES 2) and 8 in 8 | as specified | `make test` |
+| Default datapath, segmented mode (SEGMENTS 4, BLOCK_LINES 4, WINDOW_BLOCKS 2) | window fill over 12 lines at LINE_MIN, the runs of segments 0 to 3 in lines 8 to 11 and their swaps, line 12 scored with each segment's on-board W: 25 records, summaries included, bit-exact and at their cycles, every ring word of every region as the model holds it, tready high, worst score error 2^-15.34 over the four segments at loaded condition numbers up to 2.47e3, 1,018 flags against float64 with no disagreement | as specified | `make test-segment-window` |
 | Scene of five materials across the swath, 1,024 pixels in 5 segments | segmented mode: worst score error 2^-12.63 against a float64 RX per segment at loaded condition numbers 94 to 4.89e4, 2,040 flags compared with no disagreement, 39 background pixels flagged and all 10 targets; global mode on the same lines: 202 background pixels flagged, 186 of them only in the global mode | within 2^-10, flags agree | `make test` |
 | Per-segment outcomes | a pivot failure in one segment marks it stale while the others swap; a low count restarts one segment alone, which scores again from line 24 while the others score from line 12; double-bit upsets in one region of a complete entry and of the accumulating entry, and in one segment's W and mu RAMs, act on that segment only | as specified | `make test` |
 | Mode changes and uploads | global to segmented and back in mid-stream and during a run with host banks present, a restart and a band-map commit in the segmented mode, uploads of several segments, a segment change during an open upload refused with SLVERR | as specified | `make test` |
@@ -253,16 +255,17 @@ which reach every end of the parameter ranges with on-board statistics.
 | Record FIFO | order, no loss or duplicate, overflow flagged, progress within 5 cycles, each also with one bit of one copy of a triplicated register flipped in a cycle of the solver's choice: unbounded proofs | pass | `make formal` |
 | Event writer progress | a W beat within 8 cycles while a record is held, and the same with one bit of one copy of a writer register flipped in a cycle of the solver's choice: bounded proofs to depth 30 | pass | `make formal` |
 | SECDED RAM wrapper, TMR register, sequencer latency | one access per cycle, write-back cancelled by an owner write, corrected read, also with one bit of one copy of a read or write-back register flipped in any cycle, a bad word reported exactly when it is not held, single upset never seen, fixed start latency at the small, default, odd, min and max builds: unbounded proofs | pass | `make formal` |
-| Formal run | every task passes: 57 proofs and the planted codec faults, each rejected | pass | `make formal` |
-| Line and branch coverage | 98.4 % lines, 98.4 % branches over 150 runs, the engine at D = 8, 12 and 36 and the range build range_bl16 included; lowest unit rtl/prim at 91.5 % lines | 90 % | `make coverage` |
+| Scatter chains and ring entry access, segmented statistics | every segment's chain ends the block in the final entry of the pair, and no ring entry RAM sees two accesses in one cycle, with the sequencer's schedule and the mode, restarts and segment restarts free, at 3 slots in 2 segments and 4 slots in 3 segments: unbounded proofs (k-induction, depth 12), each also rejecting a planted fault | pass | `make formal` |
+| Formal run | every task passes: 62 proofs, the planted codec faults and the four planted faults of the segment proofs, each rejected | pass | `make formal` |
+| Line and branch coverage | 98.0 % lines, 98.1 % branches over 153 runs, the engine at D = 8, 12 and 36 and the range build range_bl16 included; lowest unit rtl/prim at 91.5 % lines, then rtl/stats at 93.0 % | 90 % | `make coverage` |
 | Cover points | 71 points: 69 hit, 2 unreachable by construction (known issue 4) | every point | `make coverage` |
 | Mutants | 59 rows in every unit: 48 killed, 9 proved equivalent by a sequential miter, each proof also finding a planted fault (known issue 2), 2 waived (M08, M10) | all accounted for | `make mutants` |
 | Synthesis, default build (SEGMENTS 4), slow corner | 616,971 cells, 146,373 registers, 542,426 µm² with SRAM macros | | `make synth-check` |
 | Timing at 1,875 ps, static timing of the synthesized netlist, data pins | worst slack +12.8 ps (the ring's window snapshot through the live set into the window count of the run's segment), total negative slack 0 | 0 or more | `make synth-check` |
 | Triplicated registers kept by synthesis | 5,464 bits in each of three copies: ring 2,063, coefficient banks 808, writer 702, sequencer 642, ingest 430, register file 257, scatter accumulator 230, factorization engine 178, transposer 148, record former 6 | every copy | `make synth-check` |
 | Equivalence, synthesized default build of release 1.0 (497,582 cells with 118 macros) | proved in the strict form, from any power-up state with x in the RTL free, in 565 s with other work on the machine; not run on this version (known issue 13) | exit 0 | `make eq` |
-| Equivalence, routed netlists of release 1.0 | both proved in the strict form, top level in 308 s, engine in 70 s, with other work on the machine; not run on this version (known issue 13) | exit 0 | `make eq-pnr` |
-| Gate level, synthesized small build (258,392 cells) | from unknown state with the kit's cell models, every control output known from the second reset cycle on; `test_long_line` with cell models written from the Liberty functions, every record at its cycle and in memory | pass | `make gl` |
+| Equivalence, routed netlists | both proved in the strict form, top level (SEGMENTS 2) in 672 s, engine in 259 s, with other work on the machine | exit 0 | `make eq-pnr` |
+| Gate level, synthesized small build with SEGMENTS 2 (246,654 cells) | from unknown state with the kit's cell models, every control output known from the second reset cycle on; `test_long_line` with cell models written from the Liberty functions, every record at its cycle and in memory | pass | `make gl` |
 | Gate level, eight lines, release 1.0 (258,392 cells) | `test_host_end_to_end` passes with every record at its cycle, 928 s of simulation with other work on the machine; not run on this version | pass | `make gl-long` |
 | CI time, clean clone, empty HOME, 8 cores | 61 min (3,668 s) in CI; 96 min in a rehearsal with layouts, equivalence checks and long simulations on the machine (checks, tests and coverage 83 min, then the mutants 13 min) | near 30 min | `.ci/run` |
 
@@ -326,8 +329,14 @@ Each item is a missing feature, a missed target or a known weakness.
    (+12.8 ps) and the ring's window adder. With the segments the first
    synthesis missed the clock by 32.7 ps on the read steering of the
    segments' mu RAMs, which the one-hot segment fields of the sequencer
-   fixed (+60.5 ps now). Synthesis meets the clock with buffer trees on nets
-   of 16 or more register pins and a 5 % derate in its layout estimate.
+   fixed (+60.5 ps now). The synthesis of the reduced layout build misses
+   the clock by 32.7 ps before layout, on the ring entry RAM's path from a
+   voted macro select through the read multiplexer, the SECDED decode and
+   the walker's wait into the next macro enable. The entry RAMs are tiled
+   from more macros with the segment regions, and the layout's repair
+   closes the path (+266.81 ps after layout). Synthesis meets the clock
+   with buffer trees on nets of 16 or more register pins and a 5 % derate
+   in its layout estimate.
 7. Some flops stay plain, because one upset there changes one result, like
    any datapath flop, and can neither misplace a stored word nor lose,
    repeat or reorder a record. The factorization engine's datapath, its work
@@ -355,15 +364,12 @@ Each item is a missing feature, a missed target or a known weakness.
     and stays outside CI. The gate-level runs other than the start from
     unknown state use cell models written from the Liberty functions,
     because the kit's models are six to seven times slower.
-13. The segmented statistics are not closed. Not yet done: formal proofs
-    that no ring entry, W RAM or mu RAM sees two accesses in one cycle and
-    that every segment's chain ends the block in the same entry (the
-    concurrent assertions hold in every simulation), cover points for the
-    per-segment outcomes and mode changes, mutants in the new lines beyond
-    the scatter accumulator's, the layout of the reduced build with
-    SEGMENTS 2 and the equivalence checks of this version's synthesized and
-    routed netlists, and the default datapath with SEGMENTS 4, BLOCK_LINES 4
-    and WINDOW_BLOCKS 2 through a segmented window fill.
+13. The segmented statistics are not closed. Not yet done: a formal proof
+    that no W or mu RAM is read by the score engine or the feed and written
+    by the engine or the host in one cycle (the concurrent assertions hold
+    in every simulation), cover points for the per-segment outcomes and the
+    mode changes in the coverage runs, and the equivalence check of this
+    version's synthesized default build.
 14. A segment restart that lands on the first line of a block is not reached
     by any top-level test. The model and the units follow the specification
     there (the new accumulating entry's region is marked dead), but only the
