@@ -263,7 +263,7 @@ which reach every end of the parameter ranges with on-board statistics.
 | Synthesis, default build (SEGMENTS 4), slow corner | 616,971 cells, 146,373 registers, 542,426 µm² with SRAM macros | | `make synth-check` |
 | Timing at 1,875 ps, static timing of the synthesized netlist, data pins | worst slack +12.8 ps (the ring's window snapshot through the live set into the window count of the run's segment), total negative slack 0 | 0 or more | `make synth-check` |
 | Triplicated registers kept by synthesis | 5,464 bits in each of three copies: ring 2,063, coefficient banks 808, writer 702, sequencer 642, ingest 430, register file 257, scatter accumulator 230, factorization engine 178, transposer 148, record former 6 | every copy | `make synth-check` |
-| Equivalence, synthesized default build of release 1.0 (497,582 cells with 118 macros) | proved in the strict form, from any power-up state with x in the RTL free, in 565 s with other work on the machine; not run on this version (known issue 13) | exit 0 | `make eq` |
+| Equivalence, synthesized default build with SEGMENTS 4 (605,420 cells with 238 macros) | proved in the strict form, from any power-up state with x in the RTL free, in 203 s with other work on the machine | exit 0 | `make eq` |
 | Equivalence, routed netlists | both proved in the strict form, top level (SEGMENTS 2) in 672 s, engine in 259 s, with other work on the machine | exit 0 | `make eq-pnr` |
 | Gate level, synthesized small build with SEGMENTS 2 (246,654 cells) | from unknown state with the kit's cell models, every control output known from the second reset cycle on; `test_long_line` with cell models written from the Liberty functions, every record at its cycle and in memory | pass | `make gl` |
 | Gate level, eight lines, release 1.0 (258,392 cells) | `test_host_end_to_end` passes with every record at its cycle, 928 s of simulation with other work on the machine; not run on this version | pass | `make gl-long` |
@@ -367,9 +367,8 @@ Each item is a missing feature, a missed target or a known weakness.
 13. The segmented statistics are not closed. Not yet done: a formal proof
     that no W or mu RAM is read by the score engine or the feed and written
     by the engine or the host in one cycle (the concurrent assertions hold
-    in every simulation), cover points for the per-segment outcomes and the
-    mode changes in the coverage runs, and the equivalence check of this
-    version's synthesized default build.
+    in every simulation), and cover points for the per-segment outcomes and
+    the mode changes in the coverage runs.
 14. A segment restart that lands on the first line of a block is not reached
     by any top-level test. The model and the units follow the specification
     there (the new accumulating entry's region is marked dead), but only the
