@@ -267,7 +267,7 @@ which reach every end of the parameter ranges with on-board statistics.
 | Equivalence, routed netlists | both proved in the strict form, top level (SEGMENTS 2) in 672 s, engine in 259 s, with other work on the machine | exit 0 | `make eq-pnr` |
 | Gate level, synthesized small build with SEGMENTS 2 (246,654 cells) | from unknown state with the kit's cell models, every control output known from the second reset cycle on; `test_long_line` with cell models written from the Liberty functions, every record at its cycle and in memory | pass | `make gl` |
 | Gate level, eight lines, release 1.0 (258,392 cells) | `test_host_end_to_end` passes with every record at its cycle, 928 s of simulation with other work on the machine; not run on this version | pass | `make gl-long` |
-| CI time, clean clone, empty HOME, 8 cores | 61 min (3,668 s) in CI; 96 min in a rehearsal with layouts, equivalence checks and long simulations on the machine (checks, tests and coverage 83 min, then the mutants 13 min) | near 30 min | `.ci/run` |
+| CI time, clean clone, empty HOME, 8 cores | 97 min in a rehearsal of this version with layouts, equivalence checks, a second mutant run and long simulations on the machine (checks, tests and coverage 73 min, then the mutants 24 min); release 1.0 took 61 min in CI | near 30 min | `.ci/run` |
 
 The worst setup slack, cells and area of each unit from the same synthesis
 run are listed below (static timing of the synthesized netlist, data pins
@@ -294,11 +294,12 @@ score engine.
 
 Each item is a missing feature, a missed target or a known weakness.
 
-1. CI is not near half an hour, after two attempts. This version passed CI
-   in 61 minutes (3,668 s) on 8 cores, just over the hour. A rehearsal in a
-   clean clone took 96 minutes (83 for the checks, tests and coverage), on
-   a machine also running layouts, equivalence checks and long
-   simulations. The
+1. CI is not near half an hour, after two attempts. Release 1.0 passed CI
+   in 61 minutes (3,668 s) on 8 cores, just over the hour. A rehearsal of
+   this version in a clean clone took 97 minutes (73 for the checks, tests
+   and coverage, then 24 for the mutants) on a machine also running
+   layouts, equivalence checks, a second mutant run and long simulations.
+   The segmented statistics add their builds, tests, proofs and mutants. The
    simulators' own cost per cycle sets the floor: about 0.25 ms of CPU a
    cycle for the smallest top-level build on the simulator and about 1 ms
    under Verilator with coverage.
@@ -307,10 +308,19 @@ Each item is a missing feature, a missed target or a known weakness.
    must find, and not eqy. eqy's SAT strategy was seen to pass a planted
    fault in a partition that holds a register of one side only, because its
    base case takes contradictory initial-value constraints. The proofs start
-   from the all-zero state with every input free. M38 is proved at D = 8
-   and 12 only, because at D = 64 the planted fault was not found in 1,535 s.
-   The TMR register has one mutant, because only its vote line takes an
-   operator of the fixed list.
+   from the all-zero state with every input free. M38 is now listed as a
+   known mutant issue: it is still proved equal at D = 8, but since the slot
+   exponent rides the lane chain its planted control fault is undecided
+   within abc's conflict limit (1,082 s), and at D = 64 the planted fault was
+   never found. The TMR register has one mutant, because only its vote line
+   takes an operator of the fixed list. Two more mutants in the lines of the
+   segmented statistics are listed known issues: M88 (the score lane loads
+   the slot's W exponent with every W word instead of the first, which no
+   test sees while every word of a slot carries one exponent) and M91 (an
+   elaboration check of the record former that no legal build reaches,
+   which the proof cannot read because of the unit's assertions). The
+   ingest and the score engine have two mutants each in the new lines,
+   because their new lines hold only two candidates.
 3. `test_factor_target_beyond_range` fails its 2^-10 check at a loaded
    condition number of 1.49e5 (D = 8), beyond the target's range, with
    2^-9.53. W keeps nine bits of headroom over its largest diagonal entry, so
