@@ -259,7 +259,7 @@ which reach every end of the parameter ranges with on-board statistics.
 | Formal run | every task passes: 62 proofs, the planted codec faults and the four planted faults of the segment proofs, each rejected | pass | `make formal` |
 | Line and branch coverage | 98.0 % lines, 98.1 % branches over 153 runs, the engine at D = 8, 12 and 36 and the range build range_bl16 included; lowest unit rtl/prim at 91.5 % lines, then rtl/stats at 93.0 % | 90 % | `make coverage` |
 | Cover points | 71 points: 69 hit, 2 unreachable by construction (known issue 4) | every point | `make coverage` |
-| Mutants | 59 rows in every unit: 48 killed, 9 proved equivalent by a sequential miter, each proof also finding a planted fault (known issue 2), 2 waived (M08, M10) | all accounted for | `make mutants` |
+| Mutants | 79 rows in every unit, 24 of them drawn in the lines of the segmented statistics: 63 killed, 11 proved equivalent by a sequential miter, each proof also finding a planted fault, 2 waived (M08, M10), 3 listed as known issues (M38, M88, M91, known issue 2) | all accounted for | `make mutants` |
 | Synthesis, default build (SEGMENTS 4), slow corner | 616,971 cells, 146,373 registers, 542,426 µm² with SRAM macros | | `make synth-check` |
 | Timing at 1,875 ps, static timing of the synthesized netlist, data pins | worst slack +12.8 ps (the ring's window snapshot through the live set into the window count of the run's segment), total negative slack 0 | 0 or more | `make synth-check` |
 | Triplicated registers kept by synthesis | 5,464 bits in each of three copies: ring 2,063, coefficient banks 808, writer 702, sequencer 642, ingest 430, register file 257, scatter accumulator 230, factorization engine 178, transposer 148, record former 6 | every copy | `make synth-check` |
