@@ -200,7 +200,7 @@ class SegBench:
         assert not self.errors, f"{len(self.errors)} mismatches, first: {self.errors[0]}"
 
     # ------------------------------------------------------------------
-    # Checks against the contract rules
+    # Checks against the segment rules
     # ------------------------------------------------------------------
     def check(self):
         b = self.build
