@@ -358,8 +358,8 @@ Each item is a missing feature, a missed target or a known weakness.
    stay plain, with the effects that the specification, section 7, lists
    (one word or one event, never a write to a wrong address). Record data
    registers in the FIFO and the writer change bits of one record only.
-8. The top level's layout is at 190,005 cells, not near 40,000, and
-   its hold margin at the fast corner is +5.46 ps. The SRAM macros
+8. The top level's layout is at 221,517 cells, not near 40,000, and
+   its hold margin at the fast corner is +6.67 ps. The SRAM macros
    have one typical Liberty view, read at both corners.
 9. The engine's abandon path (a statistics restart during a run) cannot be
     reached at the top level, because a run ends before the next line starts.
