@@ -71,7 +71,7 @@ runs=(
   "soak_bl4   test_soak              32   16   8  4  4  2  256  4  test_soak"
   "corners    test_corners           64   16   8  4  2  2   16  2  test_corners\.test_\w+$"
   "seg_runs   test_segments        1024    8   8  1  2  2  256  5  test_materials_by_segment$"
-  "seg_bl4    test_segments          32   16   8  4  4  2  256  4  test_(segment_\w+|upload_by_segment|walker_global_mode|diagnostic_window_regions|mode_changes)$"
+  "seg_bl4    test_segments          32   16   8  4  4  2  256  4  test_(segment_\w+|upload_by_segment|walker_global_mode|diagnostic_window_regions|mode_changes|mode_change_during_run)$"
   "default    test_top_default     1024  256  64  4  8  8  256  4  test_default_two_lines$"
   "defwin_long  test_top_default     1024  256  64  4  2  2  256  2  test_default_window_fill$"
   "fullwin_long test_top_default     1024  256  64  4  8  8  256  4  test_default_first_window$"

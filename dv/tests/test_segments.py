@@ -7,10 +7,11 @@ import numpy as np
 from cocotb.handle import HierarchyArrayObject, HierarchyObject
 from cocotb.triggers import FallingEdge
 
+import factor_model
 import rx_float
 import rxd_env as env_mod
 import rxd_model as rm
-from ram_paths import flip_bits, read_word, storage
+from ram_paths import MEM_ID, flip_bits, ram_table, read_word, storage
 from rxd_env import (EXCL_D, FLAG_D, RxdEnv, bring_up, finish, fit_host_coefficients,
                      recompute_block, small_bandmap)
 from scene import Scene, target_spectrum
@@ -24,6 +25,8 @@ COND_LIMIT = 1e5
 RING_MEM = 2
 W_MEM = 3
 MU_MEM = 4
+
+WORK_DATA = (1 << 32) - 1
 
 FACT_REGS = {"fact_discards": 0xAC, "fact_stops": 0xB0, "fact_abandons": 0xB4,
              "fact_starts": 0xB8, "range_fails": 0xA8}
@@ -85,6 +88,40 @@ def lost_slots(build, res):
 
 def seg_runs(env):
     return [(r.block, r.segment, r.outcome) for r in env.model.runs]
+
+
+def block_outcomes(env, block):
+    """outcome of each segment's run of a block in the current epoch, None without one"""
+    model = env.model
+    found = {r.segment: r.outcome for r in model.runs
+             if r.epoch == model.epoch and r.block == block}
+    return [found.get(g) for g in range(env.build.segments)]
+
+
+def last_row_segment(build):
+    """the highest segment whose run takes the last line of a block"""
+    rows = [g for g in range(build.segments) if build.run_place(g)[0] == build.block_lines - 1]
+    assert rows, f"no segment runs in line {build.block_lines - 1} of a block"
+    return rows[-1]
+
+
+async def read_seg_status(env, seg):
+    return await env.read(env_mod.REG_SEG_STATUS + 4 * seg)
+
+
+async def run_end(env, run):
+    """poll STATUS.FACT_RUN from the run's start until it falls; returns the cycle"""
+    limit = run.start + env.build.factor_cycles + 200
+    await env.wait_cycle(run.start + 1)
+    polls = 0
+    while True:
+        status = await env.read(env_mod.REG_STATUS)
+        if not status & env_mod.ST_FACT_RUN:
+            break
+        polls += 1
+        assert env.cycle < limit, f"STATUS.FACT_RUN still set at cycle {env.cycle}"
+    assert polls, "STATUS.FACT_RUN was not set during the run"
+    return env.cycle
 
 
 def uniform_segment(scene, build, seg):
@@ -495,6 +532,81 @@ async def test_segment_low_count(dut):
     assert model.counters["low_counts"] == 1
 
 
+@cocotb.test(timeout_time=8 * TIMEOUT_MS, timeout_unit="ms")
+async def test_segment_restart_at_block_start(dut):
+    probe = env_mod.build_from_env(dut)
+    bl, wb = probe.block_lines, probe.window_blocks
+    victim = last_row_segment(probe)
+    lines = bl * (2 * wb + 4) + 1
+    env, scene = await seg_up(dut, lines)
+    b = env.build
+    model = env.model
+    pixels = seg_pixels(b, victim)
+    others = [p for p in range(b.pixels) if p not in pixels]
+
+    # The victim's pixels are masked in blocks 1 to WINDOW_BLOCKS, so its run
+    # of block WINDOW_BLOCKS is good and its run of the next block, in the
+    # block's last line, sees an empty window
+    await send_rows(env, scene, range(2, 2 + bl))
+    await env.load_mask([5] + pixels)
+    await send_rows(env, scene, range(2 + bl, 2 + bl * (wb + 1)))
+    await env.load_mask([5])
+    await send_rows(env, scene, range(2 + bl * (wb + 1), 2 + bl * (wb + 2)))
+    await after_runs(env)
+    assert block_outcomes(env, wb) == ["ok"] * b.segments, seg_runs(env)
+    assert block_outcomes(env, wb + 1) == ["low_count" if g == victim else "ok"
+                                           for g in range(b.segments)], seg_runs(env)
+    assert model.active_bank(victim).valid and not model.seg_restarts
+    await check_segment_registers(env, "after the low count")
+
+    # The segment restart lands on the first line of the next block, with
+    # the swaps of the other segments and the run of segment 0
+    await send_rows(env, scene, [2 + len(model.lines)])
+    res = model.lines[-1]
+    assert res.block == wb + 2 and res.line == bl * (wb + 2), (res.line, res.block)
+    assert model.seg_restarts == [(res.line, victim)], model.seg_restarts
+    restart_cycle = res.last_cycle + rm.INGEST_LAT
+    assert res.pixel_no_stats[pixels].all() and not res.pixel_no_stats[others].any(), \
+        lost_slots(b, res)
+    await after_runs(env)
+    await check_segment_registers(env, "after the segment restart")
+    status = await read_seg_status(env, victim)
+    assert not status & (SEG_VALID | SEG_PENDING | SEG_FILLED) and not status >> 8 & 0xF, \
+        f"SEG_STATUS_{victim} 0x{status:x}"
+    for g in range(b.segments):
+        if g != victim:
+            status = await read_seg_status(env, g)
+            assert status & SEG_VALID and status & SEG_FILLED and status >> 8 & 0xF == wb, \
+                f"SEG_STATUS_{g} 0x{status:x}"
+    await env.check_window()
+
+    # The block of the restart line completes with the victim's region dead
+    await send_rows(env, scene, range(2 + len(model.lines), 2 + bl * (wb + 3)))
+    await after_runs(env)
+    assert model.region_dead(wb + 2, victim)
+    await env.check_window()
+
+    # The victim refills from the block after the restart's, the others swap
+    # at every block
+    await send_rows(env, scene, range(2 + len(model.lines), 2 + lines))
+    await after_runs(env)
+    await finish_seg(env)
+    last = 2 * wb + 3
+    for block in range(wb + 2, last + 1):
+        want = [None if g == victim and block < last else "ok" for g in range(b.segments)]
+        assert block_outcomes(env, block) == want, (block, seg_runs(env))
+    for res in model.lines[bl * (wb + 1):]:
+        victim_lost = wb + 2 <= res.block <= last
+        assert res.pixel_no_stats[pixels].all() == victim_lost, (res.line, lost_slots(b, res))
+        assert res.pixel_no_stats[pixels].any() == victim_lost, (res.line, lost_slots(b, res))
+        assert not res.pixel_no_stats[others].any(), (res.line, lost_slots(b, res))
+    assert not model.lines[-1].no_stats and model.lines[-1].block == last + 1
+    assert model.counters["low_counts"] == 1 and model.seg_restarts == [(bl * (wb + 2), victim)]
+    dut._log.info("segment %d restarted at cycle %d, line %d (block %d), scored again from "
+                  "line %d; runs %s", victim, restart_cycle, bl * (wb + 2), wb + 2,
+                  model.lines[-1].line, seg_runs(env))
+
+
 # ============================================================================
 # Uncorrectable ring words in one region
 # ============================================================================
@@ -626,6 +738,98 @@ async def test_segment_bank_upsets(dut):
 
 
 # ============================================================================
+# Abort of one segment's run
+# ============================================================================
+def work_ram(env):
+    top, rams = ram_table(env.dut)
+    paths = rams.get("work RAM", [])
+    assert len(paths) == 1, f"work RAM paths {paths}"
+    return top, paths[0]
+
+
+@cocotb.test(timeout_time=6 * TIMEOUT_MS, timeout_unit="ms")
+async def test_segment_run_abort(dut):
+    probe = env_mod.build_from_env(dut)
+    bl, wb = probe.block_lines, probe.window_blocks
+    assert probe.segments > 1, "no segment above 0"
+    victim = min(2, probe.segments - 1)
+    run_block = wb + 1
+    run_line = bl * run_block + probe.run_place(victim)[0]
+    lines = bl * (run_block + 2) + 1
+    env, scene = await seg_up(dut, lines)
+    b = env.build
+    model = env.model
+    top, path = work_ram(env)
+    mu_base = 2 * b.tri
+    pixels = seg_pixels(b, victim)
+    others = [p for p in range(b.pixels) if p not in pixels]
+    await send_rows(env, scene, range(2, 2 + run_line))
+    await after_runs(env)
+    await env.drain()
+    assert model.active_bank(victim).valid
+
+    # The victim's run of its second block: a mean word goes bad after
+    # step 2 has written it, and step 5 reads it
+    previous = [read_word(top, path, mu_base + j) for j in range(b.det_bands)]
+    task = await env.line_in_background(scene.beats(2 + run_line))
+    run = next(r for r in model.runs if r.segment == victim and r.line is model.lines[-1])
+    assert run.block == run_block and run.epoch == model.epoch
+    count, sums, packed = model.window_sums(run.live, victim)
+    expected = factor_model.factorize(count, sums, packed, b.det_bands, run.load_shift,
+                                      run.min_count)
+    assert expected.status == "ok", expected.status
+    band = next(j for j in range(b.det_bands)
+                if previous[j] is None or previous[j] & WORK_DATA != expected.mu[j])
+    limit = run.start + b.factor_cycles
+    while True:
+        await FallingEdge(dut.clk)
+        word = read_word(top, path, mu_base + band)
+        if word is not None and word & WORK_DATA == expected.mu[band]:
+            break
+        assert env.cycle < limit, f"mu of band {band} never reached the work RAM"
+    upset = env.cycle
+    inject(env, "work RAM", path, mu_base + band)
+    model.work_ram_error()
+    await task
+    await after_runs(env)
+    dut._log.info("segment %d run of block %d: start %d, work RAM upset at %d", victim,
+                  run_block, run.start, upset)
+    assert run.outcome == "abort", seg_runs(env)
+
+    # Outcome and bank of the victim before the next run moves FACT_STATUS
+    await check_segment_registers(env, "after the abort")
+    fact = await env.read(env_mod.REG_FACT_STATUS)
+    want = rm.FACT_OUTCOME["abort"] | victim << 8
+    assert fact & 0x7FF == want, f"FACT_STATUS 0x{fact:x}, expected 0x{want:x}"
+    status = await read_seg_status(env, victim)
+    assert status & (SEG_VALID | SEG_STALE) == SEG_VALID | SEG_STALE, f"0x{status:x}"
+    assert not status & SEG_PENDING and status >> 12 == rm.FACT_OUTCOME["abort"], \
+        f"SEG_STATUS_{victim} 0x{status:x}"
+    counts = await env.error_counts(MEM_ID["work RAM"])
+    assert counts["uncorrectable"] == 1, counts
+    _, log = await env.error_log()
+    assert any(e["dbl"] and e["mem"] == MEM_ID["work RAM"] for e in log), log
+
+    # The victim keeps its half, stale, until its next good run swaps in
+    await send_rows(env, scene, range(2 + len(model.lines), 2 + lines))
+    await after_runs(env)
+    await finish_seg(env)
+    assert block_outcomes(env, run_block) == ["abort" if g == victim else "ok"
+                                              for g in range(b.segments)], seg_runs(env)
+    assert block_outcomes(env, run_block + 1) == ["ok"] * b.segments, seg_runs(env)
+    for res in model.lines[run_line + 1:]:
+        stale = res.block <= run_block + 1
+        assert not res.pixel_no_stats.any(), (res.line, lost_slots(b, res))
+        assert res.pixel_stale[pixels].all() == stale and res.pixel_stale[pixels].any() == stale
+        assert not res.pixel_stale[others].any() and res.stale == stale, res.line
+    line = model.lines[bl * (run_block + 1)]
+    assert line.seg_banks[victim].run.block == run_block - 1
+    assert all(line.seg_banks[g].run.block == run_block for g in range(b.segments)
+               if g != victim)
+    assert model.counters["fact_aborts"] == 1
+
+
+# ============================================================================
 # Changes of mode
 # ============================================================================
 async def ctrl_before_first_beat(env, scene, row, value, offset):
@@ -742,6 +946,96 @@ async def test_mode_changes(dut):
     await finish_seg(env)
     assert not model.lines[-1].no_stats
     dut._log.info("runs %s", [(r.epoch, r.block, r.segment, r.outcome) for r in model.runs])
+
+
+async def change_during_run(env, scene, row, segmented):
+    """a change of CTRL.SEGMENTED written while the last line's run is in
+    progress, a line dropped as an overrun during the run, and the next line
+    at the shortest period; returns that line, the run and its end cycle"""
+    model = env.model
+    dut = env.dut
+    await env.send_line(scene.beats(next(row)))
+    run = model.runs[-1]
+    assert run.line is model.lines[-1], "the line started no run"
+    await env.wait_cycle(run.start + 40)
+    status = await env.read(env_mod.REG_STATUS)
+    assert status & env_mod.ST_FACT_RUN, f"no run in progress, STATUS 0x{status:x}"
+    await env.set_ctrl(True, False, segmented=segmented)
+    written = env.cycle
+    await env.cycles(4)
+
+    # The dropped line's first beat sees the new mode, which stays out of force
+    overruns = model.counters["overrun"]
+    await env.send_line(scene.beats(next(row)), spacing=False)
+    dropped = env.last_beat
+    assert model.counters["overrun"] == overruns + 1
+    status = await env.read(env_mod.REG_STATUS)
+    assert status & env_mod.ST_FACT_RUN, \
+        f"run ended before the dropped line's last beat, STATUS 0x{status:x}"
+    assert bool(status & env_mod.ST_SEGMENTED) == (not segmented), f"STATUS 0x{status:x}"
+    end = await run_end(env, run)
+
+    # The finished run has written its half, which the change drops
+    seg = run.segment
+    status = await read_seg_status(env, seg)
+    assert status & SEG_PENDING, f"SEG_STATUS_{seg} 0x{status:x} after the run"
+    await env.send_line(scene.beats(next(row)))
+    res = model.lines[-1]
+    start = res.last_cycle + rm.INGEST_LAT
+    dut._log.info("segment %d run of block %d: start %d, CTRL written at %d, dropped line's "
+                  "last beat at %d, run end seen at %d, restart line's cycle 0 at %d "
+                  "(%d cycles after the end)", seg, run.block, run.start, written, dropped,
+                  end, start, start - end)
+    assert res.mode_change and res.restart and res.segmented == segmented, res.line
+    assert res.no_stats and res.block == 0
+    assert run.outcome == "ok" and model.counters["fact_abandons"] == 0, seg_runs(env)
+    assert not any(bank.valid or bank.pending for halves in model.seg_banks
+                   for bank in halves)
+    return res, run
+
+
+@cocotb.test(timeout_time=8 * TIMEOUT_MS, timeout_unit="ms")
+async def test_mode_change_during_run(dut):
+    probe = env_mod.build_from_env(dut)
+    bl, wb = probe.block_lines, probe.window_blocks
+    env, scene = await seg_up(dut, 3 * bl * (wb + 1), segmented=False)
+    b = env.build
+    model = env.model
+    row = iter(range(2, scene.lines))
+
+    # Global to segmented during the run of block WINDOW_BLOCKS
+    await send_rows(env, scene, [next(row) for _ in range(bl * wb)])
+    _, run = await change_during_run(env, scene, row, True)
+    assert run.segment == 0 and not run.segmented and run.block == wb
+    await after_runs(env)
+    await check_segment_registers(env, "after the change to the segmented mode")
+    for g in range(b.segments):
+        status = await read_seg_status(env, g)
+        assert not status & (SEG_VALID | SEG_PENDING | SEG_FILLED), \
+            f"SEG_STATUS_{g} 0x{status:x}"
+
+    # Segmented fill up to the last run of block WINDOW_BLOCKS, then back to
+    # the global mode during it, where the restart line would have swapped
+    # every segment
+    last = max(range(b.segments), key=lambda g: b.run_place(g))
+    first_line = len(model.lines) - 1
+    await send_rows(env, scene, [next(row) for _ in range(bl * wb + b.run_place(last)[0] - 1)])
+    assert len(model.lines) - first_line == bl * wb + b.run_place(last)[0]
+    res, run = await change_during_run(env, scene, row, False)
+    assert run.segment == last and run.segmented and run.block == wb
+    assert block_outcomes(env, wb) == [None] * b.segments
+    previous = [r for r in model.runs if r.epoch == (model.epoch - 1) & 0xF]
+    assert [(r.block, r.segment, r.outcome) for r in previous] == \
+        [(wb, g, "ok") for g in range(b.segments)], seg_runs(env)
+    assert not res.pixel_host.any()
+
+    # Global lines without statistics after the change
+    await send_rows(env, scene, [next(row), next(row)])
+    await after_runs(env)
+    assert all(r.no_stats and not r.segmented for r in model.lines[-3:])
+    await finish_seg(env)
+    assert model.counters["fact_abandons"] == 0
+    assert model.counters["fact_starts"] == 1 + b.segments
 
 
 # ============================================================================
