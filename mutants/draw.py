@@ -5,7 +5,10 @@
 """Draw mutant sites in the RTL of one unit and append them to the table.
 
 A unit is a folder rtl/<unit>/ or, with --files, the files that a glob under
-the repository matches (one file of a folder, for example). Lines are drawn
+the repository matches (one file of a folder, for example). With --changed,
+only the lines that git diff shows as added or changed since the given
+commit are candidates, so that a draw in the lines of a feature stays
+reproducible from the tree and the commit alone. Lines are drawn
 with shuf from a fixed random source, half from control logic and half from
 data logic, and each line gets the first operator of the fixed list below
 that applies to it. Existing rows are never changed, and a unit name that
@@ -45,6 +48,13 @@ OPERATORS = [
     ("shr-shl",    r">>>?",           "<<"),
 ]
 
+# Second list, used only with --extra and only on lines that no operator of
+# the fixed list takes, for new lines that hold too few fixed-list sites
+EXTRA_OPERATORS = [
+    ("if-negate",  r"\bif \((.*)\)(?=\s*begin)", r"if (!(\1))"),
+    ("inv-drop",   r"~(?=[a-z_(])",   ""),
+]
+
 CONTROL_WORDS = re.compile(
     r"\b(if|case|valid|ready|state|start|done|busy|pending|first|last|en|"
     r"enable|req|ack|wr|rd|we|count|cnt|ptr|sel|flag|err|drop)\w*|_(valid|en|"
@@ -55,9 +65,9 @@ SKIP = re.compile(
     r"cover|a_|c_|\$)")
 
 
-def operator_for(text):
+def operator_for(text, extra=False):
     code = text.split("//")[0]
-    for name, pattern, repl in OPERATORS:
+    for name, pattern, repl in OPERATORS + (EXTRA_OPERATORS if extra else []):
         if name == "le-lt":
             # a comparison, not a nonblocking assignment
             match = re.search(r"\(.*[^<]<=.*\)", code)
@@ -71,7 +81,26 @@ def operator_for(text):
     return None, None
 
 
-def candidates(paths):
+def changed_lines(base, paths):
+    """Line numbers of the working tree that git diff against base shows as
+    added or changed, by file."""
+    lines = {}
+    for path in paths:
+        rel = path.relative_to(ROOT).as_posix()
+        out = subprocess.run(["git", "-C", str(ROOT), "diff", "-U0", "--no-color",
+                              "--no-ext-diff", base, "--", rel],
+                             capture_output=True, text=True, check=True)
+        numbers = set()
+        for hunk in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", out.stdout,
+                                re.MULTILINE):
+            first = int(hunk.group(1))
+            count = 1 if hunk.group(2) is None else int(hunk.group(2))
+            numbers.update(range(first, first + count))
+        lines[rel] = numbers
+    return lines
+
+
+def candidates(paths, extra=False):
     rows = []
     in_assert = False
     for path in paths:
@@ -90,7 +119,7 @@ def candidates(paths):
                 continue
             if not re.search(r"(<=|=|\?|if\s*\()", text):
                 continue
-            name, new = operator_for(text)
+            name, new = operator_for(text, extra)
             if name is None:
                 continue
             kind = "control" if CONTROL_WORDS.search(text) else "data"
@@ -118,6 +147,10 @@ def main():
     parser.add_argument("--files", default="",
                         help="glob under the repository, default rtl/<unit>/*.sv")
     parser.add_argument("--seed", type=int, default=7)
+    parser.add_argument("--extra", action="store_true",
+                        help="also try the second operator list")
+    parser.add_argument("--changed", default="",
+                        help="commit: draw only lines added or changed since it")
     args = parser.parse_args()
 
     rows = []
@@ -138,7 +171,10 @@ def main():
         sys.exit(f"draw: no RTL file matches {pattern}")
     # a line is drawn once: sites already in either table are left out
     drawn = {(row["file"], row["old"]) for row in rows + removed_rows}
-    sites = [s for s in candidates(paths) if (s[0], s[3].strip()) not in drawn]
+    sites = [s for s in candidates(paths, args.extra) if (s[0], s[3].strip()) not in drawn]
+    if args.changed:
+        changed = changed_lines(args.changed, paths)
+        sites = [s for s in sites if s[1] in changed[s[0]]]
     control = [s for s in sites if s[2] == "control"]
     data = [s for s in sites if s[2] == "data"]
     n_control = (args.count + 1) // 2
