@@ -432,6 +432,15 @@ module ino_record_former
   // ==========================================================================
   // Assertions
   // ==========================================================================
+  if (SEGMENTS < 1 || SEGMENTS > MAX_SEGMENTS) begin : g_segments_range
+    $error("SEGMENTS %0d outside 1 to %0d", SEGMENTS, MAX_SEGMENTS);
+  end
+
+  if (SUM_DET < PICK_CYCLES + 2) begin : g_pick_late
+    $error("summary at cycle %0d comes before the window pick settles", SUM_DET);
+  end
+
+`ifndef SYNTHESIS
   a_one_lane : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $onehot0(i_lane_d_valid))
   else $error("two lanes present d in one cycle");
@@ -452,14 +461,6 @@ module ino_record_former
     sum_form_r |-> !any_valid && !s1_valid_r)
   else $error("summary formed while a pixel is in flight");
 
-  if (SEGMENTS < 1 || SEGMENTS > MAX_SEGMENTS) begin : g_segments_range
-    $error("SEGMENTS %0d outside 1 to %0d", SEGMENTS, MAX_SEGMENTS);
-  end
-
-  if (SUM_DET < PICK_CYCLES + 2) begin : g_pick_late
-    $error("summary at cycle %0d comes before the window pick settles", SUM_DET);
-  end
-
   // Every record belongs to an active segment, and the lanes of a slot
   // share one
   a_rec_seg_active :
@@ -473,7 +474,6 @@ module ino_record_former
   ))
   else $error("segment changed inside a slot");
 
-`ifndef SYNTHESIS
   logic [SEGMENT_W-1:0] seen_seg_r;
 
   always_ff @(posedge i_clk) begin
