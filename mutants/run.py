@@ -74,7 +74,7 @@ proc
 flatten
 memory_map
 opt_clean
-rename -top {side}
+{expose}rename -top {side}
 design -stash {side}
 """
 
@@ -100,17 +100,22 @@ write_aiger -zinit {aiger}
 """
 
 
-def miter_verdict(work, top, gold, gate, params, timeout):
+def miter_verdict(work, top, gold, gate, params, timeout, expose=""):
     """Build a sequential miter of gold and gate with yosys and hand it to
     abc's dprove (register correspondence by induction, then fraiging).
+    With expose, the registers that the yosys selection names become outputs
+    of both sides as well, so that the miter compares them too.
     Returns equivalent, different or the reason it gave no answer."""
     work.mkdir(parents=True, exist_ok=True)
     words = " ".join(f"-G {p}" for p in params.split())
+    exposed = f"expose -dff {expose}\n" if expose else ""
     aiger = work / "miter.aig"
     script = work / "miter.ys"
     script.write_text(
-        MITER_SIDE.format(side="gold", params=words, files=gold, top=top)
-        + MITER_SIDE.format(side="gate", params=words, files=gate, top=top)
+        MITER_SIDE.format(side="gold", params=words, files=gold, top=top,
+                          expose=exposed)
+        + MITER_SIDE.format(side="gate", params=words, files=gate, top=top,
+                            expose=exposed)
         + MITER_TAIL.format(aiger=aiger))
     env = dict(os.environ, TMPDIR="/tmp")
     try:
@@ -179,7 +184,8 @@ def prove_equivalent(row, dest, proof, timeout):
             gate = " ".join(str(copy / f) for f in proof["files"].split())
             start = time.monotonic()
             verdict = miter_verdict(dest / f"proof_{index}_{side}", proof["top"],
-                                    gold, gate, params, timeout)
+                                    gold, gate, params, timeout,
+                                    proof.get("expose") or "")
             notes.append(f"{params or 'defaults'} {side}: {verdict} "
                          f"{time.monotonic() - start:.0f} s")
             if verdict != want:
