@@ -308,19 +308,21 @@ Each item is a missing feature, a missed target or a known weakness.
    must find, and not eqy. eqy's SAT strategy was seen to pass a planted
    fault in a partition that holds a register of one side only, because its
    base case takes contradictory initial-value constraints. The proofs start
-   from the all-zero state with every input free. M38 is now listed as a
-   known mutant issue: it is still proved equal at D = 8, but since the slot
-   exponent rides the lane chain its planted control fault is undecided
-   within abc's conflict limit (1,082 s), and at D = 64 the planted fault was
-   never found. The TMR register has one mutant, because only its vote line
-   takes an operator of the fixed list. Two more mutants in the lines of the
-   segmented statistics are listed known issues: M88 (the score lane loads
-   the slot's W exponent with every W word instead of the first, which no
-   test sees while every word of a slot carries one exponent) and M91 (an
-   elaboration check of the record former that no legal build reaches,
-   which the proof cannot read because of the unit's assertions). The
-   ingest and the score engine have two mutants each in the new lines,
-   because their new lines hold only two candidates.
+   from the all-zero state with every input free and compare the outputs,
+   with two exceptions. The proof of M38 compares the score engine's row
+   tracker registers too, because its planted fault was undecided at the
+   outputs within abc's conflict limit after 1,082 s. The proof of M88 (the
+   score lane loads the slot's W exponent with every W word instead of word
+   0) holds only under an input rule, which a harness in `mutants/` applies
+   to the lane: every later W word of a slot carries the exponent of its
+   word 0. It compares the lane's norm exponent register too. The
+   coefficient bank gives that rule, and the score engine's `a_exp_steady`
+   assertion checks it in every simulation of the engine, but no proof
+   covers the rule itself. The TMR register has one mutant, because only its vote line takes
+   an operator of the fixed list. The new lines of the ingest and the score
+   engine hold only two sites of the fixed list, so their third rows (M96,
+   M99) come from the second list of `mutants/draw.py` (negated condition,
+   dropped inversion).
 3. `test_factor_target_beyond_range` fails its 2^-10 check at a loaded
    condition number of 1.49e5 (D = 8), beyond the target's range, with
    2^-9.53. W keeps nine bits of headroom over its largest diagonal entry, so
