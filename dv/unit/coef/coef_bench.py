@@ -162,23 +162,23 @@ class CoefBench:
         await self.idle(2)
         dut.i_sched.value = 0
 
+    async def fact_words(self, strobe, addr_port, data_port, words, note, seg):
+        """one engine write a cycle, each also given to the model"""
+        for addr, value in enumerate(words):
+            strobe.value = 1
+            addr_port.value = addr
+            data_port.value = value
+            note(addr, value, seg)
+            await self.idle()
+        strobe.value = 0
+
     async def fact_run(self, exp, window, w_words, mu_words, seg=0):
         dut = self.dut
         dut.i_fact_seg.value = seg
-        for addr, value in enumerate(w_words):
-            dut.i_fact_wr.value = 1
-            dut.i_fact_w_addr.value = addr
-            dut.i_fact_w_data.value = value
-            self.model.fact_w(addr, value, seg)
-            await self.idle()
-        dut.i_fact_wr.value = 0
-        for addr, value in enumerate(mu_words):
-            dut.i_fact_mu_wr.value = 1
-            dut.i_fact_mu_addr.value = addr
-            dut.i_fact_mu_data.value = value
-            self.model.fact_mu(addr, value, seg)
-            await self.idle()
-        dut.i_fact_mu_wr.value = 0
+        await self.fact_words(dut.i_fact_wr, dut.i_fact_w_addr, dut.i_fact_w_data, w_words,
+                              self.model.fact_w, seg)
+        await self.fact_words(dut.i_fact_mu_wr, dut.i_fact_mu_addr, dut.i_fact_mu_data,
+                              mu_words, self.model.fact_mu, seg)
         dut.i_fact_done.value = 1
         dut.i_fact_exp.value = exp & 0xFF
         dut.i_fact_window.value = window
@@ -275,6 +275,28 @@ class CoefBench:
         w_entries = [rng.getrandbits(24) for _ in range(self.entries)]
         mu_words = [rng.getrandbits(32) for _ in range(self.det_bands)]
         return w_entries, mu_words
+
+    def random_run_words(self, rng):
+        w_words = [rng.getrandbits(96) for _ in range(self.words)]
+        mu_words = [rng.getrandbits(32) for _ in range(self.det_bands)]
+        return w_words, mu_words
+
+    async def host_upload(self, rng, exp):
+        """random coefficients uploaded and ended by UPLOAD_DONE"""
+        w_entries, mu_words = self.random_coefficients(rng)
+        await self.upload(exp, w_entries, mu_words)
+        await self.upload_done()
+
+    async def block_start(self):
+        await self.line_start(block_first=True)
+        self.check_status()
+
+    async def host_bank_active(self, rng):
+        """host mode and one upload swapped in; returns the active bank"""
+        await self.set_host_mode(True)
+        await self.host_upload(rng, 1)
+        await self.line_start(block_first=True)
+        return int(self.dut.o_active_bank.value)
 
     def ram_word(self, bank, kind, addr, seg=0):
         region = self.dut.g_seg[seg].u_seg.g_bank[bank]

@@ -33,16 +33,14 @@ async def test_host_upload_and_swap(dut):
     bench.check_status()
     assert int(dut.o_active_valid.value) == 0
 
-    await bench.line_start(block_first=True)
-    bench.check_status()
+    await bench.block_start()
     assert int(dut.o_active_valid.value) == 1
     assert int(dut.o_active_host.value) == 1
     assert int(dut.o_pending.value) == 0
     await bench.check_reads()
 
     # The bank is used once only
-    await bench.line_start(block_first=True)
-    bench.check_status()
+    await bench.block_start()
     await bench.check_reads()
 
 
@@ -74,8 +72,7 @@ async def test_upload_refused_outside_host_mode(dut):
     await bench.host(1, WIN_W + 12, w_entries[3])
     assert int(dut.o_upload_open.value) == 0
     await bench.upload_done()
-    await bench.line_start(block_first=True)
-    bench.check_status()
+    await bench.block_start()
     assert int(dut.o_active_valid.value) == 0
 
     # Leaving host mode abandons an open upload
@@ -94,9 +91,7 @@ async def test_second_upload_clears_pending(dut):
     """A new upload over a pending bank clears pending, so no mix is swapped in."""
     bench, rng = await setup(dut, 14)
     await bench.set_host_mode(True)
-    first_w, first_mu = bench.random_coefficients(rng)
-    await bench.upload(2, first_w, first_mu)
-    await bench.upload_done()
+    await bench.host_upload(rng, 2)
     assert int(dut.o_pending.value) == 1
 
     second_w, second_mu = bench.random_coefficients(rng)
@@ -104,15 +99,13 @@ async def test_second_upload_clears_pending(dut):
     bench.check_status()
     assert int(dut.o_pending.value) == 0
     assert int(dut.o_upload_open.value) == 1
-    await bench.line_start(block_first=True)
-    bench.check_status()
+    await bench.block_start()
     assert int(dut.o_active_valid.value) == 0
 
     # Finishing the second upload installs it whole
     await bench.upload(4, second_w, second_mu)
     await bench.upload_done()
-    await bench.line_start(block_first=True)
-    bench.check_status()
+    await bench.block_start()
     await bench.check_reads()
 
 
@@ -120,13 +113,11 @@ async def test_second_upload_clears_pending(dut):
 async def test_factorization_port(dut):
     """Run writes reach the inactive bank, done makes it pending, host mode discards."""
     bench, rng = await setup(dut, 15)
-    w_words = [rng.getrandbits(96) for _ in range(bench.words)]
-    mu_words = [rng.getrandbits(32) for _ in range(bench.det_bands)]
+    w_words, mu_words = bench.random_run_words(rng)
     await bench.fact_run(-9, 0xA5, w_words, mu_words)
     bench.check_status()
     assert int(dut.o_pending.value) == 1
-    await bench.line_start(block_first=True)
-    bench.check_status()
+    await bench.block_start()
     assert int(dut.o_active_window.value) == 0xA5
     assert int(dut.o_active_host.value) == 0
     await bench.check_reads()
@@ -135,13 +126,11 @@ async def test_factorization_port(dut):
     await bench.fact_fail()
     bench.check_status()
     assert int(dut.o_active_stale.value) == 1
-    await bench.line_start(block_first=True)
-    bench.check_status()
+    await bench.block_start()
     assert int(dut.o_active_stale.value) == 1
     w_words = [rng.getrandbits(96) for _ in range(bench.words)]
     await bench.fact_run(3, 0x0F, w_words, mu_words)
-    await bench.line_start(block_first=True)
-    bench.check_status()
+    await bench.block_start()
     assert int(dut.o_active_stale.value) == 0
     await bench.check_reads()
 
@@ -150,8 +139,7 @@ async def test_factorization_port(dut):
     await bench.fact_run(1, 0x33, [0] * bench.words, [0] * bench.det_bands)
     bench.check_status()
     assert int(dut.o_pending.value) == 0
-    await bench.line_start(block_first=True)
-    bench.check_status()
+    await bench.block_start()
     await bench.check_reads()
 
 
@@ -159,8 +147,7 @@ async def test_factorization_port(dut):
 async def test_restart_invalidates_onboard(dut):
     """Restart invalidates on-board banks, host banks stay."""
     bench, rng = await setup(dut, 16)
-    w_words = [rng.getrandbits(96) for _ in range(bench.words)]
-    mu_words = [rng.getrandbits(32) for _ in range(bench.det_bands)]
+    w_words, mu_words = bench.random_run_words(rng)
     await bench.fact_run(0, 0xFF, w_words, mu_words)
     await bench.line_start(block_first=True)
     await bench.fact_run(1, 0x7F, w_words, mu_words)
@@ -175,13 +162,9 @@ async def test_restart_invalidates_onboard(dut):
 
     # A host bank, active or pending, survives a restart
     await bench.set_host_mode(True)
-    w_entries, mu = bench.random_coefficients(rng)
-    await bench.upload(6, w_entries, mu)
-    await bench.upload_done()
+    await bench.host_upload(rng, 6)
     await bench.line_start(block_first=True)
-    w_entries, mu = bench.random_coefficients(rng)
-    await bench.upload(7, w_entries, mu)
-    await bench.upload_done()
+    await bench.host_upload(rng, 7)
     await bench.line_start(block_first=False, restart=True)
     bench.check_status()
     assert int(dut.o_active_valid.value) == 1
@@ -196,12 +179,7 @@ async def test_restart_invalidates_onboard(dut):
 async def test_uncorrectable_invalidates(dut):
     """Two flipped bits in the active W bank invalidate it, one flip changes nothing."""
     bench, rng = await setup(dut, 17)
-    await bench.set_host_mode(True)
-    w_entries, mu = bench.random_coefficients(rng)
-    await bench.upload(1, w_entries, mu)
-    await bench.upload_done()
-    await bench.line_start(block_first=True)
-    active = int(dut.o_active_bank.value)
+    active = await bench.host_bank_active(rng)
 
     # Single flips in W and mu are corrected
     bench.flip(active, "w", 2, [5])
@@ -221,11 +199,8 @@ async def test_uncorrectable_invalidates(dut):
     await bench.check_reads()
 
     # A new upload swaps in at the next block
-    w_entries, mu = bench.random_coefficients(rng)
-    await bench.upload(2, w_entries, mu)
-    await bench.upload_done()
-    await bench.line_start(block_first=True)
-    bench.check_status()
+    await bench.host_upload(rng, 2)
+    await bench.block_start()
     assert int(dut.o_active_valid.value) == 1
     await bench.check_reads()
 
@@ -234,12 +209,7 @@ async def test_uncorrectable_invalidates(dut):
 async def test_walker_finds_double(dut):
     """The walker alone finds a double flip in the idle cycles of a valid bank."""
     bench, rng = await setup(dut, 18)
-    await bench.set_host_mode(True)
-    w_entries, mu = bench.random_coefficients(rng)
-    await bench.upload(1, w_entries, mu)
-    await bench.upload_done()
-    await bench.line_start(block_first=True)
-    active = int(dut.o_active_bank.value)
+    active = await bench.host_bank_active(rng)
     bench.flip(active, "mu", bench.det_bands - 2, [3, 17])
     seen_dbl = await bench.sweep_for_double()
     bench.model.uncorrectable(active)
@@ -253,9 +223,7 @@ async def test_write_in_swap_cycle(dut):
     """A host write in the cycle of a swap lands in the bank left inactive."""
     bench, rng = await setup(dut, 19)
     await bench.set_host_mode(True)
-    w_entries, mu = bench.random_coefficients(rng)
-    await bench.upload(1, w_entries, mu)
-    await bench.upload_done()
+    await bench.host_upload(rng, 1)
     old_active = int(dut.o_active_bank.value)
 
     # The write is applied one cycle after its request: line start there
@@ -281,17 +249,10 @@ async def test_write_in_swap_cycle(dut):
 async def test_double_in_pending_bank(dut):
     """A double flip found in the pending inactive bank keeps it from the swap."""
     bench, rng = await setup(dut, 19)
-    await bench.set_host_mode(True)
-    w_entries, mu = bench.random_coefficients(rng)
-    await bench.upload(1, w_entries, mu)
-    await bench.upload_done()
-    await bench.line_start(block_first=True)
-    active = int(dut.o_active_bank.value)
+    active = await bench.host_bank_active(rng)
 
     # Second upload waits in the inactive bank
-    w_entries, mu = bench.random_coefficients(rng)
-    await bench.upload(2, w_entries, mu)
-    await bench.upload_done()
+    await bench.host_upload(rng, 2)
     bench.check_status()
     assert int(dut.o_pending.value) == 1
 
@@ -304,74 +265,10 @@ async def test_double_in_pending_bank(dut):
     assert int(dut.o_pending.value) == 0
 
     # No swap at the block start, the first upload stays in force
-    await bench.line_start(block_first=True)
-    bench.check_status()
+    await bench.block_start()
     assert int(dut.o_active_bank.value) == active
     assert int(dut.o_active_valid.value) == 1
     await bench.check_reads()
-
-
-
-class DoubleCounter:
-    """Counts uncorrectable events on every port, one sample per cycle."""
-
-    def __init__(self, dut):
-        self.dut = dut
-        self.count = 0
-        cocotb.start_soon(self.watch())
-
-    async def watch(self):
-        while True:
-            await FallingEdge(self.dut.i_clk)
-            for port in range(4):
-                if evt_fields(int(self.dut.o_evt[port].value))["dbl"]:
-                    self.count += 1
-
-
-@cocotb.test()
-async def test_double_counted_once(dut):
-    """A bad word is reported once over owner reads and sweeps, and again after a rewrite."""
-    bench, rng = await setup(dut, 21)
-    await bench.set_host_mode(True)
-    w_entries, mu = bench.random_coefficients(rng)
-    await bench.upload(1, w_entries, mu)
-    await bench.upload_done()
-    await bench.line_start(block_first=True)
-    active = int(dut.o_active_bank.value)
-    period = bench.words + bench.det_bands
-    counter = DoubleCounter(dut)
-
-    # Owner reads and four sweeps after the first report
-    bench.flip(active, "w", 3, [4, 11])
-    await bench.read_all("w")
-    await bench.idle(4 * period)
-    await bench.read_all("w")
-    await bench.idle(4 * period)
-    bench.model.uncorrectable(active)
-    bench.check_status()
-    assert counter.count == 1, f"{counter.count} reports of one bad word"
-
-    # The bad bank is rewritten by the second of two uploads and swapped in
-    bad_bank = active
-    for upload in (2, 3):
-        w_entries, mu = bench.random_coefficients(rng)
-        await bench.upload(upload, w_entries, mu)
-        await bench.upload_done()
-        await bench.line_start(block_first=True)
-        bench.check_status()
-    active = int(dut.o_active_bank.value)
-    assert active == bad_bank and int(dut.o_active_valid.value) == 1
-
-    # Bad again: one more report
-    await bench.idle(2 * period)
-    assert counter.count == 1
-    bench.flip(active, "w", 3, [5, 12])
-    await bench.idle(4 * period)
-    await bench.read_all("w")
-    await bench.idle(4 * period)
-    bench.model.uncorrectable(active)
-    bench.check_status()
-    assert counter.count == 2, f"{counter.count - 1} reports after the rewrite"
 
 
 class DoublesByWord:
@@ -391,22 +288,64 @@ class DoublesByWord:
                     key = (port, (word >> 10) & 0xFFFF)
                     self.seen[key] = self.seen.get(key, 0) + 1
 
+    @property
+    def count(self):
+        return sum(self.seen.values())
+
     def counts(self):
         """counts by word address, for a test whose doubles sit in one RAM"""
         assert len({port for port, _ in self.seen}) <= 1, self.seen
         return {addr: n for (_, addr), n in self.seen.items()}
 
 
+async def rewrite_bad_bank(bench, rng, bad_bank):
+    """two uploads, so the second rewrites the bad bank and swaps it in"""
+    for upload in (2, 3):
+        await bench.host_upload(rng, upload)
+        await bench.block_start()
+    active = int(bench.dut.o_active_bank.value)
+    assert active == bad_bank and int(bench.dut.o_active_valid.value) == 1
+    return active
+
+
+@cocotb.test()
+async def test_double_counted_once(dut):
+    """A bad word is reported once over owner reads and sweeps, and again after a rewrite."""
+    bench, rng = await setup(dut, 21)
+    active = await bench.host_bank_active(rng)
+    period = bench.words + bench.det_bands
+    counter = DoublesByWord(dut)
+
+    # Owner reads and four sweeps after the first report
+    bench.flip(active, "w", 3, [4, 11])
+    await bench.read_all("w")
+    await bench.idle(4 * period)
+    await bench.read_all("w")
+    await bench.idle(4 * period)
+    bench.model.uncorrectable(active)
+    bench.check_status()
+    assert counter.count == 1, f"{counter.count} reports of one bad word"
+
+    # The bad bank is rewritten by the second of two uploads and swapped in
+    active = await rewrite_bad_bank(bench, rng, active)
+
+    # Bad again: one more report
+    await bench.idle(2 * period)
+    assert counter.count == 1
+    bench.flip(active, "w", 3, [5, 12])
+    await bench.idle(4 * period)
+    await bench.read_all("w")
+    await bench.idle(4 * period)
+    bench.model.uncorrectable(active)
+    bench.check_status()
+    assert counter.count == 2, f"{counter.count - 1} reports after the rewrite"
+
+
 @cocotb.test()
 async def test_doubles_held_together(dut):
     """Two bad words of one W RAM read back to back: each reported once, again after a rewrite."""
     bench, rng = await setup(dut, 23)
-    await bench.set_host_mode(True)
-    w_entries, mu = bench.random_coefficients(rng)
-    await bench.upload(1, w_entries, mu)
-    await bench.upload_done()
-    await bench.line_start(block_first=True)
-    active = int(dut.o_active_bank.value)
+    active = await bench.host_bank_active(rng)
     period = bench.words + bench.det_bands
     counter = DoublesByWord(dut)
 
@@ -424,15 +363,7 @@ async def test_doubles_held_together(dut):
     assert counter.counts() == {a: 1 for a in bad}, counter.counts()
 
     # The bank is rewritten by the second of two uploads, and both go bad again
-    bad_bank = active
-    for upload in (2, 3):
-        w_entries, mu = bench.random_coefficients(rng)
-        await bench.upload(upload, w_entries, mu)
-        await bench.upload_done()
-        await bench.line_start(block_first=True)
-        bench.check_status()
-    active = int(dut.o_active_bank.value)
-    assert active == bad_bank and int(dut.o_active_valid.value) == 1
+    active = await rewrite_bad_bank(bench, rng, active)
     await bench.idle(2 * period)
     assert counter.counts() == {a: 1 for a in bad}, counter.counts()
     for addr in bad:
@@ -463,19 +394,14 @@ async def test_write_copy_upsets(dut):
     rounds = 0
     while rounds < 1 or upsets.flips < len(upsets.targets):
         await bench.set_host_mode(False)
-        w_words = [rng.getrandbits(96) for _ in range(bench.words)]
-        mu_words = [rng.getrandbits(32) for _ in range(bench.det_bands)]
+        w_words, mu_words = bench.random_run_words(rng)
         await bench.fact_run(-4, 0x5A, w_words, mu_words)
-        await bench.line_start(block_first=True)
-        bench.check_status()
+        await bench.block_start()
         await bench.check_reads()
 
         await bench.set_host_mode(True)
-        w_entries, mu_host = bench.random_coefficients(rng)
-        await bench.upload(7, w_entries, mu_host)
-        await bench.upload_done()
-        await bench.line_start(block_first=True)
-        bench.check_status()
+        await bench.host_upload(rng, 7)
+        await bench.block_start()
         assert int(dut.o_active_host.value) == 1
         await bench.check_reads()
         rounds += 1
