@@ -13,11 +13,9 @@ import rxd_env as env_mod
 import rxd_model as rm
 from ram_paths import MEM_ID, flip_bits, ram_table, ram_words, read_word, storage
 from rxd_env import bring_up, finish, fit_host_coefficients, send_scene, small_bandmap
+from upset_checks import bank_upset_up, expect_uncorrectable, hold_in_fifo, upload_at_next_block
 
 TIMEOUT_MS = 40
-
-RECORD_MASK = (1 << 128) - 1
-FIFO_OFFSETS = (0, 9, 128, 137, 146)
 
 # Memories whose owner reads words in consecutive cycles
 BACK_TO_BACK = ("transposer", "ring", "W bank", "mu bank")
@@ -52,17 +50,6 @@ def upset_every_word(top, paths, rng):
             if flip_bits(top, path, addr, [rng.randrange(width)]) is not None:
                 count += 1
     return count
-
-
-async def check_uncorrectable(env, kind):
-    counts = await env.error_counts(MEM_ID[kind])
-    assert counts["uncorrectable"] >= 1, f"{kind}: {counts}"
-    irq = await env.read(env_mod.REG_IRQ_STATUS)
-    assert irq & env_mod.IRQ_UNCORR, f"IRQ_STATUS 0x{irq:x}"
-    status, log = await env.error_log()
-    assert any(e["dbl"] and e["mem"] == MEM_ID[kind] for e in log), \
-        f"no uncorrectable {kind} entry in the log (LOG_STATUS 0x{status:x}, {log})"
-    return counts
 
 
 async def catch_partial_sum(env, beats, band, word, flip):
@@ -168,7 +155,7 @@ async def test_row_accumulator_upsets(dut):
     env.check_tap()
     await env.check_memory()
     await env.check_counters()
-    await check_uncorrectable(env, "row accumulator")
+    await expect_uncorrectable(env, "row accumulator", irq_line=False)
     await env.check_window()
 
 
@@ -177,12 +164,8 @@ async def test_row_accumulator_upsets(dut):
 # ============================================================================
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def test_double_bit_mu_bank(dut):
-    probe = env_mod.build_from_env(dut)
-    env, scene, _ = await bring_up(dut, lines=probe.block_lines + 4, flag=0)
+    env, scene = await bank_upset_up(dut)
     b = env.build
-    await env.write(env_mod.REG_IRQ_ENABLE, env_mod.IRQ_UNCORR)
-    await env.send_line(scene.beats(2))
-    await env.drain()
 
     # The word of the active bank's mu that no other bank holds
     bank = env.model.banks[env.model.active]
@@ -199,15 +182,8 @@ async def test_double_bit_mu_bank(dut):
     dut._log.info("double-bit upset in mu word %d of %s at cycle %d", victim[1], victim[0],
                   env.cycle)
     env.model.invalidate_active_bank()
-
-    # Rest of block 0 without statistics, then a new upload from block 1
-    await send_scene(env, scene, 3, b.block_lines - 1)
-    wm, ew, mu, _, _ = fit_host_coefficients(scene.x[2:4].reshape(-1, b.det_bands),
-                                             load_shift=8)
-    await env.upload(wm, ew, mu)
-    await send_scene(env, scene, 2 + b.block_lines, 2)
-    await finish(env)
-    await check_uncorrectable(env, "mu bank")
+    await upload_at_next_block(env, scene)
+    await expect_uncorrectable(env, "mu bank", irq_line=False)
     no_stats = [res.no_stats for res in env.model.lines]
     assert no_stats == [False] + [True] * (b.block_lines - 1) + [False, False], no_stats
     status = await env.read(env_mod.REG_STATUS)
@@ -223,26 +199,8 @@ async def test_single_bit_fifo(dut):
     probe = env_mod.build_from_env(dut)
     masked = range(8, probe.pixels)
     env, scene, _ = await bring_up(dut, lines=2, flag=0, mask=masked)
-
-    # Hold the memory port so the line's records wait in the FIFO
-    env.ram.aw_channel.pause = True
-    await send_scene(env, scene, 2, 1)
-    await env.drain()
-    records = [r for _, r in sorted(env.model.tap)]
-    top, rams = ram_table(dut)
-    path = rams["event FIFO"][0]
-    victim = None
-    for addr in range(ram_words(top, path)):
-        stored = read_word(top, path, addr)
-        if stored is None:
-            continue
-        for offset in FIFO_OFFSETS:
-            value = (stored >> offset) & RECORD_MASK
-            if value in records[:-2] and (victim is None
-                                          or records.index(value) > records.index(victim[2])):
-                victim = (addr, offset, value)
-    assert victim, "no queued record found in the FIFO storage"
-    flip_bits(top, path, victim[0], [victim[1] + 5])
+    _, path, victim = await hold_in_fifo(env, scene, 2, 1)
+    flip_bits(dut.u_dut, path, victim[0], [victim[1] + 5])
     dut._log.info("single-bit upset in FIFO word %d, bit %d", victim[0], victim[1] + 5)
     env.ram.aw_channel.pause = False
 
@@ -440,6 +398,38 @@ def commit_offsets(lead):
     return sorted({1, lead - 1, lead, lead + 1, 2 * lead + 6})
 
 
+async def write_lead(env):
+    """cycles from presenting a register write to its acceptance"""
+    start = env.cycle
+    accepted, resp = await env.raw_write(env_mod.REG_IRQ_ENABLE, 0)
+    lead = accepted - start - 1
+    assert resp == env_mod.RESP_OKAY and 0 <= lead < 8, (accepted, start, resp)
+    return lead
+
+
+async def write_shadow_bandmap(env, bandmap):
+    for band, (first, width) in enumerate(bandmap):
+        await env.write(env_mod.REG_BANDMAP + 4 * band, first | ((width - 1) << 8))
+        env.model.write_bandmap(band, first, width)
+
+
+async def write_shadow_mask(env, pixels):
+    words = [0] * ((env.build.pixels + 31) // 32)
+    for p in pixels:
+        words[p // 32] |= 1 << (p % 32)
+    for w, bits in enumerate(words):
+        await env.write(env_mod.REG_MASK + 4 * w, bits)
+        env.model.write_mask_word(w, bits)
+
+
+async def wait_not_busy(env, busy, message):
+    """poll STATUS until the given busy bits clear"""
+    for _ in range(100):
+        if not await env.read(env_mod.REG_STATUS) & busy:
+            return
+    raise AssertionError(message)
+
+
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def test_commit_just_before_first_beat(dut):
     offsets = commit_offsets(rm.MASK_COMMIT_LEAD)
@@ -447,11 +437,7 @@ async def test_commit_just_before_first_beat(dut):
     b = env.build
     await env.send_line(scene.beats(2))
 
-    # Cycles from presenting a write to its acceptance
-    start = env.cycle
-    accepted, resp = await env.raw_write(env_mod.REG_IRQ_ENABLE, 0)
-    lead = accepted - start - 1
-    assert resp == env_mod.RESP_OKAY and 0 <= lead < 8, (accepted, start, resp)
+    lead = await write_lead(env)
 
     # A commit accepted at least MASK_COMMIT_LEAD cycles ahead takes effect
     # at that first beat, and a later one at the following first beat. A
@@ -459,12 +445,7 @@ async def test_commit_just_before_first_beat(dut):
     applied, wanted = {}, {}
     for k, offset in enumerate(offsets):
         mask = {(3 * k + 1) % b.pixels, (7 * k + 2) % b.pixels}
-        words = [0] * ((b.pixels + 31) // 32)
-        for p in mask:
-            words[p // 32] |= 1 << (p % 32)
-        for w, bits in enumerate(words):
-            await env.write(env_mod.REG_MASK + 4 * w, bits)
-            env.model.write_mask_word(w, bits)
+        await write_shadow_mask(env, mask)
         await env.space_for(b.beats_per_line)
         first, (accepted, resp) = await env.drive_line(
             scene.beats(3 + 2 * k), lead + offset,
@@ -486,11 +467,8 @@ async def test_commit_just_before_first_beat(dut):
                           else "one line late")
         dut._log.info("mask commit accepted %d cycles ahead of the first beat at cycle %d: "
                       "applied %s, specified %s", offset, first, applied[offset], wanted[offset])
-        for _ in range(100):
-            if not await env.read(env_mod.REG_STATUS) & env_mod.ST_MASK_BUSY:
-                break
-        else:
-            raise AssertionError(f"MASK_BUSY still set after offset {offset}")
+        await wait_not_busy(env, env_mod.ST_MASK_BUSY,
+                            f"MASK_BUSY still set after offset {offset}")
     assert applied == wanted, f"mask commits applied {applied}, specified {wanted}"
     await finish(env)
 
@@ -504,10 +482,7 @@ async def test_bandmap_commit_lead_with_host_read(dut):
     maps = [small_bandmap(b, widths=(2, 1)), small_bandmap(b)]
     await env.send_line(scene.beats(2))
 
-    start = env.cycle
-    accepted, resp = await env.raw_write(env_mod.REG_IRQ_ENABLE, 0)
-    lead = accepted - start - 1
-    assert resp == env_mod.RESP_OKAY and 0 <= lead < 8, (accepted, start, resp)
+    lead = await write_lead(env)
 
     async def read_later(cycles):
         await env.cycles(cycles)
@@ -518,9 +493,7 @@ async def test_bandmap_commit_lead_with_host_read(dut):
     problems = []
     for k, offset in enumerate((needed + 1, needed)):
         bandmap = maps[k % 2]
-        for band, (first, width) in enumerate(bandmap):
-            await env.write(env_mod.REG_BANDMAP + 4 * band, first | ((width - 1) << 8))
-            env.model.write_bandmap(band, first, width)
+        await write_shadow_bandmap(env, bandmap)
         await env.space_for(b.beats_per_line)
         reader = cocotb.start_soon(read_later(b.det_bands // 2))
         commits = []
@@ -533,23 +506,14 @@ async def test_bandmap_commit_lead_with_host_read(dut):
         assert accepted == first - offset, \
             f"commit accepted at cycle {accepted}, first beat at {first}, wanted {offset} ahead"
         late = env.model.bandmap_commit
-        results = [env.model.lines[-1]]
-        await env.send_line(rendered(scene, bandmap, 4 + 2 * k))
-        results.append(env.model.lines[-1])
-        await env.drain()
-        seen = dict(env.seen)
-        for result in results:
-            differ = [cycle for cycle, record in result.records if seen.get(cycle) != record]
+        for result, differ in await commit_lines_differ(env, rendered(scene, bandmap, 4 + 2 * k)):
             if differ:
                 problems.append(f"offset {offset} with a read, line {result.line}: "
                                 f"{len(differ)} of {len(result.records)} records differ")
         dut._log.info("band-map commit %d cycles ahead of a first beat with a host read: "
                       "specified %s", offset, "one line late" if late else "at that first beat")
-        for _ in range(100):
-            if not await env.read(env_mod.REG_STATUS) & env_mod.ST_BANDMAP_BUSY:
-                break
-        else:
-            raise AssertionError(f"BANDMAP_BUSY still set after offset {offset}")
+        await wait_not_busy(env, env_mod.ST_BANDMAP_BUSY,
+                            f"BANDMAP_BUSY still set after offset {offset}")
     for text in problems:
         dut._log.error(text)
     assert not problems, f"{len(problems)} lines differ from a lead of DET_BANDS + 6"
@@ -581,10 +545,7 @@ async def test_restart_and_commits_in_one_write(dut):
     maps = [small_bandmap(b, widths=(2, 1)), small_bandmap(b)]
     await env.send_line(scene.beats(2))
 
-    start = env.cycle
-    accepted, resp = await env.raw_write(env_mod.REG_IRQ_ENABLE, 0)
-    lead = accepted - start - 1
-    assert resp == env_mod.RESP_OKAY and 0 <= lead < 8, (accepted, start, resp)
+    lead = await write_lead(env)
 
     def on_accept():
         env.model.stats_restart(env.cycle)
@@ -597,16 +558,9 @@ async def test_restart_and_commits_in_one_write(dut):
     seen, wanted, problems = {}, {}, []
     for k, offset in enumerate(offsets):
         bandmap = maps[k % 2]
-        for band, (first, width) in enumerate(bandmap):
-            await env.write(env_mod.REG_BANDMAP + 4 * band, first | ((width - 1) << 8))
-            env.model.write_bandmap(band, first, width)
+        await write_shadow_bandmap(env, bandmap)
         mask = {(5 * k + 3) % b.pixels}
-        words = [0] * ((b.pixels + 31) // 32)
-        for p in mask:
-            words[p // 32] |= 1 << (p % 32)
-        for w, bits in enumerate(words):
-            await env.write(env_mod.REG_MASK + 4 * w, bits)
-            env.model.write_mask_word(w, bits)
+        await write_shadow_mask(env, mask)
         before = env.model.lines[-1]
         await env.space_for(b.beats_per_line)
         first, (accepted, resp) = await env.drive_line(
@@ -628,12 +582,8 @@ async def test_restart_and_commits_in_one_write(dut):
                           offset >= rm.MASK_COMMIT_LEAD)
         dut._log.info("write %d cycles ahead of a first beat: model restarts (that line, next "
                       "line, mask there) %s, specified %s", offset, seen[offset], wanted[offset])
-        for _ in range(100):
-            if not await env.read(env_mod.REG_STATUS) & (env_mod.ST_BANDMAP_BUSY
-                                                         | env_mod.ST_MASK_BUSY):
-                break
-        else:
-            raise AssertionError(f"a table still busy after offset {offset}")
+        await wait_not_busy(env, env_mod.ST_BANDMAP_BUSY | env_mod.ST_MASK_BUSY,
+                            f"a table still busy after offset {offset}")
     for text in problems:
         dut._log.error(text)
     assert seen == wanted, f"model {seen}, specified {wanted}"
@@ -678,6 +628,18 @@ def rendered(scene, bandmap, line):
     return other.beats(line)
 
 
+async def commit_lines_differ(env, beats):
+    """the last line and one more, each with its records that differ from the tap"""
+    results = [env.model.lines[-1]]
+    await env.send_line(beats)
+    results.append(env.model.lines[-1])
+    await env.drain()
+    seen = dict(env.seen)
+    return [(result, [(cycle, record) for cycle, record in result.records
+                      if seen.get(cycle) != record])
+            for result in results]
+
+
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def test_bandmap_commit_just_before_first_beat(dut):
     probe = env_mod.build_from_env(dut)
@@ -689,10 +651,7 @@ async def test_bandmap_commit_just_before_first_beat(dut):
     assert maps[0] != maps[1], maps
     await env.send_line(scene.beats(2))
 
-    start = env.cycle
-    accepted, resp = await env.raw_write(env_mod.REG_IRQ_ENABLE, 0)
-    lead = accepted - start - 1
-    assert resp == env_mod.RESP_OKAY and 0 <= lead < 8, (accepted, start, resp)
+    lead = await write_lead(env)
 
     # A commit accepted at least DET_BANDS + 5 cycles ahead takes effect at
     # that first beat, a later one at the following first beat. The model
@@ -701,9 +660,7 @@ async def test_bandmap_commit_just_before_first_beat(dut):
     applied, wanted, problems = {}, {}, []
     for k, offset in enumerate(offsets):
         bandmap = maps[k % 2]
-        for band, (first, width) in enumerate(bandmap):
-            await env.write(env_mod.REG_BANDMAP + 4 * band, first | ((width - 1) << 8))
-            env.model.write_bandmap(band, first, width)
+        await write_shadow_bandmap(env, bandmap)
         await env.space_for(b.beats_per_line)
         commits = []
         first, (accepted, resp) = await env.drive_line(
@@ -716,28 +673,18 @@ async def test_bandmap_commit_just_before_first_beat(dut):
         applied[offset] = ("one line late" if env.model.bandmap_commit
                            else "at that first beat")
         wanted[offset] = "at that first beat" if offset >= needed else "one line late"
-        results = [env.model.lines[-1]]
-        await env.send_line(rendered(scene, bandmap, 4 + 2 * k))
-        results.append(env.model.lines[-1])
-        await env.drain()
-        seen = dict(env.seen)
-        for result in results:
-            differ = [(cycle, record) for cycle, record in result.records
-                      if seen.get(cycle) != record]
+        for result, differ in await commit_lines_differ(env, rendered(scene, bandmap, 4 + 2 * k)):
             if differ:
                 cycle, record = differ[0]
-                got = seen.get(cycle)
+                got = dict(env.seen).get(cycle)
                 problems.append(f"offset {offset}, line {result.line}: {len(differ)} of "
                                 f"{len(result.records)} records differ, first expected "
                                 f"{rm.decode_record(record)}, seen {got and rm.decode_record(got)}")
         dut._log.info("band-map commit accepted %d cycles ahead of the first beat at cycle "
                       "%d: model applies it %s, specified %s", offset, first,
                       applied[offset], wanted[offset])
-        for _ in range(100):
-            if not await env.read(env_mod.REG_STATUS) & env_mod.ST_BANDMAP_BUSY:
-                break
-        else:
-            raise AssertionError(f"BANDMAP_BUSY still set after offset {offset}")
+        await wait_not_busy(env, env_mod.ST_BANDMAP_BUSY,
+                            f"BANDMAP_BUSY still set after offset {offset}")
     for text in problems:
         dut._log.error(text)
     assert applied == wanted, f"model applies band-map commits {applied}, specified {wanted}"

@@ -12,10 +12,10 @@ import factor_model
 import rx_float
 import rxd_env as env_mod
 import rxd_model as rm
-from ram_paths import (MEM_ID, UpsetInjector, flip_bits, ram_table, read_word,
-                       storage)
-from rxd_env import EXCL_D, FLAG_D, bring_up, finish, small_bandmap
+from ram_paths import MEM_ID, UpsetInjector, ram_table, read_word, storage
+from rxd_env import EXCL_D, FLAG_D, bring_up, finish, send_scene, small_bandmap
 from scene import Scene
+from upset_checks import inject
 
 TIMEOUT_MS = 40
 
@@ -30,6 +30,12 @@ FLAG_MARGIN = 0.01
 # ============================================================================
 # Set-up and stimulus
 # ============================================================================
+def block_shape(dut):
+    """BLOCK_LINES and WINDOW_BLOCKS of the build"""
+    probe = env_mod.build_from_env(dut)
+    return probe.block_lines, probe.window_blocks
+
+
 async def onboard_up(dut, lines, flag=FLAG_D, excl=EXCL_D, load_shift=8, min_count=0,
                      irq=0, seed=3, mask=(5,)):
     env, scene, _ = await bring_up(dut, host=False, lines=lines, flag=flag, excl=excl,
@@ -57,9 +63,9 @@ async def after_run(env, margin=16):
     await env.wait_cycle(run_start(env) + env.build.factor_cycles + margin)
 
 
-async def send_lines(env, frames):
-    for beats in frames:
-        await env.send_line(beats)
+async def send_rows(env, scene, first, end):
+    """scene rows 2 + first to 2 + end - 1, after the two rows of the host fit"""
+    await send_scene(env, scene, 2 + first, end - first)
 
 
 def uniform_rows(scene, first, count, vector):
@@ -77,12 +83,14 @@ async def entry_of(env, block):
     return found[0]
 
 
-def inject(env, kind, path, addr, bits):
-    top = env.dut.u_dut
-    assert flip_bits(top, path, addr, list(bits)) is not None, \
-        f"{kind} word {addr} of {path} holds no data"
-    env.dut._log.info("upset: %s %s word %d bits %s at cycle %d", kind, path, addr,
-                      list(bits), env.cycle)
+async def ring_upset_in_run(env, task, path, word, bits, victim, offset=0):
+    """upset a ring word at a cycle of the run that the line of task starts"""
+    run = last_run(env)
+    await env.wait_cycle(run_start(env) + offset)
+    inject(env, "ring", path, word, bits)
+    env.model.ring_error(victim)
+    await task
+    return run
 
 
 async def fact_run_end(env, limit=None):
@@ -116,6 +124,58 @@ def work_ram(env):
     paths = rams.get("work RAM", [])
     assert len(paths) == 1, f"work RAM paths {paths}"
     return top, paths[0]
+
+
+def work_mu(env, top, path):
+    """the means in the work RAM, None where a word holds no data"""
+    b = env.build
+    return [read_word(top, path, 2 * b.tri + j) for j in range(b.det_bands)]
+
+
+async def mu_written(env, top, path, run, previous):
+    """wait until step 2 of the run writes a mean that differs from previous
+
+    Returns the band of that mean.
+    """
+    b = env.build
+    mu_base = 2 * b.tri
+    count, sums, packed = env.model.window_sums(run.live)
+    expected = factor_model.factorize(count, sums, packed, b.det_bands, run.load_shift,
+                                      run.min_count)
+    assert expected.status == "ok", expected.status
+    band = next(j for j in range(b.det_bands)
+                if previous[j] is None or previous[j] & WORK_DATA != expected.mu[j])
+    limit = run_start(env) + b.factor_cycles
+    while True:
+        await FallingEdge(env.dut.clk)
+        word = read_word(top, path, mu_base + band)
+        if word is not None and word & WORK_DATA == expected.mu[band]:
+            return band
+        assert env.cycle < limit, f"mu of band {band} never reached the work RAM"
+
+
+async def upload_unfinished(env, wm, ew, mu):
+    """HOST_MODE and every word of an upload, without UPLOAD_DONE"""
+    model = env.model
+    await env.set_ctrl(True, True)
+    await env.write(env_mod.REG_W_EXP, ew & 0xFF)
+    assert model.upload_write()
+    for band, value in enumerate(mu):
+        await env.write(env_mod.REG_MU + 4 * band, value)
+    for entry, value in enumerate(wm):
+        await env.write(env_mod.REG_W + 4 * entry, value & 0xFFFFFF)
+    inactive = model.banks[1 - model.active]
+    inactive.wm, inactive.ew, inactive.mu = list(wm), ew, list(mu)
+
+
+async def upload_done_in_run(env):
+    """UPLOAD_DONE and HOST_MODE cleared with the run in progress"""
+    await env.write(env_mod.REG_CMD, env_mod.CMD_UPLOAD_DONE)
+    env.model.upload_done()
+    await env.set_ctrl(True, False)
+    status = await env.read(env_mod.REG_STATUS)
+    assert status & env_mod.ST_FACT_RUN and status & env_mod.ST_PENDING, \
+        f"STATUS 0x{status:x} after the upload"
 
 
 # ============================================================================
@@ -220,12 +280,10 @@ def outcomes(env):
 # ============================================================================
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def test_onboard_window_fill(dut):
-    probe = env_mod.build_from_env(dut)
-    bl, wb = probe.block_lines, probe.window_blocks
+    bl, wb = block_shape(dut)
     lines = bl * (wb + 4)
     env, scene = await onboard_up(dut, lines)
-    b = env.build
-    model = env.model
+    b, model = env.build, env.model
 
     # Window fill, then one run per block
     await env.send_line(scene.beats(2))
@@ -257,19 +315,17 @@ async def test_onboard_window_fill(dut):
 # ============================================================================
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def test_pivot_failure_midstream(dut):
-    probe = env_mod.build_from_env(dut)
-    bl, wb = probe.block_lines, probe.window_blocks
+    bl, wb = block_shape(dut)
     calm, flat = bl * (wb + 1), bl * wb
     after = bl * 3
     lines = calm + flat + after
     env, scene = await onboard_up(dut, lines, excl=THR_NEVER, irq=env_mod.IRQ_PIVOT)
-    b = env.build
-    model = env.model
+    b, model = env.build, env.model
 
     # The scene turns uniform for one window, then calm again
     centre = np.rint(scene.x[2:2 + calm].reshape(-1, b.det_bands).mean(axis=0))
     uniform_rows(scene, 2 + calm, flat, centre.astype(np.int64))
-    await send_lines(env, [scene.beats(2 + k) for k in range(calm + flat)])
+    await send_rows(env, scene, 0, calm + flat)
     assert not model.stale
     await env.send_line(scene.beats(2 + calm + flat))
     failed = last_run(env)
@@ -279,7 +335,7 @@ async def test_pivot_failure_midstream(dut):
     assert values["pivot_fails"] == 1 and status & env_mod.ST_STALE
 
     # Stale until the swap of the next good run
-    await send_lines(env, [scene.beats(2 + k) for k in range(calm + flat + 1, lines)])
+    await send_rows(env, scene, calm + flat + 1, lines)
     await finish_all(env, env_mod.IRQ_PIVOT)
     stale = [res.stale for res in model.lines]
     first = failed.line.line
@@ -291,13 +347,12 @@ async def test_pivot_failure_midstream(dut):
 
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def test_uniform_from_start(dut):
-    probe = env_mod.build_from_env(dut)
-    bl, wb = probe.block_lines, probe.window_blocks
+    bl, wb = block_shape(dut)
     lines = bl * (wb + 3)
     env, scene = await onboard_up(dut, lines, flag=0, irq=env_mod.IRQ_PIVOT)
     b = env.build
     uniform_rows(scene, 2, lines, scene.x[2, 0].copy())
-    await send_lines(env, [scene.beats(2 + k) for k in range(lines)])
+    await send_rows(env, scene, 0, lines)
     values, _ = await finish_all(env, env_mod.IRQ_PIVOT)
     assert outcomes(env) == [(k, "pivot") for k in range(wb, wb + 3)], outcomes(env)
     assert values["pivot_fails"] == 3 and values["fact_runs"] == 0
@@ -312,12 +367,11 @@ async def test_uniform_from_start(dut):
 # ============================================================================
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def test_ring_error_at_swap(dut):
-    probe = env_mod.build_from_env(dut)
-    bl, wb = probe.block_lines, probe.window_blocks
+    bl, wb = block_shape(dut)
     lines = bl * (wb + 3)
     env, scene = await onboard_up(dut, lines)
     model = env.model
-    await send_lines(env, [scene.beats(2 + k) for k in range(bl * wb)])
+    await send_rows(env, scene, 0, bl * wb)
     await env.drain()
 
     # Word 0 of the newest window block, upset in the cycle of the swap
@@ -326,16 +380,12 @@ async def test_ring_error_at_swap(dut):
     top, rams = ram_table(dut)
     path = rams["ring"][entry]
     task = await env.line_in_background(scene.beats(2 + bl * wb))
-    run = last_run(env)
-    await env.wait_cycle(run_start(env))
-    inject(env, "ring", path, 0, (3, 4))
-    model.ring_error(victim)
-    await task
+    run = await ring_upset_in_run(env, task, path, 0, (3, 4), victim)
     await after_run(env)
     assert run.outcome == "ok" and run.blocks == [k for k in range(wb - 1)], \
         (run.outcome, run.blocks)
 
-    await send_lines(env, [scene.beats(2 + k) for k in range(bl * wb + 1, lines)])
+    await send_rows(env, scene, bl * wb + 1, lines)
     await finish_all(env, env_mod.IRQ_UNCORR)
     await env.check_window(read_words=False)
     assert model.lines[bl * (wb + 1)].bank_run is run
@@ -344,15 +394,13 @@ async def test_ring_error_at_swap(dut):
 
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def test_ring_error_restart_then_abort(dut):
-    probe = env_mod.build_from_env(dut)
-    bl, wb = probe.block_lines, probe.window_blocks
+    bl, wb = block_shape(dut)
     lines = bl * (wb + 5)
     env, scene = await onboard_up(dut, lines)
-    b = env.build
-    model = env.model
+    b, model = env.build, env.model
     top, rams = ram_table(dut)
     sums_word = b.w_words
-    await send_lines(env, [scene.beats(2 + k) for k in range(bl * wb)])
+    await send_rows(env, scene, 0, bl * wb)
     await env.drain()
 
     # First run: a band-sum word of the oldest block fails during collect
@@ -360,18 +408,14 @@ async def test_ring_error_restart_then_abort(dut):
     first_entry = await entry_of(env, victim)
     path = rams["ring"][first_entry]
     task = await env.line_in_background(scene.beats(2 + bl * wb))
-    restarted = last_run(env)
-    await env.wait_cycle(run_start(env) + 2)
-    inject(env, "ring", path, sums_word, (5, 6))
-    model.ring_error(victim)
-    await task
+    restarted = await ring_upset_in_run(env, task, path, sums_word, (5, 6), victim, offset=2)
     end, period = await fact_run_end(env)
     long_run = end - run_start(env)
     await after_run(env)
     assert restarted.outcome == "ok" and victim not in restarted.blocks, outcomes(env)
 
     # Second run, clean, for the length of one pass
-    await send_lines(env, [scene.beats(2 + k) for k in range(bl * wb + 1, bl * (wb + 1))])
+    await send_rows(env, scene, bl * wb + 1, bl * (wb + 1))
     await env.send_line(scene.beats(2 + bl * (wb + 1)))
     clean = last_run(env)
     end, period_clean = await fact_run_end(env)
@@ -383,8 +427,7 @@ async def test_ring_error_restart_then_abort(dut):
     assert long_run <= b.factor_cycles, f"restarted run of {long_run} cycles"
     await after_run(env)
     assert clean.outcome == "ok"
-    await send_lines(env, [scene.beats(2 + k)
-                           for k in range(bl * (wb + 1) + 1, bl * (wb + 2))])
+    await send_rows(env, scene, bl * (wb + 1) + 1, bl * (wb + 2))
     await env.drain()
 
     # Third run: one error in the first pass and one in the second
@@ -412,7 +455,7 @@ async def test_ring_error_restart_then_abort(dut):
     assert status & env_mod.ST_ACTIVE_VALID, f"active bank lost, STATUS 0x{status:x}"
 
     # The next good run clears the stale bit at its swap
-    await send_lines(env, [scene.beats(2 + k) for k in range(bl * run_block + 1, lines)])
+    await send_rows(env, scene, bl * run_block + 1, lines)
     await finish_all(env, env_mod.IRQ_UNCORR)
     assert not model.stale
     await check_ring_log(env, {(first_entry, sums_word), (third_entry, 0),
@@ -425,13 +468,11 @@ async def test_ring_error_restart_then_abort(dut):
 # ============================================================================
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def test_bandmap_change_onboard(dut):
-    probe = env_mod.build_from_env(dut)
-    bl, wb = probe.block_lines, probe.window_blocks
+    bl, wb = block_shape(dut)
     before, after = bl * (wb + 1) + 1, bl * (wb + 3)
     env, scene = await onboard_up(dut, before)
-    b = env.build
-    model = env.model
-    await send_lines(env, [scene.beats(2 + k) for k in range(before)])
+    b, model = env.build, env.model
+    await send_rows(env, scene, 0, before)
     assert not model.lines[-1].no_stats
     old_epoch = model.epoch
     await after_run(env)
@@ -441,7 +482,7 @@ async def test_bandmap_change_onboard(dut):
     assert accepted
     other = Scene(b.pixels, b.in_bands, new_map, after, cond=1e2, sigma_max=150.0,
                   level=2000, seed=9)
-    await send_lines(env, [other.beats(k) for k in range(after)])
+    await send_scene(env, other, 0, after)
     await finish_all(env)
     fresh = model.lines[before:]
     refill = bl * (wb + 1)
@@ -467,9 +508,8 @@ async def test_background_change(dut):
     min_count = per_block * (wb - 1) + per_block // 2
     env, scene = await onboard_up(dut, lines, min_count=min_count,
                                   irq=env_mod.IRQ_LOW_COUNT)
-    b = env.build
-    model = env.model
-    await send_lines(env, [scene.beats(2 + k) for k in range(calm)])
+    b, model = env.build, env.model
+    await send_rows(env, scene, 0, calm)
     old_epoch = model.epoch
 
     # A brighter background: every pixel scores above the exclusion threshold
@@ -501,14 +541,12 @@ async def test_background_change(dut):
 
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def test_host_mode_toggle(dut):
-    probe = env_mod.build_from_env(dut)
-    bl, wb = probe.block_lines, probe.window_blocks
+    bl, wb = block_shape(dut)
     onboard, hosted, back = bl * (wb + 2), bl * 2, bl * 3
     lines = onboard + hosted + back
     env, scene = await onboard_up(dut, lines)
-    b = env.build
-    model = env.model
-    await send_lines(env, [scene.beats(2 + k) for k in range(onboard)])
+    b, model = env.build, env.model
+    await send_rows(env, scene, 0, onboard)
 
     # HOST_MODE set while a run is in steps 1 to 4: its result is discarded
     task = await env.line_in_background(scene.beats(2 + onboard))
@@ -524,12 +562,12 @@ async def test_host_mode_toggle(dut):
     # A host upload between runs, swapped in at the next block
     fit = env_mod.fit_host_coefficients(scene.x[2:6].reshape(-1, b.det_bands), load_shift=8)
     await env.upload(*fit[:3])
-    await send_lines(env, [scene.beats(2 + k) for k in range(onboard + 1, onboard + hosted)])
+    await send_rows(env, scene, onboard + 1, onboard + hosted)
     await after_run(env)
 
     # HOST_MODE cleared between runs: the host bank stays until a good run swaps
     await env.set_ctrl(True, False)
-    await send_lines(env, [scene.beats(2 + k) for k in range(onboard + hosted, lines)])
+    await send_rows(env, scene, onboard + hosted, lines)
     await finish_all(env)
     kinds = [("host" if res.host else "onboard" if res.bank_run else "none")
              for res in model.lines[onboard:]]
@@ -541,45 +579,30 @@ async def test_host_mode_toggle(dut):
 
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def test_pending_bank_not_written(dut):
-    probe = env_mod.build_from_env(dut)
-    bl, wb = probe.block_lines, probe.window_blocks
+    bl, wb = block_shape(dut)
     onboard, rest = bl * (wb + 2), bl * 3
     lines = onboard + rest
     env, scene = await onboard_up(dut, lines)
-    b = env.build
-    model = env.model
-    await send_lines(env, [scene.beats(2 + k) for k in range(onboard)])
+    b, model = env.build, env.model
+    await send_rows(env, scene, 0, onboard)
     await after_run(env)
     withdrawn = model.runs[-1]
 
     # Upload open across the run start, done and HOST_MODE cleared before step 5.
     # The upload also withdraws the pending result of the last run.
-    await env.set_ctrl(True, True)
     wm, ew, mu, _, _ = env_mod.fit_host_coefficients(
         scene.x[2:6].reshape(-1, b.det_bands), load_shift=8)
-    await env.write(env_mod.REG_W_EXP, ew & 0xFF)
-    assert model.upload_write()
-    for band, value in enumerate(mu):
-        await env.write(env_mod.REG_MU + 4 * band, value)
-    for entry, value in enumerate(wm):
-        await env.write(env_mod.REG_W + 4 * entry, value & 0xFFFFFF)
-    inactive = model.banks[1 - model.active]
-    inactive.wm, inactive.ew, inactive.mu = list(wm), ew, list(mu)
+    await upload_unfinished(env, wm, ew, mu)
     task = await env.line_in_background(scene.beats(2 + onboard))
     run = last_run(env)
     await env.wait_cycle(run_start(env) + 2)
-    await env.write(env_mod.REG_CMD, env_mod.CMD_UPLOAD_DONE)
-    model.upload_done()
-    await env.set_ctrl(True, False)
-    status = await env.read(env_mod.REG_STATUS)
-    assert status & env_mod.ST_FACT_RUN and status & env_mod.ST_PENDING, \
-        f"STATUS 0x{status:x} after the upload"
+    await upload_done_in_run(env)
     await task
     await after_run(env)
     assert run.outcome == "discarded" and withdrawn.outcome == "withdrawn", outcomes(env)
 
     # The host bank swaps in and stays until the next good run swaps
-    await send_lines(env, [scene.beats(2 + k) for k in range(onboard + 1, lines)])
+    await send_rows(env, scene, onboard + 1, lines)
     await finish_all(env)
     kinds = [("host" if res.host else "onboard" if res.bank_run else "none")
              for res in model.lines[onboard:]]
@@ -591,36 +614,21 @@ async def test_pending_bank_not_written(dut):
 # ============================================================================
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def test_double_bit_work_ram(dut):
-    probe = env_mod.build_from_env(dut)
-    bl, wb = probe.block_lines, probe.window_blocks
+    bl, wb = block_shape(dut)
     lines = bl * (wb + 4)
     env, scene = await onboard_up(dut, lines)
-    b = env.build
-    model = env.model
+    b, model = env.build, env.model
     top, path = work_ram(env)
-    mu_base = 2 * b.tri
-    await send_lines(env, [scene.beats(2 + k) for k in range(bl * (wb + 1))])
+    await send_rows(env, scene, 0, bl * (wb + 1))
     await env.drain()
 
     # Upset the mean of band j once step 2 has written it; step 5 reads it
-    previous = [read_word(top, path, mu_base + j) for j in range(b.det_bands)]
+    previous = work_mu(env, top, path)
     task = await env.line_in_background(scene.beats(2 + bl * (wb + 1)))
     run = last_run(env)
-    count, sums, packed = model.window_sums(run.live)
-    expected = factor_model.factorize(count, sums, packed, b.det_bands, run.load_shift,
-                                      run.min_count)
-    assert expected.status == "ok", expected.status
-    band = next(j for j in range(b.det_bands)
-                if previous[j] is None or previous[j] & WORK_DATA != expected.mu[j])
-    limit = run_start(env) + b.factor_cycles
-    while True:
-        await FallingEdge(dut.clk)
-        word = read_word(top, path, mu_base + band)
-        if word is not None and word & WORK_DATA == expected.mu[band]:
-            break
-        assert env.cycle < limit, f"mu of band {band} never reached the work RAM"
+    band = await mu_written(env, top, path, run, previous)
     written = env.cycle - run_start(env)
-    inject(env, "work RAM", path, mu_base + band, (0, 1))
+    inject(env, "work RAM", path, 2 * b.tri + band, (0, 1))
     model.work_ram_error()
     await task
     await after_run(env)
@@ -635,24 +643,22 @@ async def test_double_bit_work_ram(dut):
     _, log = await env.error_log()
     assert any(e["dbl"] and e["mem"] == MEM_ID["work RAM"] for e in log), log
 
-    await send_lines(env, [scene.beats(2 + k) for k in range(bl * (wb + 1) + 1, lines)])
+    await send_rows(env, scene, bl * (wb + 1) + 1, lines)
     await finish_all(env, env_mod.IRQ_UNCORR)
     assert not model.stale
 
 
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def test_single_bit_work_ram(dut):
-    probe = env_mod.build_from_env(dut)
-    bl, wb = probe.block_lines, probe.window_blocks
+    bl, wb = block_shape(dut)
     lines = bl * (wb + 4)
     env, scene = await onboard_up(dut, lines, flag=10 << 16)
-    b = env.build
-    model = env.model
+    b, model = env.build, env.model
     injector = UpsetInjector(dut, seed=17, kinds=["work RAM"])
     rng = random.Random(17)
     words = len(storage(*work_ram(env)))
     per_run = max(1, words // (2 * (lines // bl - wb)))
-    await send_lines(env, [scene.beats(2 + k) for k in range(bl * wb + 1)])
+    await send_rows(env, scene, 0, bl * wb + 1)
     end, _ = await fact_run_end(env)
     length = end - run_start(env)
     for line in range(bl * wb + 1, lines):
@@ -692,12 +698,11 @@ async def raw_read(env, addr):
 
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def test_reset_mid_run(dut):
-    probe = env_mod.build_from_env(dut)
-    bl, wb = probe.block_lines, probe.window_blocks
+    bl, wb = block_shape(dut)
     lines = bl * (wb + 2)
     env, scene = await onboard_up(dut, lines)
     b = env.build
-    await send_lines(env, [scene.beats(2 + k) for k in range(bl * wb)])
+    await send_rows(env, scene, 0, bl * wb)
     task = await env.line_in_background(scene.beats(2 + bl * wb))
     await env.wait_cycle(run_start(env) + 40)
     status = await env.read(env_mod.REG_STATUS)
@@ -736,7 +741,7 @@ async def test_reset_mid_run(dut):
     await env.load_mask([5])
     await env.set_thresholds(FLAG_D, EXCL_D)
     await env.set_ctrl(True, False)
-    await send_lines(env, [scene.beats(2 + k) for k in range(lines)])
+    await send_rows(env, scene, 0, lines)
     await finish_all(env)
     assert env.model.lines[0].line == 0
     assert [r.outcome for r in env.model.runs] == ["ok", "ok"]
@@ -803,8 +808,7 @@ def target_figures(env, bounds):
 
     Flags are compared at a threshold of 2 D, as every pixel is flagged.
     """
-    b = env.build
-    model = env.model
+    b, model = env.build, env.model
     log = env.dut._log
     threshold = 2.0 * b.det_bands
     rows = {}

@@ -4,7 +4,6 @@
 
 import cocotb
 import numpy as np
-from cocotb.triggers import FallingEdge
 
 import factor_cases
 import factor_model
@@ -12,14 +11,15 @@ import rxd_env as env_mod
 import rxd_model as rm
 from ram_paths import MEM_ID, flip_bits, ram_table, read_word
 from rxd_env import FLAG_D, bring_up, finish, fit_host_coefficients
-from test_factor_top import (after_run, check_bank_windows, check_factor_state,
-                             entry_of, last_run, onboard_up, run_start, uniform_rows,
-                             work_ram)
+from test_factor_top import (after_run, block_shape, check_bank_windows, check_factor_state,
+                             entry_of, last_run, mu_written, onboard_up, ring_upset_in_run,
+                             run_start, uniform_rows, upload_done_in_run, upload_unfinished,
+                             work_mu, work_ram)
+from upset_checks import inject, w_word0
 
 TIMEOUT_MS = 60
 
 THR_NEVER = rm.D_MAX
-WORK_DATA = (1 << 32) - 1
 MASK_DATA = (1 << 32) - 1
 
 # ============================================================================
@@ -158,12 +158,10 @@ async def run_with(env, stream, label, during=None):
 # ============================================================================
 @cocotb.test(timeout_time=2 * TIMEOUT_MS, timeout_unit="ms")
 async def test_outcome_sequence(dut):
-    probe = env_mod.build_from_env(dut)
-    bl, wb = probe.block_lines, probe.window_blocks
+    bl, wb = block_shape(dut)
     lines = bl * (wb + 14)
     env, scene = await onboard_up(dut, lines, irq=env_mod.IRQ_PIVOT | env_mod.IRQ_LOW_COUNT)
-    b = env.build
-    model = env.model
+    b, model = env.build, env.model
     stream = Stream(env, scene)
     deviations = []
     values = await fact_registers(env)
@@ -200,23 +198,10 @@ async def test_outcome_sequence(dut):
 
     # Discard by a pending bank: the upload ends and HOST_MODE clears in step 1
     await stream.to_run()
-    await env.set_ctrl(True, True)
-    await env.write(env_mod.REG_W_EXP, ew & 0xFF)
-    assert model.upload_write()
-    for band, value in enumerate(mu):
-        await env.write(env_mod.REG_MU + 4 * band, value)
-    for entry, value in enumerate(wm):
-        await env.write(env_mod.REG_W + 4 * entry, value & 0xFFFFFF)
-    inactive = model.banks[1 - model.active]
-    inactive.wm, inactive.ew, inactive.mu = list(wm), ew, list(mu)
+    await upload_unfinished(env, wm, ew, mu)
 
     async def upload_done(run):
-        await env.write(env_mod.REG_CMD, env_mod.CMD_UPLOAD_DONE)
-        model.upload_done()
-        await env.set_ctrl(True, False)
-        status = await env.read(env_mod.REG_STATUS)
-        assert status & env_mod.ST_FACT_RUN and status & env_mod.ST_PENDING, \
-            f"STATUS 0x{status:x} after the upload"
+        await upload_done_in_run(env)
 
     run = await run_with(env, stream, "discard by a pending bank", upload_done)
     assert run.outcome == "discarded"
@@ -268,24 +253,11 @@ async def test_outcome_sequence(dut):
     # Abort by a double-bit work RAM word that step 5 reads
     await stream.to_run()
     top, path = work_ram(env)
-    mu_base = 2 * b.tri
-    previous = [read_word(top, path, mu_base + j) for j in range(b.det_bands)]
+    previous = work_mu(env, top, path)
 
     async def work_upset(run):
-        count, sums, packed = model.window_sums(run.live)
-        expected = factor_model.factorize(count, sums, packed, b.det_bands,
-                                          run.load_shift, run.min_count)
-        assert expected.status == "ok", expected.status
-        band = next(j for j in range(b.det_bands)
-                    if previous[j] is None or previous[j] & WORK_DATA != expected.mu[j])
-        limit = run_start(env) + b.factor_cycles
-        while True:
-            await FallingEdge(dut.clk)
-            word = read_word(top, path, mu_base + band)
-            if word is not None and word & WORK_DATA == expected.mu[band]:
-                break
-            assert env.cycle < limit, f"mu of band {band} never reached the work RAM"
-        assert flip_bits(top, path, mu_base + band, [0, 1]) is not None
+        band = await mu_written(env, top, path, run, previous)
+        inject(env, "work RAM", path, 2 * b.tri + band, (0, 1))
         model.work_ram_error()
 
     run = await run_with(env, stream, "abort", work_upset)
@@ -565,14 +537,12 @@ async def diag_read(env, entry, word, limit=400):
 
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def test_report_once_ring(dut):
-    probe = env_mod.build_from_env(dut)
-    bl, wb = probe.block_lines, probe.window_blocks
+    bl, wb = block_shape(dut)
     lines = bl * (wb + 10)
     env, scene = await onboard_up(dut, lines)
-    b = env.build
-    model = env.model
+    b, model = env.build, env.model
     stream = Stream(env, scene)
-    top, rams = ram_table(dut)
+    _, rams = ram_table(dut)
     await stream.to_run()
     await env.drain()
 
@@ -581,11 +551,7 @@ async def test_report_once_ring(dut):
     entry = await entry_of(env, victim)
     path = rams["ring"][entry]
     task = await stream.line_in_background()
-    run = last_run(env)
-    await env.wait_cycle(run_start(env))
-    assert flip_bits(top, path, 0, [3, 4]) is not None
-    model.ring_error(victim)
-    await task
+    run = await ring_upset_in_run(env, task, path, 0, (3, 4), victim)
     await after_run(env)
     assert run.outcome == "ok" and victim not in run.blocks, (run.outcome, run.blocks)
     for _ in range(3):
@@ -612,11 +578,7 @@ async def test_report_once_ring(dut):
     assert second is not None, "the entry never held a new block"
     await expect_reports(env, "ring", 1, {(entry, 0)}, "after the rewrite")
     task = await stream.line_in_background()
-    run = last_run(env)
-    await env.wait_cycle(run_start(env))
-    assert flip_bits(top, path, 0, [3, 4]) is not None
-    model.ring_error(second)
-    await task
+    run = await ring_upset_in_run(env, task, path, 0, (3, 4), second)
     await after_run(env)
     assert run.outcome == "ok" and second not in run.blocks, (run.outcome, run.blocks)
     await diag_read(env, entry, 0)
@@ -629,20 +591,12 @@ async def test_report_once_ring(dut):
                   b.line_min)
 
 
-def w_word0(bank):
-    packed = 0
-    for n in range(4):
-        packed |= (bank.wm[n] & 0xFFFFFF) << (24 * n)
-    return packed
-
-
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def test_report_once_w_bank(dut):
     probe = env_mod.build_from_env(dut)
     bl = probe.block_lines
     env, scene, _ = await bring_up(dut, lines=6 * bl + 4)
-    b = env.build
-    model = env.model
+    b, model = env.build, env.model
     await env.write(env_mod.REG_IRQ_ENABLE, env_mod.IRQ_UNCORR)
     stream = Stream(env, scene)
     top, rams = ram_table(dut)

@@ -11,15 +11,14 @@ from cocotb.triggers import FallingEdge, RisingEdge
 
 import rxd_env as env_mod
 import rxd_model as rm
-from ram_paths import (MEM_ID, RAM_LEAF, UpsetInjector, discover, flip_bits,
-                       ram_table, ram_words, read_word)
+from ram_paths import MEM_ID, RAM_LEAF, UpsetInjector, discover, ram_table, ram_words, read_word
 from rxd_env import (EXCL_D, FLAG_D, RxdEnv, bring_up, finish, fit_host_coefficients,
                      float_accuracy, send_scene, small_bandmap)
 from scene import Scene
+from upset_checks import (bank_upset_up, expect_uncorrectable, hold_in_fifo, inject,
+                          upload_at_next_block, w_word0)
 
 TIMEOUT_MS = 40
-
-RECORD_MASK = (1 << 128) - 1
 
 
 # ============================================================================
@@ -483,23 +482,7 @@ async def test_uniform_scene(dut):
 
 
 async def inject_double(env, kind, path, addr, bits=(0, 1)):
-    top = env.dut.u_dut
-    assert flip_bits(top, path, addr, list(bits)) is not None, \
-        f"{kind} word {addr} of {path} holds no data"
-    env.dut._log.info("double-bit upset: %s %s word %d bits %s at cycle %d",
-                      kind, path, addr, list(bits), env.cycle)
-
-
-async def expect_uncorrectable(env, kind, least=1):
-    counts = await env.error_counts(MEM_ID[kind])
-    assert counts["uncorrectable"] >= least, f"{kind}: {counts}"
-    irq = await env.read(env_mod.REG_IRQ_STATUS)
-    assert irq & env_mod.IRQ_UNCORR, f"IRQ_STATUS 0x{irq:x}"
-    status, log = await env.error_log()
-    assert any(e["dbl"] and e["mem"] == MEM_ID[kind] for e in log), \
-        f"no uncorrectable {kind} entry in the log (LOG_STATUS 0x{status:x}, {log})"
-    assert int(env.dut.irq.value) == 1
-    return counts
+    inject(env, kind, path, addr, bits, label="double-bit upset")
 
 
 @cocotb.test(timeout_time=3 * TIMEOUT_MS, timeout_unit="ms")
@@ -571,33 +554,18 @@ async def test_double_bit_transposer(dut):
 
 @cocotb.test(timeout_time=2 * TIMEOUT_MS, timeout_unit="ms")
 async def test_double_bit_w_bank(dut):
-    # The scene covers a whole block after the two lines that fill it
-    probe = env_mod.build_from_env(dut)
-    env, scene, _ = await bring_up(dut, lines=probe.block_lines + 4, flag=0)
+    env, scene = await bank_upset_up(dut)
     b = env.build
-    await env.write(env_mod.REG_IRQ_ENABLE, env_mod.IRQ_UNCORR)
-    await env.send_line(scene.beats(2))
-    await env.drain()
 
     # The active bank holds the upload
-    bank = env.model.banks[env.model.active]
-    packed = 0
-    for n in range(4):
-        packed |= (bank.wm[n] & 0xFFFFFF) << (24 * n)
+    packed = w_word0(env.model.banks[env.model.active])
     top, rams = ram_table(dut)
     owners = [p for p in rams["W bank"]
               if (read_word(top, p, 0) or 0) & ((1 << 96) - 1) == packed]
     assert len(owners) == 1, f"W word 0 {packed:024x} found in {owners}"
     await inject_double(env, "W bank", owners[0], 0)
     env.model.invalidate_active_bank()
-
-    # Rest of block 0 without statistics, then a new upload from block 1
-    await send_scene(env, scene, 3, b.block_lines - 1)
-    wm, ew, mu, _, _ = fit_host_coefficients(scene.x[2:4].reshape(-1, b.det_bands),
-                                             load_shift=8)
-    await env.upload(wm, ew, mu)
-    await send_scene(env, scene, 2 + b.block_lines, 2)
-    await finish(env)
+    await upload_at_next_block(env, scene)
     await expect_uncorrectable(env, "W bank")
     no_stats = [res.no_stats for res in env.model.lines]
     assert no_stats == [False] + [True] * (b.block_lines - 1) + [False, False]
@@ -607,25 +575,7 @@ async def test_double_bit_w_bank(dut):
 async def test_double_bit_fifo(dut):
     env, scene, _ = await bring_up(dut, lines=3, flag=0)
     await env.write(env_mod.REG_IRQ_ENABLE, env_mod.IRQ_UNCORR)
-
-    # Hold the memory port so the line's records wait in the FIFO
-    env.ram.aw_channel.pause = True
-    await send_scene(env, scene, 2, 2)
-    await env.drain()
-    records = [r for _, r in sorted(env.model.tap)]
-    top, rams = ram_table(dut)
-    path = rams["event FIFO"][0]
-    victim = None
-    for addr in range(ram_words(top, path)):
-        stored = read_word(top, path, addr)
-        if stored is None:
-            continue
-        for offset in (0, 9, 128, 137, 146):
-            value = (stored >> offset) & RECORD_MASK
-            if value in records[:-2] and (victim is None
-                                          or records.index(value) > records.index(victim[2])):
-                victim = (addr, offset, value)
-    assert victim, "no queued record found in the FIFO storage"
+    records, path, victim = await hold_in_fifo(env, scene, 2, 2)
     addr, offset, lost = victim
     await inject_double(env, "event FIFO", path, addr, (offset, offset + 1))
     env.ram.aw_channel.pause = False
