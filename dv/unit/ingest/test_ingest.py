@@ -254,10 +254,33 @@ class Env:
                 return
         raise AssertionError(f"{name} stayed busy")
 
+    async def load_tables(self, runs, mask_bits=None):
+        """commit a band map, and a mask when given, and wait for the band map to apply"""
+        self.runs = runs
+        await self.load_bandmap(runs)
+        if mask_bits is not None:
+            self.mask_bits = mask_bits
+            await self.load_mask(mask_bits)
+        await self.idle(self.det_bands + 8)
+
+    async def check_shadow_mask(self, message):
+        """every shadow mask word against the committed mask, message formatted with its index"""
+        for w, value in enumerate(ref.mask_table(self.mask_bits)):
+            err, got = await self.host("mask", 4 * w)
+            assert not err and got == value, message.format(w)
+
     async def finish(self):
         await self.idle(INGEST_LAT + 6)
         assert not self.errors, "\n".join(self.errors[:12])
         assert not self.expected, f"lines not accepted: {[e['tag'] for e in self.expected]}"
+
+
+async def ready_env(dut, seed):
+    """an environment out of reset with tready up after the table sweep"""
+    env = Env(dut, seed=seed)
+    await env.start()
+    await env.wait_ready()
+    return env
 
 
 # ============================================================================
@@ -293,19 +316,15 @@ async def test_sweep_then_ready(dut):
 @cocotb.test()
 async def test_random_binning(dut):
     """Random band maps and masks, back-to-back beats and random gaps."""
-    env = Env(dut, seed=7)
-    await env.start()
-    await env.wait_ready()
+    env = await ready_env(dut, 7)
     small = env.pixels * env.in_bands <= 4096
     rounds = 3 if small else 1
     for r in range(rounds):
-        env.runs = ref.random_map(env.rng, env.det_bands, env.in_bands)
-        env.mask_bits = ref.random_mask(env.rng, env.pixels)
+        runs = ref.random_map(env.rng, env.det_bands, env.in_bands)
+        mask_bits = ref.random_mask(env.rng, env.pixels)
         env.sat_level = env.rng.choice([DEFAULT_SAT, 0x2000, 0x3000])
         dut.i_sat_level.value = env.sat_level
-        await env.load_bandmap(env.runs)
-        await env.load_mask(env.mask_bits)
-        await env.idle(env.det_bands + 8)
+        await env.load_tables(runs, mask_bits)
         assert not int(dut.o_bandmap_refused.value), "valid band map refused"
         assert int(dut.o_bandmap_busy.value), "band map not pending after commit"
         err, _ = await env.host("bandmap", 0, True, 0)
@@ -323,9 +342,7 @@ async def test_random_binning(dut):
 @cocotb.test()
 async def test_framing_drops(dut):
     """Short, cut, long and overrun lines are dropped, counted and resynced."""
-    env = Env(dut, seed=3)
-    await env.start()
-    await env.wait_ready()
+    env = await ready_env(dut, 3)
     nbeats = env.per_band * env.in_bands
 
     # tlast early, then a good line
@@ -361,9 +378,7 @@ async def test_framing_drops(dut):
 @cocotb.test()
 async def test_bandmap_refused(dut):
     """Invalid maps are refused at commit and the previous map stays."""
-    env = Env(dut, seed=11)
-    await env.start()
-    await env.wait_ready()
+    env = await ready_env(dut, 11)
     refusals = [0]
 
     async def count_refusals():
@@ -374,9 +389,7 @@ async def test_bandmap_refused(dut):
     cocotb.start_soon(count_refusals())
     d = env.det_bands
     good = ref.random_map(env.rng, d, env.in_bands)
-    env.runs = good
-    await env.load_bandmap(good)
-    await env.idle(d + 8)
+    await env.load_tables(good)
     await env.good_line("good", restart=1)
     await env.wait_not_busy("bandmap")
 
@@ -399,9 +412,7 @@ async def test_bandmap_refused(dut):
         for b, (f, w) in enumerate(good):
             await env.host("bandmap", 4 * b, True, ref.encode_entry(f, w))
 
-    env.runs = ref.identity_map(d)
-    await env.load_bandmap(env.runs)
-    await env.idle(d + 8)
+    await env.load_tables(ref.identity_map(d))
     assert not int(dut.o_bandmap_refused.value), "valid map refused"
     assert refusals[0] == 3, refusals
     await env.good_line("identity_again", restart=1)
@@ -411,9 +422,7 @@ async def test_bandmap_refused(dut):
 @cocotb.test()
 async def test_restart_pending(dut):
     """A statistics restart survives a dropped line and marks one line."""
-    env = Env(dut, seed=5)
-    await env.start()
-    await env.wait_ready()
+    env = await ready_env(dut, 5)
     nbeats = env.per_band * env.in_bands
     await env.good_line("plain", restart=0)
     await env.pulse("i_stats_restart")
@@ -427,9 +436,7 @@ async def test_restart_pending(dut):
 @cocotb.test()
 async def test_busy_mask(dut):
     """A mask commit holds the table busy until the swap and copy end."""
-    env = Env(dut, seed=9)
-    await env.start()
-    await env.wait_ready()
+    env = await ready_env(dut, 9)
     env.mask_bits = ref.random_mask(env.rng, env.pixels, density=0.5)
     await env.load_mask(env.mask_bits)
     await env.idle(4)
@@ -439,9 +446,7 @@ async def test_busy_mask(dut):
     await env.pulse("i_mask_commit")
     await env.good_line("masked", restart=0, gap=0.2)
     await env.wait_not_busy("mask")
-    for w, value in enumerate(ref.mask_table(env.mask_bits)):
-        err, got = await env.host("mask", 4 * w)
-        assert not err and got == value, f"shadow mask word {w} not refreshed"
+    await env.check_shadow_mask("shadow mask word {} not refreshed")
     await env.good_line("masked_again", restart=0)
     await env.finish()
 
@@ -458,15 +463,11 @@ STATUS_ONLY = ((1 << 8) - 1) << ref.TP_UNC_LSB
 @cocotb.test()
 async def test_upsets(dut):
     """Uncorrectable row accumulator and mask words mark or drop the line."""
-    env = Env(dut, seed=13)
-    await env.start()
-    await env.wait_ready()
+    env = await ready_env(dut, 13)
     d = env.det_bands
     assert env.in_bands > d, "the test needs one two-band bin"
     runs = [(0, 2)] + [(2 + b, 1) for b in range(d - 1)]
-    env.runs = runs
-    await env.load_bandmap(runs)
-    await env.idle(d + 8)
+    await env.load_tables(runs)
 
     # Row accumulator word 0 of band 0, hit between its write and its read
     samples = ref.random_line(env.rng, env.pixels, env.in_bands, env.sat_level)
@@ -500,11 +501,12 @@ MEM_MASK = 8
 
 
 class TableReports:
-    """Counts uncorrectable events of the mask table, one sample per cycle."""
+    """Uncorrectable events of one table kind by instance and word address."""
 
-    def __init__(self, dut):
+    def __init__(self, dut, mem):
         self.dut = dut
-        self.count = 0
+        self.mem = mem
+        self.seen = {}
         self.ports = len(dut.o_evt.value) // EVT_W
         cocotb.start_soon(self.watch())
 
@@ -515,18 +517,26 @@ class TableReports:
             for port in range(self.ports):
                 evt = word >> (EVT_W * port)
                 valid, dbl, mem = evt >> 37 & 1, evt >> 36 & 1, evt >> 30 & 0xF
-                if valid and dbl and mem == MEM_MASK:
-                    self.count += 1
+                if valid and dbl and mem == self.mem:
+                    key = (evt >> 26 & 0xF, evt >> 10 & 0xFFFF)
+                    self.seen[key] = self.seen.get(key, 0) + 1
+
+    @property
+    def count(self):
+        return sum(self.seen.values())
+
+    def counts(self):
+        """counts by word address, for a test whose doubles sit in one copy"""
+        assert len({inst for inst, _ in self.seen}) <= 1, self.seen
+        return {addr: n for (_, addr), n in self.seen.items()}
 
 
 @cocotb.test()
 async def test_table_word_counted_once(dut):
     """A bad mask word is reported once over sweeps and lines, and again after a commit."""
-    env = Env(dut, seed=17)
-    await env.start()
-    await env.wait_ready()
+    env = await ready_env(dut, 17)
     await env.idle(env.det_bands + 8)
-    reports = TableReports(dut)
+    reports = TableReports(dut, MEM_MASK)
     sweeps = 8 * (env.pixels // 32 + env.det_bands + 2)
 
     # Walker sweeps and two dropped lines after the first report
@@ -591,6 +601,15 @@ class CopyUpsets:
             self.flips += 1
 
 
+async def finish_upsets(env, upsets, rounds):
+    """stop the upsets, then every line accepted and none dropped"""
+    upsets.running = False
+    await env.finish()
+    assert env.drops == {"short": 0, "long": 0, "overrun": 0, "table": 0}, env.drops
+    env.dut._log.info("%d flips over %d bits of the copies in %d rounds",
+                      upsets.flips, len(upsets.targets), rounds)
+
+
 @cocotb.test()
 async def test_table_copy_upsets(dut):
     """One flipped copy of a table register each cycle misdirects no access."""
@@ -602,11 +621,8 @@ async def test_table_copy_upsets(dut):
     d = env.det_bands
     rounds = 0
     while rounds < 2 or upsets.flips < 2 * len(upsets.targets):
-        env.runs = ref.random_map(env.rng, d, env.in_bands)
-        env.mask_bits = ref.random_mask(env.rng, env.pixels)
-        await env.load_bandmap(env.runs)
-        await env.load_mask(env.mask_bits)
-        await env.idle(d + 8)
+        runs = ref.random_map(env.rng, d, env.in_bands)
+        await env.load_tables(runs, ref.random_mask(env.rng, env.pixels))
         await env.good_line(f"u{rounds}a", restart=1, gap=0.1)
         await env.good_line(f"u{rounds}b", restart=0)
         await env.wait_not_busy("bandmap")
@@ -616,56 +632,22 @@ async def test_table_copy_upsets(dut):
         for b, (first, width) in enumerate(env.runs):
             err, got = await env.host("bandmap", 4 * b)
             assert not err and got == ref.encode_entry(first, width), f"band map word {b}"
-        for w, value in enumerate(ref.mask_table(env.mask_bits)):
-            err, got = await env.host("mask", 4 * w)
-            assert not err and got == value, f"mask word {w}"
+        await env.check_shadow_mask("mask word {}")
         rounds += 1
-    upsets.running = False
-    await env.finish()
-    assert env.drops == {"short": 0, "long": 0, "overrun": 0, "table": 0}, env.drops
+    await finish_upsets(env, upsets, rounds)
     assert not int(dut.o_table_err.value), "table error raised"
     assert not int(dut.o_bandmap_refused.value), "valid band map refused"
-    dut._log.info("%d flips over %d bits of the copies in %d rounds",
-                  upsets.flips, len(upsets.targets), rounds)
 MEM_BANDMAP = 7
 HELD_WORDS = 4
 
-
-class TableReportsByWord:
-    """Uncorrectable events of one table kind by instance and word address."""
-
-    def __init__(self, dut, mem):
-        self.dut = dut
-        self.mem = mem
-        self.seen = {}
-        self.ports = len(dut.o_evt.value) // EVT_W
-        cocotb.start_soon(self.watch())
-
-    async def watch(self):
-        while True:
-            await FallingEdge(self.dut.i_clk)
-            word = int(self.dut.o_evt.value)
-            for port in range(self.ports):
-                evt = word >> (EVT_W * port)
-                valid, dbl, mem = evt >> 37 & 1, evt >> 36 & 1, evt >> 30 & 0xF
-                if valid and dbl and mem == self.mem:
-                    key = (evt >> 26 & 0xF, evt >> 10 & 0xFFFF)
-                    self.seen[key] = self.seen.get(key, 0) + 1
-
-    def counts(self):
-        """counts by word address, for a test whose doubles sit in one copy"""
-        assert len({inst for inst, _ in self.seen}) <= 1, self.seen
-        return {addr: n for (_, addr), n in self.seen.items()}
 
 
 @cocotb.test()
 async def test_table_words_held_together(dut):
     """Bad words of the shadow band map: each once, rewritten in any order, a full table."""
-    env = Env(dut, seed=19)
-    await env.start()
-    await env.wait_ready()
+    env = await ready_env(dut, 19)
     await env.idle(env.det_bands + 8)
-    reports = TableReportsByWord(dut, MEM_BANDMAP)
+    reports = TableReports(dut, MEM_BANDMAP)
     sweeps = 8 * (env.pixels // 32 + env.det_bands + 2)
     shadow = dut.u_bandmap.g_copy[1]
     bad = env.rng.sample(range(env.det_bands), HELD_WORDS + 1)
@@ -727,18 +709,12 @@ async def test_row_accum_copy_upsets(dut):
     await env.wait_ready()
     rounds = 0
     while rounds < 2 or upsets.flips < 2 * len(upsets.targets):
-        env.runs = ref.random_map(env.rng, env.det_bands, env.in_bands)
-        await env.load_bandmap(env.runs)
-        await env.idle(env.det_bands + 8)
+        await env.load_tables(ref.random_map(env.rng, env.det_bands, env.in_bands))
         await env.good_line(f"s{rounds}a", restart=1, gap=0.0)
         await env.good_line(f"s{rounds}b", restart=0, gap=0.2)
         await env.wait_not_busy("bandmap")
         rounds += 1
-    upsets.running = False
-    await env.finish()
-    assert env.drops == {"short": 0, "long": 0, "overrun": 0, "table": 0}, env.drops
-    dut._log.info("%d flips over %d bits of the copies in %d rounds",
-                  upsets.flips, len(upsets.targets), rounds)
+    await finish_upsets(env, upsets, rounds)
 
 
 # ============================================================================
@@ -760,9 +736,7 @@ def setter(dut, name, value):
 @cocotb.test()
 async def test_mode_change_lead(dut):
     """A CTRL.SEGMENTED change has the lead of CMD.STATS_RESTART."""
-    env = Env(dut, seed=31)
-    await env.start()
-    await env.wait_ready()
+    env = await ready_env(dut, 31)
     await env.good_line("global")
     mode = 0
     for ahead in (MODE_LEAD, MODE_LEAD - 1, MODE_LEAD + 1, MODE_LEAD - 1, MODE_LEAD):
@@ -793,9 +767,7 @@ async def test_mode_change_lead(dut):
 @cocotb.test()
 async def test_mode_dropped_line(dut):
     """A dropped line keeps the mode in force, and the next line changes it."""
-    env = Env(dut, seed=37)
-    await env.start()
-    await env.wait_ready()
+    env = await ready_env(dut, 37)
     nbeats = env.per_band * env.in_bands
     await env.good_line("global")
     dut.i_segmented.value = 1
@@ -817,9 +789,7 @@ async def test_mode_dropped_line(dut):
 @cocotb.test()
 async def test_mode_written_back(dut):
     """A change written back before any first beat saw it gives no restart."""
-    env = Env(dut, seed=41)
-    await env.start()
-    await env.wait_ready()
+    env = await ready_env(dut, 41)
     await env.good_line("global")
     await env.pulse("i_segmented")
     await env.good_line("still_global")
