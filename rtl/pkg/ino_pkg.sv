@@ -222,6 +222,21 @@ package ino_pkg;
     return segments * ring_words(det_bands);
   endfunction
 
+  // Region base of every segment in a ring entry, zero past the last
+  // segment. Take the low ENTRY_AW bits of an element.
+  localparam int MAX_ENTRY_AW = addr_bits(entry_words(MAX_DET_BANDS, MAX_SEGMENTS));
+
+  typedef logic [MAX_SEGMENTS-1:0][MAX_ENTRY_AW-1:0] region_base_t;
+
+  function automatic region_base_t region_bases(input int det_bands, input int segments);
+    region_base_t bases;
+    bases = '0;
+    for (int g = 0; g < segments; g++) begin
+      bases[g] = MAX_ENTRY_AW'(g * ring_words(det_bands));
+    end
+    return bases;
+  endfunction
+
   function automatic int beats_per_line(input int pixels, input int in_bands);
     return in_bands * pixels / BEAT_SAMPLES;
   endfunction

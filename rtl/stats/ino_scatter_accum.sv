@@ -66,18 +66,7 @@ module ino_scatter_accum
   localparam logic FINAL_SEL = 1'((BLOCK_LINES * SLOTS - 1) % 2);
 
   // Region base address of each segment
-  typedef logic [MAX_SEGMENTS-1:0][ENTRY_AW-1:0] region_table_t;
-
-  function automatic region_table_t region_bases();
-    region_table_t bases;
-    bases = '0;
-    for (int g = 0; g < SEGMENTS; g++) begin
-      bases[g] = ENTRY_AW'(g * RING_WORDS);
-    end
-    return bases;
-  endfunction
-
-  localparam region_table_t REGION_BASE = region_bases();
+  localparam region_base_t REGION_BASE = region_bases(DET_BANDS, SEGMENTS);
 
   // Pipeline taps, counted from the word counter stage. The word counter is
   // followed by the index register, the operand register, MUL_LAT
@@ -215,7 +204,7 @@ module ino_scatter_accum
       counter_nxt.run       = 1'b1;
       counter_nxt.seg       = slot_seg_r.seg;
       counter_nxt.word      = '0;
-      counter_nxt.addr      = REGION_BASE[slot_seg_r.seg];
+      counter_nxt.addr      = REGION_BASE[slot_seg_r.seg][ENTRY_AW-1:0];
       counter_nxt.row0      = '0;
       counter_nxt.col0      = '0;
       counter_nxt.band      = '0;
@@ -506,16 +495,20 @@ module ino_scatter_accum
 
 `ifndef SYNTHESIS
   // Region of the read and write stages
-  logic              a_rd_first;
-  logic              a_wr_first;
-  logic              a_wr_end;
-  logic              a_tail_busy;
-  logic [ENTRY_AW:0] a_wr_offset;
+  logic                a_rd_first;
+  logic                a_wr_first;
+  logic                a_wr_end;
+  logic                a_tail_busy;
+  logic [  ENTRY_AW:0] a_wr_offset;
+  logic [ENTRY_AW-1:0] a_rd_base;
+  logic [ENTRY_AW-1:0] a_wr_base;
 
   always_comb begin
-    a_rd_first  = ctl_r[READ_DELAY].addr == REGION_BASE[ctl_r[READ_DELAY].seg];
-    a_wr_first  = o_scat_wr_addr == REGION_BASE[ctl_r[WRITE_DELAY].seg];
-    a_wr_offset = {1'b0, o_scat_wr_addr} - {1'b0, REGION_BASE[ctl_r[WRITE_DELAY].seg]};
+    a_rd_base   = REGION_BASE[ctl_r[READ_DELAY].seg][ENTRY_AW-1:0];
+    a_wr_base   = REGION_BASE[ctl_r[WRITE_DELAY].seg][ENTRY_AW-1:0];
+    a_rd_first  = ctl_r[READ_DELAY].addr == a_rd_base;
+    a_wr_first  = o_scat_wr_addr == a_wr_base;
+    a_wr_offset = {1'b0, o_scat_wr_addr} - {1'b0, a_wr_base};
     a_wr_end    = int'(a_wr_offset) == RING_WORDS - 1;
     a_tail_busy = 1'b0;
     for (int k = READ_DELAY + 1; k <= WRITE_DELAY; k++) begin

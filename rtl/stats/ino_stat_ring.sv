@@ -62,25 +62,14 @@ module ino_stat_ring
   localparam logic [ENTRY_AW-1:0] SWEEP_LAST_GLOBAL = ENTRY_AW'(RING_WORDS - 1);
   localparam logic [ENTRY_AW-1:0] SWEEP_LAST_SEGMENTED = ENTRY_AW'(ENTRY_WORDS - 1);
 
-  typedef logic [MAX_SEGMENTS-1:0][ENTRY_AW-1:0] base_table_t;
-
-  function automatic base_table_t region_bases();
-    base_table_t bases;
-    bases = '0;
-    for (int g = 0; g < SEGMENTS; g++) begin
-      bases[g] = ENTRY_AW'(g * RING_WORDS);
-    end
-    return bases;
-  endfunction
-
-  localparam base_table_t REGION_BASE = region_bases();
+  localparam region_base_t REGION_BASE = region_bases(DET_BANDS, SEGMENTS);
 
   // Region of an entry word, by compares with the region bases
   function automatic logic [SEGMENT_W-1:0] region_of(input logic [ENTRY_AW-1:0] word);
     logic [SEGMENT_W-1:0] region;
     region = '0;
     for (int g = 1; g < SEGMENTS; g++) begin
-      if (word >= REGION_BASE[g]) begin
+      if (word >= REGION_BASE[g][ENTRY_AW-1:0]) begin
         region = SEGMENT_W'(g);
       end
     end
@@ -250,7 +239,7 @@ module ino_stat_ring
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (i_win_start),
-      .i_d    (REGION_BASE[i_win_seg]),
+      .i_d    (REGION_BASE[i_win_seg][ENTRY_AW-1:0]),
       .o_q    (win_base)
   );
 
