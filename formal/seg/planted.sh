@@ -31,9 +31,10 @@ for fault in "${faults[@]}"; do
   IFS='|' read -r name task file expression <<< "$fault"
   copy=$work/${name}_$task
   rm -rf "$copy"
-  mkdir -p "$copy/formal"
+  mkdir -p "$copy/formal" "$copy/dv/unit"
   cp -r "$root/rtl" "$copy/"
   cp -r "$root/formal/seq" "$root/formal/seg" "$copy/formal/"
+  cp -r "$root/dv/unit/stats" "$copy/dv/unit/"
   sed -i "$expression" "$copy/rtl/$file"
   if cmp -s "$root/rtl/$file" "$copy/rtl/$file"; then
     echo "$name $task: FAIL, fault not applied"

@@ -35,26 +35,25 @@ module ring_formal
   localparam int ENTRY_W = $clog2(ENTRIES);
   localparam int ENTRY_AW = addr_bits(entry_words(DET_BANDS, SEGMENTS));
   localparam int COUNT_W = $clog2(MAX_BLOCK_LINES * MAX_PIXELS + 1);
-  localparam int WIN_W = STAT_W + 4;
 
   // ==========================================================================
   // Schedule and scatter
   // ==========================================================================
-  sched_t                                          sched;
-  seq_ctx_t                                        ctx;
-  seg_sched_t                                      seg;
-  logic                                            scat_rd;
-  logic                                            scat_rd_sel;
-  logic       [    ENTRY_AW-1:0]                   scat_rd_addr;
-  logic       [   SEGMENT_W-1:0]                   scat_rd_seg;
-  logic       [ RING_WORD_W-1:0]                   scat_rdata;
-  logic                                            scat_wr;
-  logic                                            scat_wr_sel;
-  logic       [    ENTRY_AW-1:0]                   scat_wr_addr;
-  logic       [ RING_WORD_W-1:0]                   scat_wr_data;
-  logic                                            block_done;
-  logic                                            block_sel;
-  logic       [MAX_SEGMENTS-1:0][     COUNT_W-1:0] block_count;
+  sched_t                                     sched;
+  seq_ctx_t                                   ctx;
+  seg_sched_t                                 seg;
+  logic                                       scat_rd;
+  logic                                       scat_rd_sel;
+  logic       [    ENTRY_AW-1:0]              scat_rd_addr;
+  logic       [   SEGMENT_W-1:0]              scat_rd_seg;
+  logic       [ RING_WORD_W-1:0]              scat_rdata;
+  logic                                       scat_wr;
+  logic                                       scat_wr_sel;
+  logic       [    ENTRY_AW-1:0]              scat_wr_addr;
+  logic       [ RING_WORD_W-1:0]              scat_wr_data;
+  logic                                       block_done;
+  logic                                       block_sel;
+  logic       [MAX_SEGMENTS-1:0][COUNT_W-1:0] block_count;
 
   scatter_formal #(
       .PIXELS     (PIXELS),
@@ -94,27 +93,20 @@ module ring_formal
   // ==========================================================================
   // Ring
   // ==========================================================================
-  logic                                              win_valid;
-  logic      [       STAT_LANES-1:0][  WIN_W-1:0]    win_data;
-  logic                                              win_err;
-  logic      [                 31:0]               win_count;
-  logic      [MAX_WINDOW_BLOCKS-1:0]               win_mask;
-  logic      [                  3:0]               win_blocks;
-  logic      [     MAX_SEGMENTS-1:0][        3:0]  seg_live;
-  host_rsp_t                                       host_rsp;
-  edac_evt_t [          ENTRIES-1:0]               evt;
-
-  ino_stat_ring #(
+  tb_ring #(
       .DET_BANDS    (DET_BANDS),
       .WINDOW_BLOCKS(WINDOW_BLOCKS),
       .BLOCK_LINES  (BLOCK_LINES),
       .SEGMENTS     (SEGMENTS)
-  ) u_ring (
+  ) u_bench (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_sched       (sched),
-      .i_ctx         (ctx),
-      .i_seg         (seg),
+      .i_line_start  (sched.line_start),
+      .i_block_num   (ctx.block_num),
+      .i_block_first (ctx.block_first),
+      .i_restart     (ctx.line.restart),
+      .i_segmented   (seg.segmented),
+      .i_seg_restart (seg.seg_restart),
       .i_scat_rd     (scat_rd),
       .i_scat_rd_sel (scat_rd_sel),
       .i_scat_rd_addr(scat_rd_addr),
@@ -131,16 +123,23 @@ module ring_formal
       .i_win_seg     (i_win_seg),
       .i_win_rd      (i_win_rd),
       .i_win_addr    (i_win_addr),
-      .o_win_valid   (win_valid),
-      .o_win_data    (win_data),
-      .o_win_err     (win_err),
-      .o_win_count   (win_count),
-      .o_win_mask    (win_mask),
-      .o_win_blocks  (win_blocks),
-      .o_seg_live    (seg_live),
-      .i_host_req    (i_host_req),
-      .o_host_rsp    (host_rsp),
-      .o_evt         (evt)
+      .o_win_valid   (),
+      .o_win_data    (),
+      .o_win_err     (),
+      .o_win_count   (),
+      .o_win_mask    (),
+      .o_win_blocks  (),
+      .o_seg_live    (),
+      .i_host_req    (i_host_req.req),
+      .i_host_we     (i_host_req.we),
+      .i_host_addr   (i_host_req.addr),
+      .i_host_wdata  (i_host_req.wdata),
+      .o_host_ack    (),
+      .o_host_err    (),
+      .o_host_rdata  (),
+      .o_evt_valid   (),
+      .o_evt_dbl     (),
+      .o_evt_sweep   ()
   );
 
   // ==========================================================================
@@ -167,8 +166,12 @@ module ring_formal
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
-      access[e] = {u_ring.scat_rd_hit[e], u_ring.scat_wr_hit[e], u_ring.win_hit[e],
-                   u_ring.diag_hit[e]};
+      access[e] = {
+        u_bench.u_ring.scat_rd_hit[e],
+        u_bench.u_ring.scat_wr_hit[e],
+        u_bench.u_ring.win_hit[e],
+        u_bench.u_ring.diag_hit[e]
+      };
     end
   end
 
@@ -189,18 +192,18 @@ module ring_formal
   logic [ENTRY_W-1:0] pair_second;
   logic               pair_valid;
 
-  assign pair_first  = u_ring.u_table.pair_r.first;
-  assign pair_second = u_ring.u_table.pair_r.second;
-  assign pair_valid  = u_ring.u_table.pair_r.valid;
+  assign pair_first  = u_bench.u_ring.u_table.pair_r.first;
+  assign pair_second = u_bench.u_ring.u_table.pair_r.second;
+  assign pair_valid  = u_bench.u_ring.u_table.pair_r.valid;
 
   always_comb begin
     if (!first_r && i_rst_n) begin
       assert (!pair_valid || (pair_first != pair_second));
       for (int e = 0; e < ENTRIES; e++) begin
-        assert (u_ring.u_table.first_hot_r[e] == (pair_valid && (int'(pair_first) == e)));
-        assert (u_ring.u_table.second_hot_r[e] == (pair_valid && (int'(pair_second) == e)));
-        assert (!(u_ring.u_table.first_hot_r[e] || u_ring.u_table.second_hot_r[e])
-                || (u_ring.entry_r[e].state == ENTRY_ACCUM));
+        assert (u_bench.u_ring.u_table.first_hot_r[e] == (pair_valid && (int'(pair_first) == e)));
+        assert (u_bench.u_ring.u_table.second_hot_r[e] == (pair_valid && (int'(pair_second) == e)));
+        assert (!(u_bench.u_ring.u_table.first_hot_r[e] || u_bench.u_ring.u_table.second_hot_r[e])
+                || (u_bench.u_ring.entry_r[e].state == ENTRY_ACCUM));
       end
     end
   end

@@ -2,7 +2,9 @@
 # ============================================================================
 # run.sh : scatter and ring unit tests over the build matrix
 # ============================================================================
-# Usage: run.sh [BUILD_NAME...]   (default: every build below, run_scatter.sh and run_ring.sh)
+# Usage: run.sh [-u stats|ring|scatter]... [BUILD_NAME...]
+# Runs the builds named, or every build of the benches given with -u, or
+# every build below.
 # BUILD_DIR selects the output folder (default build/stats).
 # PRIM_DIR selects another folder of primitives (default rtl/prim).
 set -euo pipefail
@@ -12,46 +14,116 @@ root="$(cd "$here/../../.." && pwd)"
 prim="${PRIM_DIR:-$root/rtl/prim}"
 out="${BUILD_DIR:-$root/build/stats}"
 
-# name      PIXELS DET_BANDS LANES BLOCK_LINES WINDOW_BLOCKS
+# ============================================================================
+# Builds
+# ============================================================================
+# Every setting reaches the tests through the environment, and those that
+# the bench takes as parameters reach it too. On the ring bench, SLOTS and
+# BLOCK_LINES shape the scatter traffic that the test drives. SLOTS of the
+# scatter builds is 16, 7, 10, 14 and 9, so only the first divides by
+# SEGMENTS.
 builds="
-d8_l1       16     8         1     2           2
-d8_l3       20     8         3     2           3
-d24_l7      32     24        7     3           2
-d24_l8      24     24        8     2           4
-d64_l8      8      64        8     2           2
-d64_l3      8      64        3     2           2
+stats   d8_l1        PIXELS=16 DET_BANDS=8  LANES=1 BLOCK_LINES=2 WINDOW_BLOCKS=2
+stats   d8_l3        PIXELS=20 DET_BANDS=8  LANES=3 BLOCK_LINES=2 WINDOW_BLOCKS=3
+stats   d24_l7       PIXELS=32 DET_BANDS=24 LANES=7 BLOCK_LINES=3 WINDOW_BLOCKS=2
+stats   d24_l8       PIXELS=24 DET_BANDS=24 LANES=8 BLOCK_LINES=2 WINDOW_BLOCKS=4
+stats   d64_l8       PIXELS=8  DET_BANDS=64 LANES=8 BLOCK_LINES=2 WINDOW_BLOCKS=2
+stats   d64_l3       PIXELS=8  DET_BANDS=64 LANES=3 BLOCK_LINES=2 WINDOW_BLOCKS=2
+scatter s1_bl2       PIXELS=16 DET_BANDS=8  LANES=1 BLOCK_LINES=2 SEGMENTS=1
+scatter s3_bl3       PIXELS=20 DET_BANDS=8  LANES=3 BLOCK_LINES=3 SEGMENTS=3
+scatter s3_bl2       PIXELS=20 DET_BANDS=8  LANES=2 BLOCK_LINES=2 SEGMENTS=3
+scatter s4_bl8       PIXELS=28 DET_BANDS=8  LANES=2 BLOCK_LINES=8 SEGMENTS=4
+scatter s4_bl3       PIXELS=36 DET_BANDS=12 LANES=4 BLOCK_LINES=3 SEGMENTS=4
+ring    ring_s4_d8   DET_BANDS=8  WINDOW_BLOCKS=2 SEGMENTS=4 SLOTS=5 BLOCK_LINES=2
+ring    ring_s3_d12  DET_BANDS=12 WINDOW_BLOCKS=3 SEGMENTS=3 SLOTS=5 BLOCK_LINES=3
+ring    ring_s8_d8   DET_BANDS=8  WINDOW_BLOCKS=8 SEGMENTS=8 SLOTS=9 BLOCK_LINES=2
+ring    ring_s1_d8   DET_BANDS=8  WINDOW_BLOCKS=2 SEGMENTS=1 SLOTS=4 BLOCK_LINES=2
+ring    ring_s2_d24  DET_BANDS=24 WINDOW_BLOCKS=4 SEGMENTS=2 SLOTS=3 BLOCK_LINES=2
 "
 
+# Parameters of each bench
+declare -A bench_params=(
+  [stats]="PIXELS DET_BANDS LANES BLOCK_LINES WINDOW_BLOCKS"
+  [scatter]="PIXELS DET_BANDS LANES BLOCK_LINES SEGMENTS"
+  [ring]="DET_BANDS WINDOW_BLOCKS SEGMENTS"
+)
+
+# Sources of each bench, after the package
+declare -A bench_prims=(
+  [stats]="ino_ram_pkg ino_secded_pkg ino_secded_enc ino_secded_dec ino_ram_macro
+           ino_ram_sp ino_scrub_walker ino_tmr_copy ino_tmr_reg ino_mul ino_edac_ram"
+  [scatter]="ino_tmr_copy ino_tmr_reg ino_mul"
+  [ring]="ino_ram_pkg ino_secded_pkg ino_secded_enc ino_secded_dec ino_ram_macro
+          ino_ram_sp ino_scrub_walker ino_tmr_copy ino_tmr_reg ino_edac_ram"
+)
+declare -A bench_units=(
+  [stats]="ino_scatter_lane ino_scatter_accum ino_stat_ring_table ino_stat_ring_window
+           ino_stat_ring_host ino_stat_ring"
+  [scatter]="ino_scatter_lane ino_scatter_accum"
+  [ring]="ino_stat_ring_table ino_stat_ring_window ino_stat_ring_host ino_stat_ring"
+)
+declare -A bench_files=(
+  [stats]="tb_seg_model tb_scatter tb_ring tb_stats"
+  [scatter]="tb_seg_model tb_scatter"
+  [ring]="tb_ring"
+)
+
+# ============================================================================
+# Selection
+# ============================================================================
+benches=()
+while getopts "u:" opt; do
+  case "$opt" in
+    u)
+      [[ -n "${bench_params[$OPTARG]:-}" ]] || { echo "run.sh: no bench $OPTARG" >&2; exit 2; }
+      benches+=("$OPTARG") ;;
+    *) echo "run.sh: bad option" >&2; exit 2 ;;
+  esac
+done
+shift $((OPTIND - 1))
 selected=("$@")
+
+chosen() {
+  local bench=$1 name=$2
+  if ((${#selected[@]})); then
+    [[ " ${selected[*]} " == *" $name "* ]]
+  elif ((${#benches[@]})); then
+    [[ " ${benches[*]} " == *" $bench "* ]]
+  fi
+}
+
+# ============================================================================
+# Runs
+# ============================================================================
 status=0
 summary=()
-while read -r name pixels bands lanes lines window; do
-  [[ -z "$name" ]] && continue
-  if ((${#selected[@]})) && [[ ! " ${selected[*]} " == *" $name "* ]]; then
-    continue
-  fi
+while read -r bench name settings; do
+  [[ -z "$bench" ]] && continue
+  chosen "$bench" "$name" || continue
   dir="$out/$name"
   mkdir -p "$dir"
   {
     echo "$root/rtl/pkg/ino_pkg.sv"
-    for f in ino_ram_pkg ino_secded_pkg ino_secded_enc ino_secded_dec \
-             ino_ram_macro ino_ram_sp ino_scrub_walker ino_tmr_copy \
-             ino_tmr_reg ino_mul ino_edac_ram; do
+    for f in ${bench_prims[$bench]}; do
       [[ -f "$prim/$f.sv" ]] && echo "$prim/$f.sv"
     done
-    for f in ino_scatter_lane ino_scatter_accum ino_stat_ring_table ino_stat_ring_window \
-             ino_stat_ring_host ino_stat_ring; do
+    for f in ${bench_units[$bench]}; do
       echo "$root/rtl/stats/$f.sv"
     done
-    echo "$here/tb_seg_model.sv"
-    echo "$here/tb_stats.sv"
+    for f in ${bench_files[$bench]}; do
+      echo "$here/$f.sv"
+    done
   } > "$dir/files.f"
+  params=()
+  for setting in $settings; do
+    if [[ " ${bench_params[$bench]} " == *" ${setting%%=*} "* ]]; then
+      params+=("-G" "$setting")
+    fi
+  done
   echo "=== $name"
-  if PIXELS=$pixels DET_BANDS=$bands LANES=$lanes BLOCK_LINES=$lines WINDOW_BLOCKS=$window \
-     "$root/tools/run-cocotb.sh" -b "$dir" -t tb_stats -f "$dir/files.f" \
-       -m test_stats -p "$here" \
-       -G PIXELS=$pixels -G DET_BANDS=$bands -G LANES=$lanes \
-       -G BLOCK_LINES=$lines -G WINDOW_BLOCKS=$window; then
+  # shellcheck disable=SC2086
+  if env $settings "$root/tools/run-cocotb.sh" -b "$dir" -t "tb_$bench" -f "$dir/files.f" \
+       -m "test_$bench" -p "$here" "${params[@]}"; then
     summary+=("$name: pass")
   else
     summary+=("$name: FAIL")
@@ -59,29 +131,6 @@ while read -r name pixels bands lanes lines window; do
   fi
 done <<< "$builds"
 
-# Scatter accumulator alone, at its segment builds
-if ((${#selected[@]} == 0)); then
-  if BUILD_DIR="$out/scatter" "$here/run_scatter.sh"; then
-    summary+=("scatter: pass")
-  else
-    summary+=("scatter: FAIL")
-    status=1
-  fi
-fi
-
-# Ring by segment, on a bench of its own
-ring_selected=()
-for name in "${selected[@]}"; do
-  [[ "$name" == ring_* ]] && ring_selected+=("$name")
-done
-if ! ((${#selected[@]})) || ((${#ring_selected[@]})); then
-  if "$here/run_ring.sh" "${ring_selected[@]}"; then
-    summary+=("ring: pass")
-  else
-    summary+=("ring: FAIL")
-    status=1
-  fi
-fi
-
+((${#summary[@]})) || { echo "run.sh: no build selected" >&2; exit 2; }
 printf '%s\n' "${summary[@]}"
 exit $status

@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_ring.sv : statistics ring testbench top with a driven scatter
+// tb_ring.sv : statistics ring bench with a driven scatter
 // ============================================================================
 
 module tb_ring
@@ -7,6 +7,7 @@ module tb_ring
 #(
     parameter  int DET_BANDS     = 8,
     parameter  int WINDOW_BLOCKS = 2,
+    parameter  int BLOCK_LINES   = 2,
     parameter  int SEGMENTS      = 4,
     localparam int RING_WORDS    = ring_words(DET_BANDS),
     localparam int RING_AW       = $clog2(RING_WORDS),
@@ -106,7 +107,7 @@ module tb_ring
   ino_stat_ring #(
       .DET_BANDS    (DET_BANDS),
       .WINDOW_BLOCKS(WINDOW_BLOCKS),
-      .BLOCK_LINES  (2),
+      .BLOCK_LINES  (BLOCK_LINES),
       .SEGMENTS     (SEGMENTS)
   ) u_ring (
       .i_clk         (i_clk),

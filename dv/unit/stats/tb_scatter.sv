@@ -5,29 +5,46 @@
 module tb_scatter
   import ino_pkg::*;
 #(
-    parameter  int PIXELS      = 20,
-    parameter  int DET_BANDS   = 8,
-    parameter  int LANES       = 3,
-    parameter  int BLOCK_LINES = 3,
-    parameter  int SEGMENTS    = 3,
-    localparam int ENTRY_WORDS = entry_words(DET_BANDS, SEGMENTS),
-    localparam int ENTRY_AW    = addr_bits(ENTRY_WORDS),
-    localparam int COUNT_W     = $clog2(MAX_BLOCK_LINES * MAX_PIXELS + 1)
+    parameter  int   PIXELS        = 20,
+    parameter  int   DET_BANDS     = 8,
+    parameter  int   LANES         = 3,
+    parameter  int   BLOCK_LINES   = 3,
+    parameter  int   WINDOW_BLOCKS = 2,
+    parameter  int   SEGMENTS      = 3,
+    // 0: the pair is outside and returns its words on i_scat_rdata
+    parameter  logic PAIR_MODEL    = 1'b1,
+    localparam int   ENTRY_WORDS   = entry_words(DET_BANDS, SEGMENTS),
+    localparam int   ENTRY_AW      = addr_bits(ENTRY_WORDS),
+    localparam int   COUNT_W       = $clog2(MAX_BLOCK_LINES * MAX_PIXELS + 1)
 ) (
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
     // schedule and line context
-    input  logic                           i_line_go,
-    input  logic                           i_block_first,
-    input  logic                           i_block_last,
-    input  logic                           i_segmented,
-    output logic                           o_run,
+    input  logic                            i_line_go,
+    input  logic                            i_block_first,
+    input  logic                            i_block_last,
+    input  logic                            i_segmented,
+    output logic                            o_run,
+    output logic                            o_line_start,
     // lanes
-    input  logic [              LANES-1:0] i_lane_d_valid,
-    input  logic [              LANES-1:0] i_lane_pix,
-    input  logic [LANES*DET_BANDS*X_W-1:0] i_lane_x,
-    input  logic [              LANES-1:0] i_incl_valid,
-    input  logic [              LANES-1:0] i_incl
+    input  logic [               LANES-1:0] i_lane_d_valid,
+    input  logic [               LANES-1:0] i_lane_pix,
+    input  logic [ LANES*DET_BANDS*X_W-1:0] i_lane_x,
+    input  logic [               LANES-1:0] i_incl_valid,
+    input  logic [               LANES-1:0] i_incl,
+    // pair access
+    output logic                            o_scat_rd,
+    output logic                            o_scat_rd_sel,
+    output logic [            ENTRY_AW-1:0] o_scat_rd_addr,
+    output logic [           SEGMENT_W-1:0] o_scat_rd_seg,
+    input  logic [         RING_WORD_W-1:0] i_scat_rdata,
+    output logic                            o_scat_wr,
+    output logic                            o_scat_wr_sel,
+    output logic [            ENTRY_AW-1:0] o_scat_wr_addr,
+    output logic [         RING_WORD_W-1:0] o_scat_wr_data,
+    output logic                            o_block_done,
+    output logic                            o_block_sel,
+    output logic [MAX_SEGMENTS*COUNT_W-1:0] o_block_count
 );
 
   localparam int SC = slot_cycles(DET_BANDS, LANES);
@@ -81,7 +98,8 @@ module tb_scatter
     ctx.block_last   = i_block_last;
   end
 
-  assign o_run = run_r;
+  assign o_run        = run_r;
+  assign o_line_start = sched.line_start;
 
   tb_seg_model #(
       .PIXELS     (PIXELS),
@@ -118,7 +136,7 @@ module tb_scatter
       .DET_BANDS    (DET_BANDS),
       .LANES        (LANES),
       .BLOCK_LINES  (BLOCK_LINES),
-      .WINDOW_BLOCKS(2),
+      .WINDOW_BLOCKS(WINDOW_BLOCKS),
       .SEGMENTS     (SEGMENTS)
   ) u_accum (
       .i_clk         (i_clk),
@@ -145,40 +163,56 @@ module tb_scatter
       .o_block_count (block_count)
   );
 
+  assign o_scat_rd      = scat_rd;
+  assign o_scat_rd_sel  = scat_rd_sel;
+  assign o_scat_rd_addr = scat_rd_addr;
+  assign o_scat_rd_seg  = scat_rd_seg;
+  assign o_scat_wr      = scat_wr;
+  assign o_scat_wr_sel  = scat_wr_sel;
+  assign o_scat_wr_addr = scat_wr_addr;
+  assign o_scat_wr_data = scat_wr_data;
+  assign o_block_done   = block_done;
+  assign o_block_sel    = block_sel;
+  assign o_block_count  = block_count;
+
   // --------------------------------------------------------------------------
   // Model pair
   // --------------------------------------------------------------------------
-  // Both entries are filled with noise at the first line of a block, and a
-  // cycle without a read returns noise, so a slot that should read nothing
-  // and does shows in the result. Word {sel, address} is at
-  // sel x ENTRY_WORDS + address.
-  logic [RING_WORD_W-1:0] pair_mem   [2*ENTRY_WORDS];
-  logic [RING_WORD_W-1:0] read_pipe_r[  EDAC_RD_LAT];
+  if (PAIR_MODEL) begin : g_pair
+    // Both entries are filled with noise at the first line of a block, and
+    // a cycle without a read returns noise, so a slot that should read
+    // nothing and does shows in the result. Word {sel, address} is at
+    // sel x ENTRY_WORDS + address.
+    logic [RING_WORD_W-1:0] pair_mem   [2*ENTRY_WORDS];
+    logic [RING_WORD_W-1:0] read_pipe_r[  EDAC_RD_LAT];
 
-  function automatic logic [RING_WORD_W-1:0] noise();
-    return {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
-  endfunction
+    function automatic logic [RING_WORD_W-1:0] noise();
+      return {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+    endfunction
 
-  always_ff @(posedge i_clk) begin
-    if (i_line_go && i_block_first) begin
-      for (int w = 0; w < 2 * ENTRY_WORDS; w++) begin
-        pair_mem[w] <= noise();
+    always_ff @(posedge i_clk) begin
+      if (i_line_go && i_block_first) begin
+        for (int w = 0; w < 2 * ENTRY_WORDS; w++) begin
+          pair_mem[w] <= noise();
+        end
+      end else if (scat_wr) begin
+        pair_mem[int'(scat_wr_sel)*ENTRY_WORDS+int'(scat_wr_addr)] <= scat_wr_data;
       end
-    end else if (scat_wr) begin
-      pair_mem[int'(scat_wr_sel)*ENTRY_WORDS+int'(scat_wr_addr)] <= scat_wr_data;
+      read_pipe_r[0] <= scat_rd ? pair_mem[int'(scat_rd_sel)*ENTRY_WORDS+int'(scat_rd_addr)]
+                                : noise();
+      for (int k = 1; k < EDAC_RD_LAT; k++) begin
+        read_pipe_r[k] <= read_pipe_r[k-1];
+      end
     end
-    read_pipe_r[0] <= scat_rd ? pair_mem[int'(scat_rd_sel)*ENTRY_WORDS+int'(scat_rd_addr)]
-                              : noise();
-    for (int k = 1; k < EDAC_RD_LAT; k++) begin
-      read_pipe_r[k] <= read_pipe_r[k-1];
-    end
+
+    assign scat_rdata = read_pipe_r[EDAC_RD_LAT-1];
+
+    a_pair_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (scat_wr |-> int'(scat_wr_addr) < ENTRY_WORDS) and (scat_rd |-> int'(scat_rd_addr) < ENTRY_WORDS))
+    else $error("scatter access beyond the entry");
+  end else begin : g_outside_pair
+    assign scat_rdata = i_scat_rdata;
   end
-
-  assign scat_rdata = read_pipe_r[EDAC_RD_LAT-1];
-
-  a_pair_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (scat_wr |-> int'(scat_wr_addr) < ENTRY_WORDS) and (scat_rd |-> int'(scat_rd_addr) < ENTRY_WORDS))
-  else $error("scatter access beyond the entry");
 
 endmodule

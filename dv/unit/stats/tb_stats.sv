@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_stats.sv : scatter and ring unit testbench top
+// tb_stats.sv : scatter and ring bench, global mode
 // ============================================================================
 
 module tb_stats
@@ -55,109 +55,42 @@ module tb_stats
     output logic [            ENTRIES-1:0] o_evt_dbl
 );
 
-  localparam int SC = slot_cycles(DET_BANDS, LANES);
-  localparam int SCHED_TOTAL = sched_cycles(PIXELS, DET_BANDS, LANES);
   localparam int COUNT_W = $clog2(MAX_BLOCK_LINES * MAX_PIXELS + 1);
 
   // --------------------------------------------------------------------------
-  // Schedule counter
+  // Scatter, global mode against the ring of one region
   // --------------------------------------------------------------------------
-  sched_t                sched;
-  seq_ctx_t              ctx;
-  logic     [      31:0] sched_count_r;
-  logic     [SLOT_W-1:0] slot_r;
-  logic     [ CYC_W-1:0] cyc_r;
-  logic                  run_r;
+  logic                                 line_start;
+  logic                                 scat_rd;
+  logic                                 scat_rd_sel;
+  logic [    ENTRY_AW-1:0]              scat_rd_addr;
+  logic [   SEGMENT_W-1:0]              scat_rd_seg;
+  logic [ RING_WORD_W-1:0]              scat_rdata;
+  logic                                 scat_wr;
+  logic                                 scat_wr_sel;
+  logic [    ENTRY_AW-1:0]              scat_wr_addr;
+  logic [ RING_WORD_W-1:0]              scat_wr_data;
+  logic                                 block_done;
+  logic                                 block_sel;
+  logic [MAX_SEGMENTS-1:0][COUNT_W-1:0] block_count;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      run_r         <= 1'b0;
-      sched_count_r <= '0;
-      slot_r        <= '0;
-      cyc_r         <= '0;
-    end else if (i_line_go) begin
-      run_r         <= 1'b1;
-      sched_count_r <= '0;
-      slot_r        <= '0;
-      cyc_r         <= '0;
-    end else if (run_r) begin
-      sched_count_r <= sched_count_r + 1;
-      if (int'(sched_count_r) == SCHED_TOTAL - 1) begin
-        run_r <= 1'b0;
-      end
-      if (int'(cyc_r) == SC - 1) begin
-        cyc_r  <= '0;
-        slot_r <= slot_r + 1'b1;
-      end else begin
-        cyc_r <= cyc_r + 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    sched            = '0;
-    sched.run        = run_r;
-    sched.line_start = run_r && sched_count_r == '0;
-    sched.slot_start = run_r && cyc_r == '0;
-    sched.slot       = slot_r;
-    sched.cyc        = cyc_r;
-    ctx              = '0;
-    ctx.block_num    = i_block_num;
-    ctx.block_first  = i_block_first;
-    ctx.block_last   = i_block_last;
-    ctx.line.restart = i_restart;
-  end
-
-  assign o_run = run_r;
-
-  // --------------------------------------------------------------------------
-  // Units under test
-  // --------------------------------------------------------------------------
-  seg_sched_t                                 seg;
-  logic                                       scat_rd;
-  logic                                       scat_rd_sel;
-  logic       [    ENTRY_AW-1:0]              scat_rd_addr;
-  logic       [   SEGMENT_W-1:0]              scat_rd_seg;
-  logic       [ RING_WORD_W-1:0]              scat_rdata;
-  logic                                       scat_wr;
-  logic                                       scat_wr_sel;
-  logic       [    ENTRY_AW-1:0]              scat_wr_addr;
-  logic       [ RING_WORD_W-1:0]              scat_wr_data;
-  logic                                       block_done;
-  logic                                       block_sel;
-  logic       [MAX_SEGMENTS-1:0][COUNT_W-1:0] block_count;
-  host_req_t                                  host_req;
-  host_rsp_t                                  host_rsp;
-  edac_evt_t  [     ENTRIES-1:0]              evt;
-
-  // Global mode against the ring of one region
-  tb_seg_model #(
-      .PIXELS     (PIXELS),
-      .LANES      (LANES),
-      .BLOCK_LINES(BLOCK_LINES),
-      .SEGMENTS   (SEGMENTS)
-  ) u_seg_model (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_sched      (sched),
-      .i_block_first(i_block_first),
-      .i_segmented  (1'b0),
-      .o_seg        (seg)
-  );
-
-  ino_scatter_accum #(
+  tb_scatter #(
       .PIXELS       (PIXELS),
       .DET_BANDS    (DET_BANDS),
       .LANES        (LANES),
       .BLOCK_LINES  (BLOCK_LINES),
       .WINDOW_BLOCKS(WINDOW_BLOCKS),
-      .SEGMENTS     (SEGMENTS)
-  ) u_accum (
+      .SEGMENTS     (SEGMENTS),
+      .PAIR_MODEL   (1'b0)
+  ) u_scatter_bench (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_sched       (sched),
-      .i_ctx         (ctx),
-      .i_seg         (seg),
+      .i_line_go     (i_line_go),
+      .i_block_first (i_block_first),
+      .i_block_last  (i_block_last),
+      .i_segmented   (1'b0),
+      .o_run         (o_run),
+      .o_line_start  (line_start),
       .i_lane_d_valid(i_lane_d_valid),
       .i_lane_pix    (i_lane_pix),
       .i_lane_x      (i_lane_x),
@@ -177,27 +110,23 @@ module tb_stats
       .o_block_count (block_count)
   );
 
-  logic       [MAX_SEGMENTS-1:0][        3:0] seg_live;
-
-  always_comb begin
-    host_req       = '0;
-    host_req.req   = i_host_req;
-    host_req.we    = i_host_we;
-    host_req.addr  = i_host_addr;
-    host_req.wdata = i_host_wdata;
-  end
-
-  ino_stat_ring #(
+  // --------------------------------------------------------------------------
+  // Ring
+  // --------------------------------------------------------------------------
+  tb_ring #(
       .DET_BANDS    (DET_BANDS),
       .WINDOW_BLOCKS(WINDOW_BLOCKS),
       .BLOCK_LINES  (BLOCK_LINES),
       .SEGMENTS     (SEGMENTS)
-  ) u_ring (
+  ) u_ring_bench (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_sched       (sched),
-      .i_ctx         (ctx),
-      .i_seg         (seg),
+      .i_line_start  (line_start),
+      .i_block_num   (i_block_num),
+      .i_block_first (i_block_first),
+      .i_restart     (i_restart),
+      .i_segmented   (1'b0),
+      .i_seg_restart ('0),
       .i_scat_rd     (scat_rd),
       .i_scat_rd_sel (scat_rd_sel),
       .i_scat_rd_addr(scat_rd_addr),
@@ -220,19 +149,17 @@ module tb_stats
       .o_win_count   (o_win_count),
       .o_win_mask    (o_win_mask),
       .o_win_blocks  (o_win_blocks),
-      .o_seg_live    (seg_live),
-      .i_host_req    (host_req),
-      .o_host_rsp    (host_rsp),
-      .o_evt         (evt)
+      .o_seg_live    (),
+      .i_host_req    (i_host_req),
+      .i_host_we     (i_host_we),
+      .i_host_addr   (i_host_addr),
+      .i_host_wdata  (i_host_wdata),
+      .o_host_ack    (o_host_ack),
+      .o_host_err    (o_host_err),
+      .o_host_rdata  (o_host_rdata),
+      .o_evt_valid   (o_evt_valid),
+      .o_evt_dbl     (o_evt_dbl),
+      .o_evt_sweep   ()
   );
-
-  assign o_host_ack   = host_rsp.ack;
-  assign o_host_err   = host_rsp.err;
-  assign o_host_rdata = host_rsp.rdata;
-
-  for (genvar e = 0; e < ENTRIES; e++) begin : g_evt
-    assign o_evt_valid[e] = evt[e].valid;
-    assign o_evt_dbl[e]   = evt[e].dbl;
-  end
 
 endmodule

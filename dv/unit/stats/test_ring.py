@@ -6,10 +6,10 @@ import os
 import random
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
-from stats_model import STAT_W, WIN_W, ceil_div, pack_word, unpack_word
+from stats_bench import ADDR_DIAG_SEL, CopyUpsets, diag_read, host_access, start, window_run
+from stats_model import STAT_W, ceil_div, pack_word, unpack_word
 
 STATE_FREE = 0
 STATE_ACCUM = 1
@@ -17,9 +17,6 @@ STATE_COMPLETE = 2
 STATE_DEAD = 3
 
 ADDR_COUNT = 0x040
-ADDR_DIAG_SEL = 0x100
-ADDR_DIAG_STATUS = 0x104
-ADDR_DIAG_DATA = 0x108
 ADDR_DEAD = 0x180
 ADDR_SEG_COUNT = 0x400
 
@@ -88,19 +85,13 @@ class RingBench:
         self.check_reads = True
 
     async def start(self):
-        dut = self.dut
-        cocotb.start_soon(Clock(dut.i_clk, 1876, unit="ps").start())
-        for name in ("i_line_start", "i_block_num", "i_block_first", "i_restart",
-                     "i_segmented", "i_seg_restart", "i_scat_rd", "i_scat_rd_sel",
-                     "i_scat_rd_addr", "i_scat_rd_seg", "i_scat_wr", "i_scat_wr_sel",
-                     "i_scat_wr_addr", "i_scat_wr_data", "i_block_done", "i_block_sel",
-                     "i_block_count", "i_win_start", "i_win_seg", "i_win_rd", "i_win_addr",
-                     "i_host_req", "i_host_we", "i_host_addr", "i_host_wdata"):
-            getattr(dut, name).value = 0
-        dut.i_rst_n.value = 0
-        await ClockCycles(dut.i_clk, 4)
-        dut.i_rst_n.value = 1
-        await RisingEdge(dut.i_clk)
+        await start(self.dut, ("i_line_start", "i_block_num", "i_block_first", "i_restart",
+                               "i_segmented", "i_seg_restart", "i_scat_rd", "i_scat_rd_sel",
+                               "i_scat_rd_addr", "i_scat_rd_seg", "i_scat_wr",
+                               "i_scat_wr_sel", "i_scat_wr_addr", "i_scat_wr_data",
+                               "i_block_done", "i_block_sel", "i_block_count", "i_win_start",
+                               "i_win_seg", "i_win_rd", "i_win_addr", "i_host_req",
+                               "i_host_we", "i_host_addr", "i_host_wdata"))
         cocotb.start_soon(self.watch_events())
 
     async def watch_events(self):
@@ -124,19 +115,8 @@ class RingBench:
     # Host window
     # ------------------------------------------------------------------------
     async def host(self, addr, we=0, wdata=0):
-        dut = self.dut
-        dut.i_host_req.value = 1
-        dut.i_host_we.value = we
-        dut.i_host_addr.value = addr
-        dut.i_host_wdata.value = wdata
-        await RisingEdge(dut.i_clk)
-        dut.i_host_req.value = 0
-        await ReadOnly()
-        assert int(dut.o_host_ack.value), f"no host ack at 0x{addr:03x}"
-        err = int(dut.o_host_err.value)
-        rdata = int(dut.o_host_rdata.value)
-        await RisingEdge(dut.i_clk)
-        return err, rdata
+        """The ring's window answers in the cycle after the request."""
+        return await host_access(self.dut, addr, we, wdata, wait=1)
 
     async def table(self):
         b = self.build
@@ -160,20 +140,7 @@ class RingBench:
         return rows
 
     async def diag_read(self, entry, word):
-        err, _ = await self.host(ADDR_DIAG_SEL, 1, (word << 16) | entry)
-        assert err == 0, f"select of entry {entry} word {word} refused"
-        for _ in range(64):
-            err, status = await self.host(ADDR_DIAG_STATUS)
-            if status & 1:
-                break
-        else:
-            raise AssertionError("diagnostic read never done")
-        word_value = 0
-        for piece in range(6):
-            err, data = await self.host(ADDR_DIAG_DATA + 4 * piece)
-            assert err == 0
-            word_value |= data << (32 * piece)
-        return (status >> 1) & 1, word_value
+        return await diag_read(self.host, entry, word)
 
     # ------------------------------------------------------------------------
     # Blocks
@@ -312,37 +279,7 @@ class RingBench:
     # Window
     # ------------------------------------------------------------------------
     async def window_run(self, g):
-        dut = self.dut
-        b = self.build
-        dut.i_win_seg.value = g
-        dut.i_win_start.value = 1
-        await RisingEdge(dut.i_clk)
-        dut.i_win_start.value = 0
-        words = []
-        flags = {"err": 0}
-
-        async def collect():
-            while len(words) < b.ring_words:
-                await RisingEdge(dut.i_clk)
-                await ReadOnly()
-                if int(dut.o_win_valid.value):
-                    words.append(unpack_word(int(dut.o_win_data.value), WIN_W))
-                    flags["err"] |= int(dut.o_win_err.value)
-
-        collector = cocotb.start_soon(collect())
-        for w in range(b.ring_words):
-            dut.i_win_rd.value = 1
-            dut.i_win_addr.value = w
-            await RisingEdge(dut.i_clk)
-        dut.i_win_rd.value = 0
-        await ReadOnly()
-        summary = (int(dut.o_win_count.value), int(dut.o_win_mask.value),
-                   int(dut.o_win_blocks.value))
-        await RisingEdge(dut.i_clk)
-        await collector
-        await RisingEdge(dut.i_clk)
-        return {"words": words, "count": summary[0], "mask": summary[1],
-                "blocks": summary[2], "err": flags["err"]}
+        return await window_run(self.dut, self.build.ring_words, seg=g)
 
     def live_blocks(self, k, g):
         live = []
@@ -715,31 +652,6 @@ async def test_diag_window(dut):
 # ----------------------------------------------------------------------------
 # Upsets in the triplicated registers of the segments
 # ----------------------------------------------------------------------------
-class CopyUpsets:
-    """Flips one bit of one copy every second cycle, every bit of every copy in turn."""
-
-    def __init__(self, dut, rng, registers):
-        self.dut = dut
-        self.targets = []
-        for tmr in registers:
-            width = len(tmr.o_q)
-            for copy in range(3):
-                storage = getattr(tmr, f"u_copy_{copy}").q_r
-                for bit in range(width):
-                    self.targets.append((storage, bit))
-        rng.shuffle(self.targets)
-        self.flips = 0
-        self.running = True
-
-    async def run(self):
-        while self.running:
-            await FallingEdge(self.dut.i_clk)
-            await FallingEdge(self.dut.i_clk)
-            storage, bit = self.targets[self.flips % len(self.targets)]
-            storage.value = int(storage.value) ^ (1 << bit)
-            self.flips += 1
-
-
 @cocotb.test()
 async def test_segment_copy_upsets(dut):
     """One flipped copy of a region flag, count, mode, new pair or read region changes nothing."""

@@ -6,13 +6,10 @@ import os
 import random
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
-from stats_model import LANE_BASE, EXCL_LAT, STAT_W, BlockStats, Build, unpack_word
-
-COUNT_W = 16
-MAX_SEGMENTS = 8
+from stats_bench import MAX_SEGMENTS, AccessLog, CopyUpsets, drive_lanes, start
+from stats_model import STAT_W, BlockStats, Build, unpack_word
 
 
 # ----------------------------------------------------------------------------
@@ -50,54 +47,6 @@ class Segments:
 
 
 # ----------------------------------------------------------------------------
-# Access log
-# ----------------------------------------------------------------------------
-class AccessLog:
-    """Reads, writes and block ends of the pair, as runs of adjacent cycles."""
-
-    def __init__(self, dut):
-        self.dut = dut
-        self.reads = []
-        self.writes = []
-        self.block_ends = []
-        self.cycle = 0
-
-    async def run(self):
-        dut = self.dut
-        while True:
-            await RisingEdge(dut.i_clk)
-            await ReadOnly()
-            self.cycle += 1
-            if int(dut.scat_wr.value):
-                self.writes.append((self.cycle, int(dut.scat_wr_sel.value),
-                                    int(dut.scat_wr_addr.value), None))
-            if int(dut.scat_rd.value):
-                self.reads.append((self.cycle, int(dut.scat_rd_sel.value),
-                                   int(dut.scat_rd_addr.value), int(dut.scat_rd_seg.value)))
-            if int(dut.block_done.value):
-                value = int(dut.block_count.value)
-                counts = [(value >> (COUNT_W * g)) & ((1 << COUNT_W) - 1)
-                          for g in range(MAX_SEGMENTS)]
-                self.block_ends.append((int(dut.block_sel.value), counts))
-
-    @staticmethod
-    def runs(accesses):
-        runs = []
-        last = None
-        for cycle, sel, addr, seg in accesses:
-            if last is None or cycle != last + 1:
-                runs.append([])
-            runs[-1].append((sel, addr, seg))
-            last = cycle
-        return runs
-
-    def clear(self):
-        self.reads.clear()
-        self.writes.clear()
-        self.block_ends.clear()
-
-
-# ----------------------------------------------------------------------------
 # Bench
 # ----------------------------------------------------------------------------
 class Bench:
@@ -114,15 +63,9 @@ class Bench:
         self.expect_ends = []
 
     async def start(self):
-        dut = self.dut
-        cocotb.start_soon(Clock(dut.i_clk, 1876, unit="ps").start())
-        for name in ("i_line_go", "i_block_first", "i_block_last", "i_segmented",
-                     "i_lane_d_valid", "i_lane_pix", "i_lane_x", "i_incl_valid", "i_incl"):
-            getattr(dut, name).value = 0
-        dut.i_rst_n.value = 0
-        await ClockCycles(dut.i_clk, 4)
-        dut.i_rst_n.value = 1
-        await RisingEdge(dut.i_clk)
+        await start(self.dut, ("i_line_go", "i_block_first", "i_block_last", "i_segmented",
+                               "i_lane_d_valid", "i_lane_pix", "i_lane_x", "i_incl_valid",
+                               "i_incl"))
         cocotb.start_soon(self.log.run())
 
     def random_pixels(self, exclude_rate=0.3):
@@ -171,7 +114,7 @@ class Bench:
         dut.i_line_go.value = 1
         await RisingEdge(dut.i_clk)
         dut.i_line_go.value = 0
-        await self.drive_lanes(xs, incl)
+        await drive_lanes(dut, b, self.rng, xs, incl)
         while True:
             await RisingEdge(dut.i_clk)
             await ReadOnly()
@@ -180,46 +123,6 @@ class Bench:
         await ClockCycles(dut.i_clk, 4)
         self.line = 0 if last else line + 1
         return last
-
-    async def drive_lanes(self, xs, incl):
-        dut = self.dut
-        b = self.build
-        events = {}
-        for q in range(2, b.slots + 2):
-            for k in range(b.lanes):
-                p = (q - 2) * b.lanes + k
-                c = q * b.sc + LANE_BASE + k + b.lane_d_cycle
-                events.setdefault(c, []).append(("d", k, p))
-                events.setdefault(c + EXCL_LAT, []).append(("i", k, p))
-        cycles = sorted(set(events) | {c + 1 for c in events})
-        lane_bits = b.bands * 16
-        xbus = 0
-        now = 0
-        for c in cycles:
-            await ClockCycles(dut.i_clk, c - now)
-            now = c
-            d_valid = pix = incl_valid = incl_bits = 0
-            for kind, k, p in events.get(c, []):
-                exists = p < b.pixels
-                if kind == "d":
-                    d_valid |= 1 << k
-                    pix |= int(exists) << k
-                    vec = xs[p] if exists else [self.rng.randrange(1 << 16)
-                                                for _ in range(b.bands)]
-                    word = 0
-                    for j, v in enumerate(vec):
-                        word |= v << (16 * j)
-                    mask = ((1 << lane_bits) - 1) << (lane_bits * k)
-                    xbus = (xbus & ~mask) | (word << (lane_bits * k))
-                else:
-                    incl_valid |= 1 << k
-                    bit = incl[p] if exists else self.rng.random() < 0.5
-                    incl_bits |= int(bit) << k
-            dut.i_lane_d_valid.value = d_valid
-            dut.i_lane_pix.value = pix
-            dut.i_lane_x.value = xbus
-            dut.i_incl_valid.value = incl_valid
-            dut.i_incl.value = incl_bits
 
     async def run_block(self, segmented=None, restart=False):
         done = await self.run_line(restart=restart, segmented=segmented)
@@ -265,28 +168,9 @@ class Bench:
         for g, stats in enumerate(self.stats):
             for w, values in enumerate(stats.words()):
                 index = self.segs.final_sel * entry_words + self.segs.base(g) + w
-                got = unpack_word(int(self.dut.pair_mem[index].value), STAT_W)
+                got = unpack_word(int(self.dut.g_pair.pair_mem[index].value), STAT_W)
                 expect = [v & ((1 << STAT_W) - 1) for v in values]
                 assert got == expect, f"segment {g} word {w}: {got} != {expect}"
-
-
-def global_traffic_check(bench, blocks):
-    """Today's rule: slot n of a block writes entry n mod 2 and reads the other."""
-    b = bench.build
-    per_block = b.slots * b.block_lines
-    writes = bench.log.runs(bench.log.writes)
-    assert len(writes) == blocks * per_block, f"{len(writes)} write runs"
-    for n, run in enumerate(writes):
-        sel = (n % per_block) % 2
-        assert run == [(sel, w, None) for w in range(b.ring_words)], f"write run {n}"
-    reads = bench.log.runs(bench.log.reads)
-    places = [p for p in range(per_block) if p != 0]
-    assert len(reads) == blocks * len(places), f"{len(reads)} read runs"
-    for n, run in enumerate(reads):
-        sel = 1 - places[n % len(places)] % 2
-        assert run == [(sel, w, 0) for w in range(b.ring_words)], f"read run {n}"
-    end_sel = (per_block - 1) % 2
-    assert [sel for sel, _ in bench.log.block_ends] == [end_sel] * blocks
 
 
 # ----------------------------------------------------------------------------
@@ -303,7 +187,7 @@ async def test_global_unchanged(dut):
         bench.check_final_entry()
         for _, counts in bench.log.block_ends:
             assert counts[1:] == [0] * (MAX_SEGMENTS - 1), counts
-    global_traffic_check(bench, blocks)
+    bench.log.check_global(bench.build, blocks)
     bench.check_traffic()
 
 
@@ -347,30 +231,6 @@ async def test_mode_changes(dut):
             await bench.run_line()
         bench.check_final_entry()
         bench.check_traffic()
-
-
-class CopyUpsets:
-    """One bit of one copy flipped every second cycle, every bit in turn."""
-
-    def __init__(self, dut, rng, registers):
-        self.dut = dut
-        self.targets = []
-        for tmr in registers:
-            width = len(tmr.o_q)
-            for copy in range(3):
-                storage = getattr(tmr, f"u_copy_{copy}").q_r
-                self.targets += [(storage, bit) for bit in range(width)]
-        rng.shuffle(self.targets)
-        self.flips = 0
-        self.running = True
-
-    async def run(self):
-        while self.running:
-            await FallingEdge(self.dut.i_clk)
-            await FallingEdge(self.dut.i_clk)
-            storage, bit = self.targets[self.flips % len(self.targets)]
-            storage.value = int(storage.value) ^ (1 << bit)
-            self.flips += 1
 
 
 @cocotb.test()

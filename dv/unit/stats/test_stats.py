@@ -5,11 +5,11 @@
 import random
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
-from stats_model import (LANE_BASE, EXCL_LAT, STAT_W, WIN_W, BlockStats, Build,
-                         pack_word, unpack_word)
+from stats_bench import (AccessLog, CopyUpsets, diag_read, drive_lanes, host_access, start,
+                         window_run)
+from stats_model import STAT_W, BlockStats, Build, unpack_word
 
 STATE_FREE = 0
 STATE_ACCUM = 1
@@ -17,9 +17,6 @@ STATE_COMPLETE = 2
 STATE_DEAD = 3
 
 ADDR_COUNT = 0x040
-ADDR_DIAG_SEL = 0x100
-ADDR_DIAG_STATUS = 0x104
-ADDR_DIAG_DATA = 0x108
 
 # Event layout and held bad words of one ring entry RAM
 EVT_W = 38
@@ -33,6 +30,7 @@ HELD_WORDS = 4
 class Bench:
     def __init__(self, dut):
         self.dut = dut
+        self.ring = dut.u_ring_bench.u_ring
         self.build = Build()
         self.rng = random.Random(cocotb.RANDOM_SEED)
         self.epoch_line = 0
@@ -43,18 +41,11 @@ class Bench:
         self.dbl_by_word = [{} for _ in range(self.build.entries)]
 
     async def start(self):
-        dut = self.dut
-        cocotb.start_soon(Clock(dut.i_clk, 1876, unit="ps").start())
-        for name in ("i_line_go", "i_block_num", "i_block_first", "i_block_last",
-                     "i_restart", "i_lane_d_valid", "i_lane_pix", "i_lane_x",
-                     "i_incl_valid", "i_incl", "i_win_start", "i_win_rd",
-                     "i_win_addr", "i_host_req", "i_host_we", "i_host_addr",
-                     "i_host_wdata"):
-            getattr(dut, name).value = 0
-        dut.i_rst_n.value = 0
-        await ClockCycles(dut.i_clk, 4)
-        dut.i_rst_n.value = 1
-        await RisingEdge(dut.i_clk)
+        await start(self.dut, ("i_line_go", "i_block_num", "i_block_first", "i_block_last",
+                               "i_restart", "i_lane_d_valid", "i_lane_pix", "i_lane_x",
+                               "i_incl_valid", "i_incl", "i_win_start", "i_win_rd",
+                               "i_win_addr", "i_host_req", "i_host_we", "i_host_addr",
+                               "i_host_wdata"))
         cocotb.start_soon(self.watch_events())
 
     async def watch_events(self):
@@ -76,29 +67,14 @@ class Bench:
 
     def event_word(self, entry):
         """address field of the entry's event this cycle"""
-        event = int(self.dut.evt.value) >> (EVT_W * entry)
+        event = int(self.dut.u_ring_bench.evt.value) >> (EVT_W * entry)
         return (event >> EVT_ADDR_LSB) & 0xFFFF
 
     # ------------------------------------------------------------------------
     # Host window
     # ------------------------------------------------------------------------
     async def host(self, addr, we=0, wdata=0):
-        dut = self.dut
-        dut.i_host_req.value = 1
-        dut.i_host_we.value = we
-        dut.i_host_addr.value = addr
-        dut.i_host_wdata.value = wdata
-        await RisingEdge(dut.i_clk)
-        dut.i_host_req.value = 0
-        for _ in range(16):
-            await ReadOnly()
-            if int(dut.o_host_ack.value):
-                err = int(dut.o_host_err.value)
-                rdata = int(dut.o_host_rdata.value)
-                await RisingEdge(dut.i_clk)
-                return err, rdata
-            await RisingEdge(dut.i_clk)
-        raise AssertionError(f"no host ack at 0x{addr:03x}")
+        return await host_access(self.dut, addr, we, wdata)
 
     async def table(self):
         rows = []
@@ -112,20 +88,7 @@ class Bench:
         return rows
 
     async def diag_read(self, entry, word):
-        err, _ = await self.host(ADDR_DIAG_SEL, 1, (word << 16) | entry)
-        assert err == 0
-        for _ in range(64):
-            err, status = await self.host(ADDR_DIAG_STATUS)
-            if status & 1:
-                break
-        else:
-            raise AssertionError("diagnostic read never done")
-        value = 0
-        for piece in range(6):
-            err, data = await self.host(ADDR_DIAG_DATA + 4 * piece)
-            assert err == 0
-            value |= data << (32 * piece)
-        return (status >> 1) & 1, value
+        return await diag_read(self.host, entry, word)
 
     # ------------------------------------------------------------------------
     # Lines
@@ -176,42 +139,7 @@ class Bench:
         if window is not None:
             reader = cocotb.start_soon(self.window_run(window))
 
-        events = {}
-        for q in range(2, b.slots + 2):
-            for k in range(b.lanes):
-                p = (q - 2) * b.lanes + k
-                c = q * b.sc + LANE_BASE + k + b.lane_d_cycle
-                events.setdefault(c, []).append(("d", k, p))
-                events.setdefault(c + EXCL_LAT, []).append(("i", k, p))
-        cycles = sorted(set(events) | {c + 1 for c in events})
-        lane_bits = b.bands * 16
-        xbus = 0
-        now = 0
-        for c in cycles:
-            await ClockCycles(dut.i_clk, c - now)
-            now = c
-            d_valid = pix = incl_valid = incl_bits = 0
-            for kind, k, p in events.get(c, []):
-                exists = p < b.pixels
-                if kind == "d":
-                    d_valid |= 1 << k
-                    pix |= int(exists) << k
-                    vec = xs[p] if exists else [self.rng.randrange(1 << 16)
-                                                for _ in range(b.bands)]
-                    word = 0
-                    for j, v in enumerate(vec):
-                        word |= v << (16 * j)
-                    mask = ((1 << lane_bits) - 1) << (lane_bits * k)
-                    xbus = (xbus & ~mask) | (word << (lane_bits * k))
-                else:
-                    incl_valid |= 1 << k
-                    bit = incl[p] if exists else self.rng.random() < 0.5
-                    incl_bits |= int(bit) << k
-            dut.i_lane_d_valid.value = d_valid
-            dut.i_lane_pix.value = pix
-            dut.i_lane_x.value = xbus
-            dut.i_incl_valid.value = incl_valid
-            dut.i_incl.value = incl_bits
+        await drive_lanes(dut, b, self.rng, xs, incl)
         while True:
             await RisingEdge(dut.i_clk)
             await ReadOnly()
@@ -236,38 +164,7 @@ class Bench:
     # Window
     # ------------------------------------------------------------------------
     async def window_run(self, result, start=True):
-        """Snapshot at the current cycle, then read every word once."""
-        dut = self.dut
-        b = self.build
-        if start:
-            dut.i_win_start.value = 1
-            await RisingEdge(dut.i_clk)
-            dut.i_win_start.value = 0
-        words = []
-        flags = {"err": 0}
-
-        async def collect():
-            while len(words) < b.ring_words:
-                await RisingEdge(dut.i_clk)
-                await ReadOnly()
-                if int(dut.o_win_valid.value):
-                    words.append(unpack_word(int(dut.o_win_data.value), WIN_W))
-                    flags["err"] |= int(dut.o_win_err.value)
-
-        collector = cocotb.start_soon(collect())
-        for w in range(b.ring_words):
-            dut.i_win_rd.value = 1
-            dut.i_win_addr.value = w
-            await RisingEdge(dut.i_clk)
-        dut.i_win_rd.value = 0
-        await ReadOnly()
-        summary = (int(dut.o_win_count.value), int(dut.o_win_mask.value),
-                   int(dut.o_win_blocks.value))
-        await RisingEdge(dut.i_clk)
-        await collector
-        await RisingEdge(dut.i_clk)
-        result.append({"words": words, "count": summary[0], "mask": summary[1],
-                       "blocks": summary[2], "err": flags["err"]})
+        result.append(await window_run(self.dut, self.build.ring_words, start=start))
 
     def expect_window(self, k):
         b = self.build
@@ -326,6 +223,18 @@ class Bench:
                     f"entry {e} count {row['count']}"
         return rows, complete
 
+    async def run_checked_block(self, blk, big=False):
+        """Block blk with a window read in its first line, then its entry and the ring."""
+        window = []
+        ctx = await self.run_block(window=window, big=big)
+        assert ctx["block"] == blk
+        self.check_window(window[0], blk)
+        rows, complete = await self.check_table()
+        assert blk in complete, f"block {blk} not complete"
+        await self.check_entry(complete[blk], blk, self.sample_words())
+        held = sorted(complete)
+        assert held == list(range(max(0, blk - self.build.window), blk + 1)), held
+
 
 # ----------------------------------------------------------------------------
 # Tests
@@ -337,15 +246,7 @@ async def test_blocks_and_window(dut):
     await bench.start()
     b = bench.build
     for blk in range(b.window + 3):
-        window = []
-        ctx = await bench.run_block(window=window, big=(blk == 1))
-        assert ctx["block"] == blk
-        bench.check_window(window[0], blk)
-        rows, complete = await bench.check_table()
-        assert blk in complete, f"block {blk} not complete"
-        await bench.check_entry(complete[blk], blk, bench.sample_words())
-        held = sorted(complete)
-        assert held == list(range(max(0, blk - b.window), blk + 1)), held
+        await bench.run_checked_block(blk, big=(blk == 1))
     nxt = bench.epoch_line // b.block_lines
     window = []
     dut.i_block_num.value = nxt
@@ -401,7 +302,7 @@ async def test_double_flip_drops_entry(dut):
     victim_block = 0
     victim = complete[victim_block]
     word = bench.rng.randrange(b.ring_words)
-    mem = dut.u_ring.g_entry[victim].u_entry_ram.u_ram.mem[word]
+    mem = bench.ring.g_entry[victim].u_entry_ram.u_ram.mem[word]
     bit_a, bit_b = bench.rng.sample(range(192), 2)
     mem.value = int(mem.value) ^ (1 << bit_a) ^ (1 << bit_b)
     await RisingEdge(dut.i_clk)
@@ -437,7 +338,7 @@ async def test_single_flip_in_pair(dut):
 
     for e in pair:
         word = bench.rng.randrange(b.ring_words)
-        mem = dut.u_ring.g_entry[e].u_entry_ram.u_ram.mem[word]
+        mem = bench.ring.g_entry[e].u_entry_ram.u_ram.mem[word]
         mem.value = int(mem.value) ^ (1 << bench.rng.randrange(192))
     await RisingEdge(dut.i_clk)
 
@@ -464,7 +365,7 @@ async def test_bad_word_counted_once(dut):
     word = bench.rng.randrange(b.ring_words)
 
     def upset(bits):
-        mem = dut.u_ring.g_entry[victim].u_entry_ram.u_ram.mem[word]
+        mem = bench.ring.g_entry[victim].u_entry_ram.u_ram.mem[word]
         mem.value = int(mem.value) ^ (1 << bits[0]) ^ (1 << bits[1])
 
     # Walker sweeps, two window runs and two diagnostic reads
@@ -505,60 +406,25 @@ RING_TMR = ("u_window_reg", "u_scat_rd_reg", "u_snap_reg", "u_pair_reg", "u_pair
             "u_epoch_reg")
 
 
-class CopyUpsets:
-    """Flips one bit of one copy every second cycle, every bit of every copy in turn.
-
-    A copy is refreshed one cycle after its upset, and the TMR register's own
-    assertions check that, so no register is hit in two cycles in a row.
-    """
-
-    def __init__(self, dut, rng, registers):
-        self.dut = dut
-        self.targets = []
-        for tmr in registers:
-            width = len(tmr.o_q)
-            for copy in range(3):
-                storage = getattr(tmr, f"u_copy_{copy}").q_r
-                for bit in range(width):
-                    self.targets.append((storage, bit))
-        rng.shuffle(self.targets)
-        self.flips = 0
-        self.running = True
-
-    async def run(self):
-        while self.running:
-            await FallingEdge(self.dut.i_clk)
-            await FallingEdge(self.dut.i_clk)
-            storage, bit = self.targets[self.flips % len(self.targets)]
-            storage.value = int(storage.value) ^ (1 << bit)
-            self.flips += 1
-
-
 @cocotb.test()
 async def test_ring_copy_upsets(dut):
     """One flipped copy of a ring register every second cycle changes no entry or window."""
     bench = Bench(dut)
     await bench.start()
     b = bench.build
-    ring = dut.u_ring.u_table
+    ring = bench.ring.u_table
     registers = [getattr(ring, name) for name in RING_TMR]
     registers += [ring.g_table[e].u_entry_reg for e in range(b.entries)]
     upsets = CopyUpsets(dut, bench.rng, registers)
     cocotb.start_soon(upsets.run())
     for blk in range(b.window + 2):
-        window = []
-        ctx = await bench.run_block(window=window)
-        assert ctx["block"] == blk
-        bench.check_window(window[0], blk)
-        rows, complete = await bench.check_table()
-        assert blk in complete, f"block {blk} not complete"
-        await bench.check_entry(complete[blk], blk, bench.sample_words())
-        held = sorted(complete)
-        assert held == list(range(max(0, blk - b.window), blk + 1)), held
+        await bench.run_checked_block(blk)
     upsets.running = False
     assert bench.evt_dbl == [0] * b.entries, bench.evt_dbl
     dut._log.info("%d flips over %d bits of the copies", upsets.flips, len(upsets.targets))
     assert upsets.flips >= len(upsets.targets), "some register bits never flipped"
+
+
 async def dead_entry_with_bad_words(bench, count):
     """A complete entry with count uncorrectable words, killed by its walker."""
     dut = bench.dut
@@ -569,7 +435,7 @@ async def dead_entry_with_bad_words(bench, count):
     victim = complete[0]
     words = sorted(bench.rng.sample(range(b.ring_words), count))
     for word in words:
-        mem = dut.u_ring.g_entry[victim].u_entry_ram.u_ram.mem[word]
+        mem = bench.ring.g_entry[victim].u_entry_ram.u_ram.mem[word]
         bits = bench.rng.sample(range(192), 2)
         mem.value = int(mem.value) ^ (1 << bits[0]) ^ (1 << bits[1])
     await ClockCycles(dut.i_clk, 2 * (2 * b.ring_words + b.bands))
@@ -606,7 +472,7 @@ async def test_bad_words_held_together(dut):
         raise AssertionError(f"entry {victim} never complete again")
     assert bench.dbl_by_word[victim] == {w: 1 for w in words}
     for word in words:
-        mem = dut.u_ring.g_entry[victim].u_entry_ram.u_ram.mem[word]
+        mem = bench.ring.g_entry[victim].u_entry_ram.u_ram.mem[word]
         mem.value = int(mem.value) ^ 0b11
     await ClockCycles(dut.i_clk, 2 * (2 * b.ring_words + b.bands))
     for word in words:
@@ -643,93 +509,23 @@ SCATTER_TMR = ("u_line_pos_reg", "u_slot_seg_reg", "u_counter_reg", "u_ctl_reg",
                "u_block_end_reg")
 
 
-class WriteLog:
-    """Scatter reads and writes as seen by the ring, one run per slot."""
-
-    def __init__(self, dut):
-        self.dut = dut
-        self.writes = []
-        self.reads = []
-        self.block_done = []
-        self.running = True
-
-    async def run(self):
-        dut = self.dut
-        cycle = 0
-        while self.running:
-            await RisingEdge(dut.i_clk)
-            await ReadOnly()
-            cycle += 1
-            if int(dut.scat_wr.value):
-                self.writes.append((cycle, int(dut.scat_wr_sel.value),
-                                    int(dut.scat_wr_addr.value)))
-            if int(dut.scat_rd.value):
-                self.reads.append((cycle, int(dut.scat_rd_sel.value),
-                                   int(dut.scat_rd_addr.value)))
-            if int(dut.block_done.value):
-                self.block_done.append(int(dut.block_sel.value))
-
-    def runs(self, accesses):
-        runs = []
-        last = None
-        for cycle, sel, addr in accesses:
-            if last is None or cycle != last + 1:
-                runs.append([])
-            runs[-1].append((sel, addr))
-            last = cycle
-        return runs
-
-    def check(self, build, blocks):
-        """Every slot writes each word once in order into the entry its place selects."""
-        slots_per_block = build.slots * build.block_lines
-        runs = self.runs(self.writes)
-        assert len(runs) == blocks * slots_per_block, \
-            f"{len(runs)} write runs for {blocks * slots_per_block} slots"
-        for n, run in enumerate(runs):
-            place = n % slots_per_block
-            sel = place % 2
-            expect = [(sel, w) for w in range(build.ring_words)]
-            assert run == expect, f"slot {place} of block {n // slots_per_block}: " \
-                f"writes {run[:4]}... differ from {expect[:4]}..."
-        reads = self.runs(self.reads)
-        read_places = [p for p in range(slots_per_block) if p != 0]
-        assert len(reads) == blocks * len(read_places), \
-            f"{len(reads)} read runs for {blocks * len(read_places)} slots"
-        for n, run in enumerate(reads):
-            place = read_places[n % len(read_places)]
-            sel = 1 - place % 2
-            expect = [(sel, w) for w in range(build.ring_words)]
-            assert run == expect, f"read run {n}: {run[:4]}... differ from {expect[:4]}..."
-        assert len(self.block_done) == blocks, f"{len(self.block_done)} block ends"
-        end_sel = (slots_per_block - 1) % 2
-        assert self.block_done == [end_sel] * blocks, self.block_done
-
-
 @cocotb.test()
 async def test_scatter_copy_upsets(dut):
     """One flipped copy of a scatter register every second cycle misdirects no write."""
     bench = Bench(dut)
     await bench.start()
     b = bench.build
-    log = WriteLog(dut)
+    log = AccessLog(dut)
     cocotb.start_soon(log.run())
-    accum = dut.u_accum
+    accum = dut.u_scatter_bench.u_accum
     registers = [getattr(accum, name) for name in SCATTER_TMR]
     upsets = CopyUpsets(dut, bench.rng, registers)
     cocotb.start_soon(upsets.run())
     for blk in range(b.window + 2):
-        window = []
-        ctx = await bench.run_block(window=window)
-        assert ctx["block"] == blk
-        bench.check_window(window[0], blk)
-        rows, complete = await bench.check_table()
-        assert blk in complete, f"block {blk} not complete"
-        await bench.check_entry(complete[blk], blk, bench.sample_words())
-        held = sorted(complete)
-        assert held == list(range(max(0, blk - b.window), blk + 1)), held
+        await bench.run_checked_block(blk)
     upsets.running = False
     log.running = False
-    log.check(b, b.window + 2)
+    log.check_global(b, b.window + 2)
     assert bench.evt_dbl == [0] * b.entries, bench.evt_dbl
     dut._log.info("%d flips over %d bits of the copies, %d writes checked", upsets.flips,
                   len(upsets.targets), len(log.writes))
