@@ -16,7 +16,7 @@ import rxd_model as rm
 from ram_paths import MEM_ID, flip_bits, ram_table, read_word, storage
 from rxd_env import RxdEnv, compare_records, fit_host_coefficients, stale_bit
 from scene import Scene, target_spectrum
-from test_factor_top import after_run, entry_of, run_start
+from test_factor_top import entry_of
 from test_outcomes import STEP_LENGTHS
 
 # ============================================================================
@@ -87,16 +87,28 @@ WEIGHTS = {
     "dbl_fifo":              1,
     "dbl_bandmap":           1,
     "dbl_mask":              1,
+    "mode_segmented":        2,
+    "mode_global":           2,
+    "registers":             2,
 }
+
+# Events that need more than one segment
+SEGMENT_EVENTS = {"mode_segmented", "mode_global"}
 
 # Events that restart the statistics or leave on-board mode
 DISRUPTIVE = {"bandmap_valid", "restart", "reset", "uniform", "dbl_bandmap",
-              "host_toggle", "background"}
+              "host_toggle", "background", "mode_segmented", "mode_global"}
 RUN_EVENTS = {"dbl_work_ram", "dbl_ring_run"}
 
 # Events that only configure, ahead of the line of their slot
 SETUP = {"background", "uniform", "bandmap_valid", "bandmap_invalid", "mask",
-         "thresholds", "engine", "restart", "host_toggle", "upload", "backpressure"}
+         "thresholds", "engine", "restart", "host_toggle", "upload", "backpressure",
+         "mode_segmented", "mode_global", "registers"}
+
+# SEG_STATUS fields, the fill and window fields defined for active segments only
+SEG_BANK_FIELDS = 0x1F | 0xF << 12
+SEG_FILL_FIELDS = 1 << 5 | 0xF << 8
+SEG_PENDING     = 1 << 3
 
 
 def random_bandmap(rng, build):
@@ -175,9 +187,13 @@ class Soak:
         self.segments = 0
         self.reader = None
         self.upset_task = None
+        self.registers_due = False
+        self.seg_figures = collections.Counter()
+        self.weights = {name: weight for name, weight in WEIGHTS.items()
+                        if self.build.segments > 1 or name not in SEGMENT_EVENTS}
 
         # Every event is due once, at a random slot
-        events = [name for name in WEIGHTS if name != "line"]
+        events = [name for name in self.weights if name != "line"]
         self.rng.shuffle(events)
         span = max(1, int(lines * 0.75))
         self.required = sorted((self.rng.randrange(span), name) for name in events)
@@ -238,11 +254,12 @@ class Soak:
         await env.set_engine(load_shift=rng.choice((6, 8, 8, 10)), min_count=0)
         self.new_scene()
         self.host = rng.random() < 0.4
-        await env.set_ctrl(True, self.host)
+        segmented = b.segments > 1 and rng.random() < 0.5
+        await env.set_ctrl(True, self.host, segmented=segmented)
         if self.host:
             await self.upload()
-        self.log("segment %d: ring %d at 0x%x, band map %s, mask %s, host %s", self.segments,
-                 size, base, self.bandmap, self.mask, self.host)
+        self.log("segment %d: ring %d at 0x%x, band map %s, mask %s, host %s, segmented %s",
+                 self.segments, size, base, self.bandmap, self.mask, self.host, segmented)
         self.reader = cocotb.start_soon(self.read_ring())
 
     async def end_segment(self, reset_next=False):
@@ -259,10 +276,12 @@ class Soak:
             f"REC_DROP_UNC {counters['drop_uncorr']}, expected {self.fifo_lost}"
         self.check_bank_windows()
         await self.check_engine()
+        await self.check_registers("end of stretch")
         await self.check_errors()
         blocks = await env.check_window()
         self.accepted += len(self.model.lines)
         self.double_totals.update(self.doubles)
+        self.count_segment_figures()
         self.log("segment %d checked: %d lines, %d records, window blocks %s, runs %s",
                  self.segments, len(self.model.lines), len(self.model.tap), blocks,
                  [(r.block, r.outcome) for r in self.model.runs])
@@ -373,9 +392,17 @@ class Soak:
             self.excl = rm.D_MAX
         await self.env.set_thresholds(self.flag, self.excl)
 
-    async def upload(self):
+    def upload_segment(self):
+        """segment 0 in the global mode, any segment in the segmented mode"""
+        if self.model.ctrl_segmented:
+            return self.rng.randrange(self.build.segments)
+        return 0
+
+    async def upload(self, seg=None):
         """a whole upload from a fit of fresh scene lines"""
         b = self.build
+        if not self.model.upload_open:
+            await self.env.set_upload_seg(self.upload_segment() if seg is None else seg)
         first = self.rng.randrange(SCENE_LINES - 4)
         fit = fit_host_coefficients(self.clean[first:first + 4].reshape(-1, b.det_bands),
                                     load_shift=self.rng.choice((6, 8)))
@@ -384,8 +411,10 @@ class Soak:
 
     async def quiet(self):
         """no run and no line schedule in progress"""
-        if self.model.run is not None:
-            await after_run(self.env)
+        m = self.model
+        if m.run is not None:
+            last = max(run.start for run in [m.run] + m.run_queue)
+            await self.env.wait_cycle(last + self.build.factor_cycles + 16)
         await self.settle()
 
     async def settle(self):
@@ -403,14 +432,35 @@ class Soak:
             if self.env.cycle - start > limit:
                 return False
 
-    def next_run_block(self):
-        """block of the next line when it starts a run, else None"""
+    def next_run(self, running=False):
+        """(block, segment) of the run that the next line starts, else None
+
+        running: a run in progress is allowed, to find out whether waiting
+        for its end is worth it.
+        """
         m, b = self.model, self.build
-        if (m.run is not None or m.restart_request or m.restart_armed or m.bandmap_commit
-                or m.table_bad or m.block_line % b.block_lines):
+        if ((m.run is not None and not running) or m.restart_request or m.restart_armed
+                or m.restart_from is not None or m.bandmap_commit or m.table_bad
+                or m.seg_restart_request or m.ctrl_segmented != m.segmented):
             return None
-        block = m.block_line // b.block_lines
-        return block if block >= b.window_blocks else None
+        block, line = divmod(m.block_line, b.block_lines)
+        if m.segmented:
+            due = [g for g in m.active_segments if b.run_place(g) == (line, 0)]
+        else:
+            due = [0] if line == 0 else []
+        if not due:
+            return None
+        seg = due[0]
+        fill = m.fill[seg]
+        if line == 0 and block > 0:
+            fill = 0 if m.tainted[seg] else min(fill + 1, b.window_blocks)
+        return (block, seg) if fill == b.window_blocks else None
+
+    async def run_ahead(self):
+        """the run of the next line, after the run of the last line has ended"""
+        if self.model.run is not None and self.next_run(running=True) is not None:
+            await self.quiet()
+        return self.next_run()
 
     def plain_line_ahead(self):
         m = self.model
@@ -481,8 +531,8 @@ class Soak:
         await self.end_segment()
         self.stop_reader()
         self.upset_task.cancel()
-        done = {name: self.counts[name] for name in WEIGHTS}
-        missed = [name for name in WEIGHTS if not self.counts[name]]
+        done = {name: self.counts[name] for name in self.weights}
+        missed = [name for name in self.weights if not self.counts[name]]
         self.log("events %s", done)
         self.log("events never placed: %s", missed or "none")
         self.log("double-bit upsets per kind %s", dict(self.double_totals))
@@ -497,12 +547,28 @@ class Soak:
                  "records of unscored lines, %d of them stale", c["tap records"], c["tap bits"],
                  c["memory records"], c["memory bits"], c["failed-run records"],
                  c["after failure"], c["unscored records"], c["unscored stale"])
+        f = self.seg_figures
+        self.log("segmented mode: %d of %d accepted lines, %d mode changes seen by a line, "
+                 "%d segment restarts (%d at the first line of a block), runs by segment and "
+                 "outcome %s, %d register checks", f["segmented lines"], self.accepted,
+                 f["mode changes"], f["segment restarts"],
+                 f["segment restarts at a block start"],
+                 {key[4:]: count for key, count in sorted(f.items()) if key.startswith("run ")},
+                 f["register checks"])
         self.log("%d accepted lines in %d segments, %d cycles", self.accepted, self.segments,
                  self.env.cycle)
         return missed
 
     async def step(self):
-        """the due setup events, then one event that sends lines"""
+        """the due setup events, then one event that sends lines, then the
+        register check that a mode change asked for"""
+        await self.slot_events()
+        if self.registers_due:
+            self.registers_due = False
+            await self.quiet()
+            await self.check_registers("after a mode change")
+
+    async def slot_events(self):
         due = [entry for entry in self.required if entry[0] <= self.slot]
         for entry in due:
             if entry[1] in SETUP and await self.try_event(entry[1]):
@@ -512,8 +578,8 @@ class Soak:
                 self.required.remove(entry)
                 return
         waiting_run = any(name in RUN_EVENTS for _, name in due)
-        names = [n for n in WEIGHTS if not (waiting_run and n in DISRUPTIVE)]
-        name = self.rng.choices(names, weights=[WEIGHTS[n] for n in names])[0]
+        names = [n for n in self.weights if not (waiting_run and n in DISRUPTIVE)]
+        name = self.rng.choices(names, weights=[self.weights[n] for n in names])[0]
         if name in SETUP:
             await self.try_event(name)
         elif await self.try_event(name):
@@ -604,6 +670,32 @@ class Soak:
             await self.upload()
         return True
 
+    async def change_mode(self, segmented):
+        """CTRL.SEGMENTED written for the next line, sometimes written back
+        and again first, sometimes with an upload under the new value"""
+        env, m, rng = self.env, self.model, self.rng
+        if m.ctrl_segmented == segmented:
+            return False
+        if rng.random() < 0.2:
+            await env.set_ctrl(True, self.host, segmented=segmented)
+            await env.set_ctrl(True, self.host, segmented=not segmented)
+        await env.set_ctrl(True, self.host, segmented=segmented)
+        if self.host and not m.upload_open and rng.random() < 0.5:
+            await self.upload()
+        self.registers_due = True
+        return True
+
+    async def ev_mode_segmented(self):
+        return await self.change_mode(True)
+
+    async def ev_mode_global(self):
+        return await self.change_mode(False)
+
+    async def ev_registers(self):
+        await self.quiet()
+        await self.check_registers("random read")
+        return True
+
     async def host_on(self):
         await self.quiet()
         if not self.host:
@@ -616,17 +708,29 @@ class Soak:
         return True
 
     async def ev_upload_pending(self):
-        m, b = self.model, self.build
+        env, m, b, rng = self.env, self.model, self.build, self.rng
         await self.host_on()
-        if not m.banks[1 - m.active].pending:
-            await self.upload()
-        first = self.rng.randrange(SCENE_LINES - 4)
+        seg = self.upload_segment()
+        if not m.inactive_bank(seg).pending:
+            await self.upload(seg)
+        await env.set_upload_seg(seg)
+        first = rng.randrange(SCENE_LINES - 4)
         fit = fit_host_coefficients(self.clean[first:first + 4].reshape(-1, b.det_bands),
                                     load_shift=8)
-        await self.env.upload_begin(*fit[:3])
-        status = await self.env.read(env_mod.REG_STATUS)
-        assert not status & env_mod.ST_PENDING and status & env_mod.ST_UPLOAD_OPEN, \
-            f"upload over a pending bank: STATUS 0x{status:x}"
+        await env.upload_begin(*fit[:3])
+        status = await env.read(env_mod.REG_STATUS)
+        seg_status = await env.read(env_mod.REG_SEG_STATUS + 4 * seg)
+        assert not seg_status & SEG_PENDING and status & env_mod.ST_UPLOAD_OPEN, \
+            f"upload over a pending bank of segment {seg}: SEG_STATUS 0x{seg_status:x}, " \
+            f"STATUS 0x{status:x}"
+
+        # Another segment is refused while the upload is open
+        if b.segments > 1:
+            other = rng.choice([g for g in range(8) if g != seg])
+            assert not await env.set_upload_seg(other), f"UPLOAD_SEG {other} taken"
+            held = await env.read(env_mod.REG_UPLOAD_SEG)
+            self.expect(held == seg, f"UPLOAD_SEG {held} after a refused write of {other} "
+                                     f"during an upload to segment {seg}")
         await self.send()
         await self.quiet()
         await self.env.upload(*fit[:3])
@@ -915,26 +1019,28 @@ class Soak:
 
     async def ev_dbl_ring_run(self):
         env, b, m = self.env, self.build, self.model
-        block = self.next_run_block()
-        if block is None:
+        ahead = await self.run_ahead()
+        if ahead is None:
             return False
-        live = [k for k in range(block - b.window_blocks, block)
-                if k in m.blocks and k not in m.dead_blocks]
+        block, seg = ahead
+        live = [k for k in range(block - b.window_blocks, block) if m.region_live(k, seg)]
         if not live:
             return False
         victim = self.rng.choice(live)
         await self.settle()
         entry = await entry_of(env, victim)
         path = self.rams["ring"][entry]
-        word = self.rng.randrange(b.ring_words)
+        word = seg * b.ring_words + self.rng.randrange(b.ring_words)
         if self.upset((path, word)):
             return False
         self.upsets_on = False
         task = await env.line_in_background(self.next_beats())
-        assert m.run is not None and m.run.block == block, "no run at the block start"
-        await env.wait_cycle(run_start(env))
+        run = m.run
+        assert run is not None and (run.block, run.segment) == ahead, \
+            f"no run of segment {seg} in the line"
+        await env.wait_cycle(run.start)
         self.double("ring", path, word, self.two_bits(path))
-        m.kill_block(victim)
+        m.kill_block(victim, seg)
         await task
         self.line_sent()
         self.upsets_on = True
@@ -952,18 +1058,22 @@ class Soak:
         oldest = 0
         if lines % b.block_lines == 0:
             oldest = lines // b.block_lines - b.window_blocks
-        blocks = [k for k in m.complete_blocks() if k >= oldest]
+        seg = self.rng.choice(m.active_segments)
+        blocks = [k for k in m.complete_blocks() if k >= oldest and m.region_live(k, seg)]
         if not blocks:
             return False
         victim = self.rng.choice(blocks)
         entry = await entry_of(env, victim)
         path = self.rams["ring"][entry]
-        word = self.rng.randrange(b.ring_words)
+        word = seg * b.ring_words + self.rng.randrange(b.ring_words)
         if self.upset((path, word)):
             return False
         self.double("ring", path, word, self.two_bits(path))
-        m.kill_block(victim)
-        await env.cycles(8 * (2 * b.ring_words + b.det_bands))
+        m.kill_block(victim, seg)
+
+        # Eight sweep periods of the ring walker
+        last = max(m.active_segments)
+        await env.cycles(8 * ((last + 2) * b.ring_words + b.det_bands))
         await self.send()
         self.doubles["ring"] += 1
         return True
@@ -998,14 +1108,15 @@ class Soak:
         env, b, m = self.env, self.build, self.model
         await self.quiet()
         await env.drain()
-        bank = m.banks[m.active]
-        if not bank.valid:
+        valid = [g for g in m.active_segments if m.active_bank(g).valid]
+        if not valid:
             return False
-        place = self.bank_word(kind, bank)
+        seg = self.rng.choice(valid)
+        place = self.bank_word(kind, m.active_bank(seg))
         if place is None:
             return False
         self.double(kind, place[0], place[1], self.two_bits(place[0]))
-        m.invalidate_active_bank()
+        m.invalidate_active_bank(seg)
         await env.cycles(self.walker_wait())
         await self.send()
         self.doubles[kind] += 1
@@ -1020,9 +1131,11 @@ class Soak:
     async def ev_dbl_bank_inactive(self):
         env, b, m = self.env, self.build, self.model
         await self.quiet()
-        bank = m.banks[1 - m.active]
-        if not (bank.valid and bank.pending):
+        pending = [g for g in range(b.segments)
+                   if m.inactive_bank(g).valid and m.inactive_bank(g).pending]
+        if not pending:
             return False
+        bank = m.inactive_bank(self.rng.choice(pending))
         kind = self.rng.choice(("W bank", "mu bank"))
         place = self.bank_word(kind, bank)
         if place is None:
@@ -1039,9 +1152,10 @@ class Soak:
 
     async def ev_dbl_work_ram(self):
         env, b, m = self.env, self.build, self.model
-        block = self.next_run_block()
-        if block is None or m.upload_open or m.banks[1 - m.active].pending:
+        ahead = await self.run_ahead()
+        if ahead is None or m.upload_open or m.inactive_bank(ahead[1]).pending:
             return False
+        block, seg = ahead
         if self.host:
             self.host = False
             await env.set_ctrl(True, False)
@@ -1051,8 +1165,9 @@ class Soak:
         self.upsets_on = False
         task = await env.line_in_background(self.next_beats())
         run = m.run
-        assert run is not None and run.block == block, "no run at the block start"
-        count, sums, packed = m.window_sums(run.live)
+        assert run is not None and (run.block, run.segment) == ahead, \
+            f"no run of segment {seg} in the line"
+        count, sums, packed = m.window_sums(run.live, seg)
         expected = factor_model.factorize(count, sums, packed, b.det_bands, run.load_shift,
                                           run.min_count)
         bands = []
@@ -1063,7 +1178,7 @@ class Soak:
         done = False
         if expected.status == "ok" and bands:
             band = self.rng.choice(bands)
-            limit = run_start(env) + b.factor_cycles
+            limit = run.start + b.factor_cycles
             while True:
                 await FallingEdge(self.dut.clk)
                 word = read_word(self.top, path, mu_base + band)
@@ -1075,7 +1190,8 @@ class Soak:
             self.doubles["work RAM"] += 1
             done = True
         else:
-            self.log("work RAM: run of block %d expects %s, no upset", block, expected.status)
+            self.log("work RAM: run of block %d, segment %d, expects %s, no upset", block, seg,
+                     expected.status)
         await task
         self.line_sent()
         self.upsets_on = True
@@ -1174,27 +1290,30 @@ class Soak:
         self.compare_memory(self.collected, expected[:len(self.collected)])
 
     def check_bank_windows(self):
-        """every line with on-board W against the run that made it"""
+        """every segment of every line with on-board W against the run that made it"""
         b = self.build
         seen = dict(self.env.seen)
-        runs = {(run.epoch, run.block): run for run in self.model.runs}
+        runs = {(run.epoch, run.block, run.segment): run for run in self.model.runs}
         problems = []
         for res in self.model.lines:
             record = seen.get(res.last_cycle + b.summary_cycle)
             if record is None or rm.record_type(record) != rm.REC_SUMMARY:
                 problems.append(f"line {res.line}: no summary at its cycle")
                 continue
-            run = res.bank_run
-            previous = runs.get((res.epoch, res.block - 1))
-            if (previous is not None and previous.outcome == "ok" and run is not previous
-                    and not res.no_stats):
-                problems.append(f"line {res.line} (block {res.block}): W not from the run "
-                                f"of block {previous.block}")
-            if run is None:
-                continue
-            if run.epoch != res.epoch or run.block >= res.block:
-                problems.append(f"line {res.line} (epoch {res.epoch}, block {res.block}): W "
-                                f"from the run of block {run.block} in epoch {run.epoch}")
+            for seg, taken in enumerate(res.seg_banks):
+                run = taken.run
+                lost = res.pixel_no_stats[res.pixel_seg == seg].any()
+                previous = runs.get((res.epoch, res.block - 1, seg))
+                if (previous is not None and previous.outcome == "ok" and run is not previous
+                        and not lost):
+                    problems.append(f"line {res.line} (block {res.block}) segment {seg}: W "
+                                    f"not from the run of block {previous.block}")
+                if run is None:
+                    continue
+                if run.segment != seg or run.epoch != res.epoch or run.block >= res.block:
+                    problems.append(f"line {res.line} (epoch {res.epoch}, block {res.block}) "
+                                    f"segment {seg}: W from the run of segment {run.segment}, "
+                                    f"block {run.block} in epoch {run.epoch}")
         for text in problems[:12]:
             self.dut._log.error("soak %d bank window: %s", self.seed, text)
         assert not problems, f"seed {self.seed}: {len(problems)} bank window faults"
@@ -1242,6 +1361,45 @@ class Soak:
         self.compared["unscored stale"] += stale
         self.log("engine counters %s, %d records of unscored lines, %d of them stale",
                  {name: values[name] for name in env_mod.FACTOR_COUNTERS}, len(unscored), stale)
+
+    async def check_registers(self, label):
+        """STATUS.SEGMENTED, FACT_STATUS, UPLOAD_SEG and every SEG_STATUS, with
+        no run and no line schedule in progress"""
+        env, m, b = self.env, self.model, self.build
+        self.seg_figures["register checks"] += 1
+        status = await env.read(env_mod.REG_STATUS)
+        self.expect(bool(status & env_mod.ST_SEGMENTED) == m.segmented,
+                    f"{label}: STATUS 0x{status:x}, mode in force segmented {m.segmented}")
+        fact = await env.read(env_mod.REG_FACT_STATUS)
+        self.expect(fact == m.fact_status,
+                    f"{label}: FACT_STATUS 0x{fact:x}, expected 0x{m.fact_status:x}")
+        held = await env.read(env_mod.REG_UPLOAD_SEG)
+        self.expect(held == m.upload_seg, f"{label}: UPLOAD_SEG {held}, expected {m.upload_seg}")
+        for seg in range(b.segments):
+            value = await env.read(env_mod.REG_SEG_STATUS + 4 * seg)
+            want = m.seg_status(seg)
+            fields = SEG_BANK_FIELDS
+            if seg in m.active_segments:
+                fields |= SEG_FILL_FIELDS
+            self.expect(value & fields == want & fields,
+                        f"{label}: SEG_STATUS_{seg} 0x{value:x}, expected 0x{want:x} in "
+                        f"0x{fields:x}, mode in force segmented {m.segmented}")
+        if b.segments < 8:
+            resp = await env.axil.read(env_mod.REG_SEG_STATUS + 4 * b.segments, 4)
+            self.expect(int(resp.resp) == env_mod.RESP_SLVERR,
+                        f"{label}: SEG_STATUS_{b.segments} read with response {int(resp.resp)}")
+
+    def count_segment_figures(self):
+        f, m = self.seg_figures, self.model
+        f["segmented lines"] += sum(1 for res in m.lines if res.segmented)
+        f["mode changes"] += sum(1 for res in m.lines if res.mode_change)
+        f["segment restarts"] += len(m.seg_restarts)
+        blocks = {res.line: (res.epoch, res.block) for res in m.lines}
+        f["segment restarts at a block start"] += sum(
+            1 for line, _ in m.seg_restarts if blocks.get(line) != blocks.get(line - 1))
+        for run in m.runs:
+            if run.segmented:
+                f[f"run {run.segment} {run.outcome}"] += 1
 
     async def check_errors(self):
         env = self.env
