@@ -87,8 +87,8 @@ WEIGHTS = {
     "dbl_fifo":              1,
     "dbl_bandmap":           1,
     "dbl_mask":              1,
-    "mode_segmented":        2,
-    "mode_global":           2,
+    "mode_segmented":        1,
+    "mode_global":           1,
     "registers":             2,
 }
 
@@ -188,6 +188,7 @@ class Soak:
         self.reader = None
         self.upset_task = None
         self.registers_due = False
+        self.mode_slot = None
         self.seg_figures = collections.Counter()
         self.weights = {name: weight for name, weight in WEIGHTS.items()
                         if self.build.segments > 1 or name not in SEGMENT_EVENTS}
@@ -233,6 +234,7 @@ class Soak:
         self.uniform_left = 0
         self.bandmap_pending = False
         self.mask_pending = False
+        self.mode_from = 0
         self.upsets_on = True
         self.clear_backpressure()
 
@@ -670,12 +672,22 @@ class Soak:
             await self.upload()
         return True
 
+    def mode_held(self):
+        """the mode in force has had the lines for a run of every segment, or
+        the stretch is past the point where due events must be placed"""
+        b, m = self.build, self.model
+        lines = b.block_lines * b.window_blocks + b.segments
+        since = [res for res in m.lines[self.mode_from:] if not res.mode_change]
+        return len(since) >= lines or self.slot >= int(self.budget * 0.6)
+
     async def change_mode(self, segmented):
         """CTRL.SEGMENTED written for the next line, sometimes written back
         and again first, sometimes with an upload under the new value"""
         env, m, rng = self.env, self.model, self.rng
-        if m.ctrl_segmented == segmented:
+        if m.ctrl_segmented == segmented or self.mode_slot == self.slot or not self.mode_held():
             return False
+        self.mode_slot = self.slot
+        self.mode_from = len(m.lines)
         if rng.random() < 0.2:
             await env.set_ctrl(True, self.host, segmented=segmented)
             await env.set_ctrl(True, self.host, segmented=not segmented)
