@@ -1001,12 +1001,24 @@ class Soak:
         lines = len(m.lines)
         task = cocotb.start_soon(env.send_line(beats, spacing=False))
         waiting = dict(targets)
+        flipped = 0
         while waiting and not task.done() and len(m.lines) == lines:
             await FallingEdge(self.dut.clk)
+
+            # A word written in the cycle of the last beat is left alone,
+            # because the model has already taken the line and would put the
+            # upset into the next one
+            late = len(m.lines) != lines
             for place in places:
                 value = read_word(self.top, *place)
                 for word, (want, name, bits) in list(waiting.items()):
                     if holds_row_word(value, want) and not holds_row_word(before[place], want):
+                        if late:
+                            self.log("row accumulator band %d word %d written at the last "
+                                     "beat, not upset", band, word)
+                            del waiting[word]
+                            break
+
                         # The word was just written, so no older upset remains in it
                         self.hit.pop(place, None)
                         self.double("row accumulator", place[0], place[1], bits)
@@ -1016,6 +1028,7 @@ class Soak:
                         self.log("row accumulator band %d word %d: %s bits %s", band, word,
                                  name, bits)
                         del waiting[word]
+                        flipped += 1
                         value = read_word(self.top, *place)
                         break
                 before[place] = value
@@ -1027,7 +1040,7 @@ class Soak:
         self.line_sent()
         self.upsets_on = True
         await env.set_thresholds(self.flag, self.excl)
-        return len(waiting) < len(targets)
+        return flipped > 0
 
     async def ev_dbl_ring_run(self):
         env, b, m = self.env, self.build, self.model
