@@ -672,19 +672,25 @@ class Soak:
             await self.upload()
         return True
 
-    def mode_held(self):
+    def mode_held(self, segmented):
         """the mode in force has had the lines for a run of every segment, or
-        the stretch is past the point where due events must be placed"""
+        the test has used its share of slots for that mode
+
+        The segmented mode gets the longer share, because the global mode is
+        soaked by every other build and test as well.
+        """
         b, m = self.build, self.model
         lines = b.block_lines * b.window_blocks + b.segments
         since = [res for res in m.lines[self.mode_from:] if not res.mode_change]
-        return len(since) >= lines or self.slot >= int(self.budget * 0.6)
+        share = 0.3 if segmented else 0.8
+        return len(since) >= lines or self.slot >= int(self.budget * share)
 
     async def change_mode(self, segmented):
         """CTRL.SEGMENTED written for the next line, sometimes written back
         and again first, sometimes with an upload under the new value"""
         env, m, rng = self.env, self.model, self.rng
-        if m.ctrl_segmented == segmented or self.mode_slot == self.slot or not self.mode_held():
+        if (m.ctrl_segmented == segmented or self.mode_slot == self.slot
+                or not self.mode_held(segmented)):
             return False
         self.mode_slot = self.slot
         self.mode_from = len(m.lines)
