@@ -548,6 +548,13 @@ module ino_coef_seg
     else $error("segment %0d: mu RAM %0d read and written in one cycle", SEG, b);
   end
 
+  // The request of a registered write cleared its half's pending flag, so the
+  // write never lands in a half that swaps in under it.
+  a_written_half_not_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (request_r.w_wr != '0) || (request_r.mu_wr != '0) |-> !pending_r[~active_r])
+  else $error("segment %0d: write to a pending half", SEG);
+
   a_write_one_ram :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       request_r.w_wr
