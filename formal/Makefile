@@ -81,5 +81,5 @@ seg/planted:
 	  TMPDIR=/tmp $(FORM)/seg/planted.sh $(BUILD)/seg_planted > $(BUILD)/seg_planted.log 2>&1; \
 	  status=$$?; \
 	  printf '%-28s %5ss  %s\n' $@ $$(( $$(date +%s) - start )) \
-	    "$$(grep -c ': rejected' $(BUILD)/seg_planted.log) of 4 faults rejected"; \
+	    "$$(grep -c ': rejected' $(BUILD)/seg_planted.log) of 8 faults rejected"; \
 	  exit $$status

@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # ============================================================================
-# planted.sh : planted scatter and ring faults the proofs must reject
+# planted.sh : planted scatter, ring and bank faults the proofs must reject
 # ============================================================================
 # Usage: planted.sh WORK_DIR
 #
@@ -25,6 +25,10 @@ faults=(
   "chain_select_swapped|chain3|stats/ino_scatter_accum.sv|s/^    slot_sel = slot_seg_r.odd ? FINAL_SEL : !FINAL_SEL;/    slot_sel = slot_seg_r.odd ? !FINAL_SEL : FINAL_SEL;/"
   "write_hits_read_entry|ring2|stats/ino_stat_ring_table.sv|s/o_scat_wr_hit\[e\] = i_scat_wr \&\& (i_scat_wr_sel ? second_hot_r\[e\] : first_hot_r\[e\]);/o_scat_wr_hit[e] = i_scat_wr \&\& (i_scat_wr_sel ? first_hot_r[e] : second_hot_r[e]);/"
   "write_hits_read_entry|ring3|stats/ino_stat_ring_table.sv|s/o_scat_wr_hit\[e\] = i_scat_wr \&\& (i_scat_wr_sel ? second_hot_r\[e\] : first_hot_r\[e\]);/o_scat_wr_hit[e] = i_scat_wr \&\& (i_scat_wr_sel ? first_hot_r[e] : second_hot_r[e]);/"
+  "write_to_active_half|coef2|coef/ino_coef_seg.sv|s/request_nxt.w_wr\[b\] = (1'(b) == idle_now) \& i_w_wr;/request_nxt.w_wr[b] = (1'(b) == act_now) \& i_w_wr;/"
+  "write_to_active_half|coef3|coef/ino_coef_seg.sv|s/request_nxt.w_wr\[b\] = (1'(b) == idle_now) \& i_w_wr;/request_nxt.w_wr[b] = (1'(b) == act_now) \& i_w_wr;/"
+  "run_writes_in_host_mode|coef2|coef/ino_coef_bank.sv|s/^    fact_en      = ~i_host_mode;/    fact_en      = 1'b1;/"
+  "run_writes_in_host_mode|coef3|coef/ino_coef_bank.sv|s/^    fact_en      = ~i_host_mode;/    fact_en      = 1'b1;/"
 )
 
 for fault in "${faults[@]}"; do
