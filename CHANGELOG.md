@@ -35,6 +35,10 @@ Changes since release 1.0.
   builds with SEGMENTS 1, 3, 4, 5 and 8, one with RUNS_PER_LINE 3.
 * Every build of the suite names SEGMENTS, and the existing tests run in
   the global mode on builds with SEGMENTS 2 to 4.
+* Proofs that no W or mu RAM of the coefficient banks takes two accesses in
+  one cycle, at two segmented builds, each rejecting two planted faults. A
+  new assertion checks that a registered bank write never goes to a pending
+  half.
 
 ## 1.0
 

@@ -256,6 +256,7 @@ which reach every end of the parameter ranges with on-board statistics.
 | Event writer progress | a W beat within 8 cycles while a record is held, and the same with one bit of one copy of a writer register flipped in a cycle of the solver's choice: bounded proofs to depth 30 | pass | `make formal` |
 | SECDED RAM wrapper, TMR register, sequencer latency | one access per cycle, write-back cancelled by an owner write, corrected read, also with one bit of one copy of a read or write-back register flipped in any cycle, a bad word reported exactly when it is not held, single upset never seen, fixed start latency at the small, default, odd, min and max builds: unbounded proofs | pass | `make formal` |
 | Scatter chains and ring entry access, segmented statistics | every segment's chain ends the block in the final entry of the pair, and no ring entry RAM sees two accesses in one cycle, with the sequencer's schedule and the mode, restarts and segment restarts free, at 3 slots in 2 segments and 4 slots in 3 segments: unbounded proofs (k-induction, depth 12), each also rejecting a planted fault | pass | `make formal` |
+| Coefficient bank access, segmented statistics | no W or mu RAM takes two of a score or feed read, a run write and a host write in one cycle, and the bank's own checks hold, with the schedule, runs and host writes free under the rules of the test plan, at 3 slots in 2 segments and 4 slots in 3 segments: unbounded proofs (k-induction, depth 12) in 7 and 9 s; two planted faults (a write steered to the active half, run writes let through in the host-loaded mode) rejected by each | pass | `make formal` |
 | Formal run | every task passes: 62 proofs, the planted codec faults and the four planted faults of the segment proofs, each rejected | pass | `make formal` |
 | Line and branch coverage | 98.0 % lines, 98.1 % branches over 153 runs, the engine at D = 8, 12 and 36 and the range build range_bl16 included; lowest unit rtl/prim at 91.5 % lines, then rtl/stats at 93.0 % | 90 % | `make coverage` |
 | Cover points | 71 points: 69 hit, 2 unreachable by construction (known issue 4) | every point | `make coverage` |
@@ -374,11 +375,8 @@ Each item is a missing feature, a missed target or a known weakness.
     and stays outside CI. The gate-level runs other than the start from
     unknown state use cell models written from the Liberty functions,
     because the kit's models are six to seven times slower.
-13. The segmented statistics are not closed. Not yet done: a formal proof
-    that no W or mu RAM is read by the score engine or the feed and written
-    by the engine or the host in one cycle (the concurrent assertions hold
-    in every simulation), and cover points for the per-segment outcomes and
-    the mode changes in the coverage runs.
+13. The segmented statistics are not closed. Not yet done: cover points for
+    the per-segment outcomes and the mode changes in the coverage runs.
 14. A segment restart that lands on the first line of a block is not reached
     by any top-level test. The model and the units follow the specification
     there (the new accumulating entry's region is marked dead), but only the
