@@ -235,8 +235,8 @@ which reach every end of the parameter ranges with on-board statistics.
 | Segmented window fill, SEGMENTS 1, 3, 4, 5 and 8 | on-board statistics through a window fill and the swaps of every segment, every record and summary bit-exact and at its cycle, on builds with 16 slots in 1 segment, 7 slots in 3, 8 in 4, 1,024 in 5 (RUNS_PER_LINE 3, BLOCK_LINES 2) and 8 in 8 | as specified | `make test` |
 | Default datapath, segmented mode (SEGMENTS 4, BLOCK_LINES 4, WINDOW_BLOCKS 2) | window fill over 12 lines at LINE_MIN, the runs of segments 0 to 3 in lines 8 to 11 and their swaps, line 12 scored with each segment's on-board W: 25 records, summaries included, bit-exact and at their cycles, every ring word of every region as the model holds it, tready high, worst score error 2^-15.34 over the four segments at loaded condition numbers up to 2.47e3, 1,018 flags against float64 with no disagreement | as specified | `make test-segment-window` |
 | Scene of five materials across the swath, 1,024 pixels in 5 segments | segmented mode: worst score error 2^-12.63 against a float64 RX per segment at loaded condition numbers 94 to 4.89e4, 2,040 flags compared with no disagreement, 39 background pixels flagged and all 10 targets; global mode on the same lines: 202 background pixels flagged, 186 of them only in the global mode | within 2^-10, flags agree | `make test` |
-| Per-segment outcomes | a pivot failure in one segment marks it stale while the others swap; a low count restarts one segment alone, which scores again from line 24 while the others score from line 12; double-bit upsets in one region of a complete entry and of the accumulating entry, and in one segment's W and mu RAMs, act on that segment only | as specified | `make test` |
-| Mode changes and uploads | global to segmented and back in mid-stream and during a run with host banks present, a restart and a band-map commit in the segmented mode, uploads of several segments, a segment change during an open upload refused with SLVERR | as specified | `make test` |
+| Per-segment outcomes | a pivot failure in one segment marks it stale while the others swap; a low count restarts one segment alone, which scores again from line 24 while the others score from line 12; a low count whose restart lands on the first line of a block, beside the swaps of the other segments, restarts that segment alone, which runs again at block 7; a double-bit upset in the work RAM during the run of segment 2 aborts that run alone, with FACT_STATUS.SEGMENT 2, and the segment keeps its stale half until its next good run; double-bit upsets in one region of a complete entry and of the accumulating entry, and in one segment's W and mu RAMs, act on that segment only | as specified | `make test` |
+| Mode changes and uploads | global to segmented and back in mid-stream and during a run with host banks present, a change written during a run taking effect at the next line with the run's half invalidated, a restart and a band-map commit in the segmented mode, uploads of several segments, a segment change during an open upload refused with SLVERR | as specified | `make test` |
 | Walker in the global mode, SEGMENTS 4 | 115,332 ring walker reads, about 10,500 sweeps of region 0, no read past word RING_WORDS - 1 and no ring error; in the segmented mode every word of every region read | never-written regions untouched | `make test` |
 | Single-bit upsets in every memory kind, the work RAM included | no output bit or cycle changed | invisible | `make test` |
 | Double-bit upsets in every memory kind | handled as the error table states | as specified | `make test` |
@@ -245,7 +245,7 @@ which reach every end of the parameter ranges with on-board statistics.
 | Upsets in one copy of the event writer's triplicated registers | 6,881 flips over 1,872 copy bits in 36,000 cycles of traffic, with W and AW stalls, B responses due, the ring full, the FIFO full and wrapped bursts: every port equal in every cycle, 11,104 records with 4,531 dropped; a flip in all three copies of each of the 25 registers changes a port | invisible | `make test` |
 | Upsets in one copy of the SECDED RAM wrappers' triplicated read and write-back registers | every copy bit flipped twice, at a random cycle and while its register is in use, under owner and walker traffic with single-bit RAM upsets, in every wrapper configuration: outputs and RAM writes equal in every cycle, RAM content right; a flip in all three copies of each bit is seen | invisible | `make test` |
 | Upsets in one copy of every triplicated register of the design, top level (build tmr) | 103 registers found at run time, 2,202 bits a copy, 6,719 upsets hitting every copy bit over 12 lines with on-board statistics and host traffic: every record, summary and register read as the model predicts, at its cycle; a flip in all three copies of a threshold is seen | invisible | `make test` |
-| Constrained-random soak, three builds, seeds 1 to 3 | 298 accepted lines in 18 stretches between resets, 3,468 records as the model predicts on the tap and in memory, every bit of every record and summary compared (443,904 bits in each place), 162 double-bit and 5,256 single-bit upsets | every record as predicted | `make test` |
+| Constrained-random soak, three builds (SEGMENTS 2, 3 and 4), seeds 1 to 3 | 18 stretches between resets, each starting in the global or the segmented mode at random, 169 of 289 lines in the segmented mode, 26 mode changes both ways among upsets, commits, restarts, uploads by segment and resets, two segment restarts (one on the first line of a block), 3,122 records as the model predicts on the tap and in memory, every bit of every record and summary compared, 155 double-bit upsets, every segment register read as the model predicts | every record as predicted | `make test` |
 | Table commits | a commit takes effect at a first beat 3 cycles (mask) or DET_BANDS + 5 cycles (band map) after the CMD write and one line later at one cycle less, at D = 8 and 12 | as specified | `make test` |
 | Run outcomes | every counter and FACT_STATUS as the interface specification, section 4.6, states for good, low count, pivot, range, abort, three discard causes and stop | as specified | `make test` |
 | Bad swept words | one count and one log entry per bad word in the mask, band map, ring entry and W bank over many sweep periods, two bad words held at once and rewritten in either order, a fifth word counted on every read | reported once | `make test` |
@@ -379,7 +379,3 @@ Each item is a missing feature, a missed target or a known weakness.
     because the kit's models are six to seven times slower.
 13. The segmented statistics are not closed. Not yet done: cover points for
     the per-segment outcomes and the mode changes in the coverage runs.
-14. A segment restart that lands on the first line of a block is not reached
-    by any top-level test. The model and the units follow the specification
-    there (the new accumulating entry's region is marked dead), but only the
-    sequencer's and the ring's unit tests exercise it.
