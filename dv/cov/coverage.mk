@@ -62,13 +62,17 @@ BUILD_top_lanes7  := 28 16  8 7  2 2 256  2
 BUILD_top_lanes8  := 32 16  8 8  2 2 256  2
 BUILD_top_lanes1  := 16  8  8 1  2 2 256  2
 BUILD_top_corners := 64 16  8 4  2 2  16  2
+BUILD_top_seg_bl4 := 32 16  8 4  4 2 256  4
 SPLIT_RUNS := \
   $(call top_runs,top_bl16,test_top,test_single_bit_upsets test_reset_mid_traffic \
     $(filter test_double_bit_%,$(call top_tests,test_top))) \
   $(call top_runs,top_bl16,test_range,test_window_fill test_window_fill_onboard) \
   $(call top_runs,top_bl16,test_review,test_reset_first_cycle test_axi_random_backpressure) \
+  $(call top_runs,top_seg_bl4,test_segments,$(filter-out test_segmented_window_fill \
+    test_materials_by_segment,$(call top_tests,test_segments))) \
   $(call top_runs,top_odd,test_top,test_host_end_to_end test_window_statistics \
     test_double_bit_transposer test_ram_inventory) \
+  $(call top_runs,top_odd,test_segments,test_segmented_window_fill) \
   $(call top_runs,top_lanes8,test_top,test_host_end_to_end test_no_statistics \
     test_double_bit_w_bank test_ram_inventory) \
   $(call top_runs,top_lanes8,test_review,test_axi_random_backpressure) \
@@ -80,7 +84,7 @@ SPLIT_RUNS := \
   $(call top_runs,top_corners,test_corners,$(call top_tests,test_corners)) \
   $(call top_runs,top_small,test_top,$(filter-out test_full_output_ring,$(call top_tests,test_top))) \
   $(call top_runs,top_small,test_review,$(filter-out test_axi_random_backpressure,$(call top_tests,test_review)))
-SPLIT_BUILDS := top_bl16 top_odd top_lanes8 top_lanes7 top_factor top_corners top_lanes1 top_small
+SPLIT_BUILDS := top_bl16 top_seg_bl4 top_odd top_lanes8 top_lanes7 top_factor top_corners top_lanes1 top_small
 
 run_part = $(word $(2),$(subst ., ,$(1)))
 $(foreach r,$(SPLIT_RUNS),$(eval RUN_$(r) = $(call top_build,$(BUILD_$(call run_part,$(r),1))) \
@@ -203,7 +207,35 @@ $(foreach b,$(STATS_BUILDS),$(eval ENV_stats_$(b) = \
   PIXELS=$(call stats_word,$(b),1) DET_BANDS=$(call stats_word,$(b),2) \
   LANES=$(call stats_word,$(b),3) BLOCK_LINES=$(call stats_word,$(b),4) \
   WINDOW_BLOCKS=$(call stats_word,$(b),5)))
-COV_STATS_RUNS := $(addprefix stats_,$(STATS_BUILDS))
+
+# Ring by segment (stats/run_ring.sh),
+# DET_BANDS_WINDOW_BLOCKS_SEGMENTS_SLOTS_BLOCK_LINES. SLOTS and BLOCK_LINES
+# shape the bench's scatter traffic and reach it through the environment.
+RING_BUILDS := 8_2_4_5_2 12_3_3_5_3 8_8_8_9_2 8_2_1_4_2 24_4_2_3_2
+$(foreach b,$(RING_BUILDS),$(eval RUN_stats_ring_$(b) = -t tb_ring \
+  -f $(COV_DIR)/ring.f -m test_ring -p $(COV_UNIT)/stats \
+  $(addprefix -G ,DET_BANDS=$(call stats_word,$(b),1) \
+  WINDOW_BLOCKS=$(call stats_word,$(b),2) SEGMENTS=$(call stats_word,$(b),3))))
+$(foreach b,$(RING_BUILDS),$(eval ENV_stats_ring_$(b) = \
+  DET_BANDS=$(call stats_word,$(b),1) WINDOW_BLOCKS=$(call stats_word,$(b),2) \
+  SEGMENTS=$(call stats_word,$(b),3) SLOTS=$(call stats_word,$(b),4) \
+  BLOCK_LINES=$(call stats_word,$(b),5)))
+
+# Scatter accumulator by segment (stats/run_scatter.sh),
+# PIXELS_DET_BANDS_LANES_BLOCK_LINES_SEGMENTS
+SCATTER_BUILDS := 16_8_1_2_1 20_8_3_3_3 20_8_2_2_3 28_8_2_8_4 36_12_4_3_4
+$(foreach b,$(SCATTER_BUILDS),$(eval RUN_stats_scatter_$(b) = -t tb_scatter \
+  -f $(COV_DIR)/scatter.f -m test_scatter -p $(COV_UNIT)/stats \
+  $(addprefix -G ,PIXELS=$(call stats_word,$(b),1) DET_BANDS=$(call stats_word,$(b),2) \
+  LANES=$(call stats_word,$(b),3) BLOCK_LINES=$(call stats_word,$(b),4) \
+  SEGMENTS=$(call stats_word,$(b),5))))
+$(foreach b,$(SCATTER_BUILDS),$(eval ENV_stats_scatter_$(b) = \
+  PIXELS=$(call stats_word,$(b),1) DET_BANDS=$(call stats_word,$(b),2) \
+  LANES=$(call stats_word,$(b),3) BLOCK_LINES=$(call stats_word,$(b),4) \
+  SEGMENTS=$(call stats_word,$(b),5)))
+
+COV_STATS_RUNS := $(addprefix stats_,$(STATS_BUILDS)) $(addprefix stats_ring_,$(RING_BUILDS)) \
+                  $(addprefix stats_scatter_,$(SCATTER_BUILDS))
 
 # Transposer (transposer/run.sh), PIXELS_DET_BANDS_LANES
 TRANSPOSER_BUILDS := 16_8_1 20_12_1 20_8_2 36_12_3 16_8_4 20_12_5 36_8_7 20_8_8

@@ -9,7 +9,9 @@ module ino_rxd_cover
     parameter int LANES      = 4,
     parameter int FIFO_WORDS = 256,
     parameter int N_EVT      = 1,
-    parameter int COUNT_W    = 9
+    parameter int COUNT_W    = 9,
+    parameter int SEGMENTS   = 1,
+    parameter int ENTRIES    = 4
 ) (
     input logic                  i_clk,
     input logic                  i_rst_n,
@@ -57,7 +59,22 @@ module ino_rxd_cover
 
     // Records
     input logic                  i_rec_valid,
-    input logic [REC_W-1:0]      i_rec_data
+    input logic [REC_W-1:0]      i_rec_data,
+
+    // Segments
+    input logic                  i_line_start,
+    input seg_sched_t            i_seg,
+    input logic [MAX_SEGMENTS-1:0] i_seg_bank,
+    input ino_factor_pkg::fact_outcome_e i_fact_outcome,
+    input logic [SEGMENT_W-1:0]  i_fact_seg,
+    input logic                  i_fact_segmented,
+    input logic                  i_upload_end,
+    input logic [SEGMENT_W-1:0]  i_upload_seg,
+    input logic                  i_upload_seg_write,
+    input logic                  i_upload_seg_refused,
+    input ring_entry_t [ENTRIES-1:0] i_ring_entry,
+    input logic [ENTRIES-1:0][SEGMENTS-1:0] i_ring_dead,
+    input logic                  i_ring_segmented
 );
 
   // ==========================================================================
@@ -73,6 +90,8 @@ module ino_rxd_cover
   // CMD commit bits of the interface's register map
   localparam int CMD_BANDMAP_COMMIT = 1;
   localparam int CMD_MASK_COMMIT    = 2;
+
+  localparam logic [MAX_SEGMENTS-1:0] ALL_SEGMENTS = MAX_SEGMENTS'((1 << SEGMENTS) - 1);
 
   // ==========================================================================
   // Error kinds per memory kind
@@ -102,6 +121,7 @@ module ino_rxd_cover
   logic bank_pending_r;
   logic short_seen_r;
   logic line_seen_r;
+  logic [MAX_SEGMENTS-1:0] seg_bank_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -110,6 +130,7 @@ module ino_rxd_cover
       bank_pending_r <= 1'b0;
       short_seen_r   <= 1'b0;
       line_seen_r    <= 1'b0;
+      seg_bank_r     <= '0;
     end else begin
       host_mode_r    <= i_host_mode;
       upload_open_r  <= i_upload_open;
@@ -122,6 +143,7 @@ module ino_rxd_cover
       if (i_line_acc) begin
         line_seen_r <= 1'b1;
       end
+      seg_bank_r <= i_seg_bank;
     end
   end
 
@@ -139,6 +161,30 @@ module ino_rxd_cover
   assign summary_rec   = rec_summary_t'(i_rec_data);
   assign pixel_valid   = i_rec_valid && (pixel_rec.rtype == REC_PIXEL);
   assign summary_valid = i_rec_valid && (summary_rec.rtype == REC_SUMMARY);
+
+  // ==========================================================================
+  // Segment events
+  // ==========================================================================
+  logic                    upper_run;
+  logic [MAX_SEGMENTS-1:0] active_segments;
+  logic [MAX_SEGMENTS-1:0] swapped;
+  logic                    region_dead_alone;
+
+  // The bank select output is registered, so a swap shows one cycle after
+  // the line start that decides it
+  assign upper_run       = i_fact_segmented && (i_fact_seg != '0);
+  assign active_segments = i_ctx.line.segmented ? ALL_SEGMENTS : MAX_SEGMENTS'(1);
+  assign swapped         = (i_seg_bank ^ seg_bank_r) & active_segments;
+
+  always_comb begin
+    region_dead_alone = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (i_ring_segmented && (i_ring_entry[e].state == ENTRY_COMPLETE)
+          && $onehot(i_ring_dead[e])) begin
+        region_dead_alone = 1'b1;
+      end
+    end
+  end
 
   // ==========================================================================
   // Cover points
@@ -233,6 +279,36 @@ module ino_rxd_cover
   c_plan_lanes7               : cover property ((LANES == 7) && i_line_acc);
   c_plan_axi_error            : cover property (i_bvalid && i_bready && (i_bresp != 2'b00));
 
+  // Run outcomes of a segment above 0
+  c_seg_run_good        : cover property (
+      upper_run && (i_fact_outcome == ino_factor_pkg::OUTCOME_GOOD));
+  c_seg_run_low_count   : cover property (
+      upper_run && (i_fact_outcome == ino_factor_pkg::OUTCOME_LOW));
+  c_seg_run_pivot_range : cover property (
+      upper_run && ((i_fact_outcome == ino_factor_pkg::OUTCOME_PIVOT)
+                    || (i_fact_outcome == ino_factor_pkg::OUTCOME_RANGE)));
+  c_seg_run_abort       : cover property (
+      upper_run && (i_fact_outcome == ino_factor_pkg::OUTCOME_ABORT));
+
+  // Segment restarts, changes of mode and swaps
+  c_seg_restart         : cover property (i_line_start && (i_seg.seg_restart != '0));
+  c_seg_mode_segmented  : cover property (
+      i_line_start && i_ctx.line.mode_change && i_ctx.line.segmented);
+  c_seg_mode_global     : cover property (
+      i_line_start && i_ctx.line.mode_change && !i_ctx.line.segmented);
+  c_seg_swap_alone      : cover property (
+      i_ctx.line.segmented && (swapped != '0) && ((~swapped & active_segments) != '0));
+
+  // Uploads by segment
+  c_seg_upload_upper    : cover property (i_upload_end && (i_upload_seg != '0));
+  c_seg_select_range    : cover property (
+      i_upload_seg_write && i_upload_seg_refused && !i_upload_open);
+  c_seg_select_open     : cover property (
+      i_upload_seg_write && i_upload_seg_refused && i_upload_open);
+
+  // Ring regions
+  c_seg_region_dead     : cover property (region_dead_alone);
+
 endmodule
 
 bind ino_rxd_top ino_rxd_cover #(
@@ -240,7 +316,9 @@ bind ino_rxd_top ino_rxd_cover #(
     .LANES     (LANES),
     .FIFO_WORDS(FIFO_WORDS),
     .N_EVT     (N_EVT),
-    .COUNT_W   ($clog2(FIFO_WORDS) + 1)
+    .COUNT_W   ($clog2(FIFO_WORDS) + 1),
+    .SEGMENTS  (SEGMENTS),
+    .ENTRIES   (RING_ENTRIES)
 ) u_cover (
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
@@ -279,5 +357,19 @@ bind ino_rxd_top ino_rxd_cover #(
     .i_mask_rsp       (mask_rsp),
     .i_ctx            (seq_ctx),
     .i_rec_valid      (rec_valid),
-    .i_rec_data       (rec_data)
+    .i_rec_data       (rec_data),
+    .i_line_start     (sched.line_start),
+    .i_seg            (seg),
+    .i_seg_bank       (seg_bank),
+    .i_fact_outcome   (fact_outcome),
+    .i_fact_seg       (fact_seg),
+    .i_fact_segmented (u_factor.tag_r.segmented),
+    .i_upload_end     (u_coef.upload_end),
+    .i_upload_seg     (u_coef.upload_seg_r),
+    .i_upload_seg_write(u_regs.u_config.wr_local
+                        && (u_regs.u_config.aw_addr_r == ino_regs_pkg::REG_UPLOAD_SEG)),
+    .i_upload_seg_refused(u_regs.u_config.upload_seg_refused),
+    .i_ring_entry     (u_ring.entry_r),
+    .i_ring_dead      (u_ring.dead_r),
+    .i_ring_segmented (u_ring.segmented)
 );
