@@ -62,19 +62,19 @@ module ino_rxd_cover
     input logic [REC_W-1:0]      i_rec_data,
 
     // Segments
-    input logic                  i_line_start,
-    input seg_sched_t            i_seg,
-    input logic [MAX_SEGMENTS-1:0] i_seg_bank,
-    input ino_factor_pkg::fact_outcome_e i_fact_outcome,
-    input logic [SEGMENT_W-1:0]  i_fact_seg,
-    input logic                  i_fact_segmented,
-    input logic                  i_upload_end,
-    input logic [SEGMENT_W-1:0]  i_upload_seg,
-    input logic                  i_upload_seg_write,
-    input logic                  i_upload_seg_refused,
-    input ring_entry_t [ENTRIES-1:0] i_ring_entry,
+    input logic                             i_line_start,
+    input seg_sched_t                       i_seg,
+    input logic [MAX_SEGMENTS-1:0]          i_seg_bank,
+    input ino_factor_pkg::fact_outcome_e    i_fact_outcome,
+    input logic [SEGMENT_W-1:0]             i_fact_seg,
+    input logic                             i_fact_segmented,
+    input logic                             i_upload_end,
+    input logic [SEGMENT_W-1:0]             i_upload_seg,
+    input logic                             i_upload_seg_write,
+    input logic                             i_upload_seg_refused,
+    input ring_entry_t [ENTRIES-1:0]        i_ring_entry,
     input logic [ENTRIES-1:0][SEGMENTS-1:0] i_ring_dead,
-    input logic                  i_ring_segmented
+    input logic                             i_ring_segmented
 );
 
   // ==========================================================================
@@ -170,11 +170,12 @@ module ino_rxd_cover
   logic [MAX_SEGMENTS-1:0] swapped;
   logic                    region_dead_alone;
 
-  // The bank select output is registered, so a swap shows one cycle after
-  // the line start that decides it
   assign upper_run       = i_fact_segmented && (i_fact_seg != '0);
   assign active_segments = i_ctx.line.segmented ? ALL_SEGMENTS : MAX_SEGMENTS'(1);
-  assign swapped         = (i_seg_bank ^ seg_bank_r) & active_segments;
+
+  // The bank select output is registered, so a swap shows one cycle after
+  // the line start that decides it
+  assign swapped = (i_seg_bank ^ seg_bank_r) & active_segments;
 
   always_comb begin
     region_dead_alone = 1'b0;
