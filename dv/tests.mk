@@ -77,7 +77,52 @@ test-factor: factor-jobs
 # other target. A job records its status and never stops make, and the
 # summary of run_top.sh passes or fails the suite. Run with -jN.
 TOP_OUT := $(BUILD)/top
+
+# ============================================================================
+# Top-level tests run under coverage
+# ============================================================================
+# With TOP_SKIP_COVERED=1, as in CI, a test that a coverage run runs at the
+# same parameters is not run again on the simulator, and the summary counts
+# the coverage run's status. Each pair names a build of run_top.sh and the
+# coverage build that stands for it. The check (run_top.sh -c) fails when the
+# parameters of a pair differ or a line of the list stands for no test.
+TOP_SKIP_COVERED  ?= 0
+TOP_COVERED_PAIRS := range_bl16=top_bl16 small_up=top_small small_l2=top_small \
+                     review=top_small odd=top_odd lanes1=top_lanes1 lanes7=top_lanes7 \
+                     lanes8=top_lanes8 factor_a=top_factor factor_b=top_factor \
+                     corners=top_corners ring_f16=top_ring_f16 seg_bl4=top_seg_bl4
+TOP_COVERED_FILE  := $(TOP_OUT)/covered.txt
+
+pair_sim = $(firstword $(subst =, ,$(1)))
+pair_cov = $(word 2,$(subst =, ,$(1)))
+
+# One line per test: BUILD, parameters, MODULE.TEST, coverage run folder
+covered_split = $(foreach r,$(SPLIT_RUNS),$(if $(filter $(call pair_cov,$(1)),\
+  $(call run_part,$(r),1)),"$(call pair_sim,$(1)) $(strip $(BUILD_$(call pair_cov,$(1)))) \
+  $(call run_part,$(r),2).$(call run_part,$(r),3) $(COV_BUILD)/$(r)"))
+covered_whole = $(foreach r,$(filter $(call pair_cov,$(1)),$(WHOLE_RUNS)),\
+  $(foreach t,$(TESTS_$(r)),"$(call pair_sim,$(1)) $(strip $(BUILD_$(r))) $(t) $(COV_BUILD)/$(r)"))
+covered_lines = $(foreach p,$(TOP_COVERED_PAIRS),$(call covered_split,$(p)) $(call covered_whole,$(p)))
+
+# Coverage runs of the pairs, whose status the summary reads
+covered_runs  = $(foreach p,$(TOP_COVERED_PAIRS),$(foreach r,$(SPLIT_RUNS),$(if \
+  $(filter $(call pair_cov,$(p)),$(call run_part,$(r),1)),$(r))) \
+  $(filter $(call pair_cov,$(p)),$(WHOLE_RUNS)))
+
+.PHONY: top-covered
+
+top-covered:
+	@mkdir -p $(TOP_OUT)
+	@printf '%s\n' $(covered_lines) | tr -s ' ' > $(TOP_COVERED_FILE)
+	@cd $(ROOT) && TOP_COVERED=$(TOP_COVERED_FILE) dv/tests/run_top.sh -c
+
+ifeq ($(TOP_SKIP_COVERED),1)
+TOP_RUN := cd $(ROOT) && BUILD_DIR=$(TOP_OUT) TOP_COVERED=$(TOP_COVERED_FILE) dv/tests/run_top.sh
+TOP_COVERED_DEPS  = $(addsuffix /status,$(addprefix $(COV_BUILD)/,$(sort $(covered_runs))))
+else
 TOP_RUN := cd $(ROOT) && BUILD_DIR=$(TOP_OUT) dv/tests/run_top.sh
+TOP_COVERED_DEPS  =
+endif
 
 TOP_LIST         := $(shell $(TOP_RUN) -l)
 TOP_DEFAULT_LIST := $(shell $(TOP_RUN) -l default)
@@ -88,13 +133,13 @@ $(foreach j,$(TOP_LIST) $(TOP_DEFAULT_LIST),$(if $(call top_need,$(j)),\
 
 .PHONY: top-jobs top-default-jobs
 
-top-job-%:
+top-job-%: | $(if $(filter 1,$(TOP_SKIP_COVERED)),top-covered)
 	@$(TOP_RUN) -x $* || true
 
 top-jobs: $(addprefix top-job-,$(TOP_JOBS))
 top-default-jobs: $(addprefix top-job-,$(TOP_DEFAULT_JOBS))
 
-test-top: top-jobs
+test-top: top-jobs $(TOP_COVERED_DEPS)
 	@$(TOP_RUN) -s
 
 test-top-default: top-default-jobs

@@ -44,8 +44,9 @@ top_env     = INO_BUILD=$(subst $(space),$(comma),$(strip $(1)))
 # SEGMENTS.
 # The ring build has a single test.
 BUILD_top_ring_f16 := 32  8  8 4 2 2  16  2
-RUN_top_ring_f16 = $(call top_build,$(BUILD_top_ring_f16)) -m test_top -e 'test_full_output_ring'
-WHOLE_RUNS      := top_ring_f16
+RUN_top_ring_f16   = $(call top_build,$(BUILD_top_ring_f16)) -m test_top -e 'test_full_output_ring'
+TESTS_top_ring_f16 := test_top.test_full_output_ring
+WHOLE_RUNS         := top_ring_f16
 $(foreach r,$(WHOLE_RUNS),$(eval ENV_$(r) = $(call top_env,$(BUILD_$(r)))))
 
 # Builds whose tests run one per process on one shared compile, longest
@@ -63,13 +64,18 @@ BUILD_top_lanes8  := 32 16  8 8  2 2 256  2
 BUILD_top_lanes1  := 16  8  8 1  2 2 256  2
 BUILD_top_corners := 64 16  8 4  2 2  16  2
 BUILD_top_seg_bl4 := 32 16  8 4  4 2 256  4
+# Segment tests of the seg_bl4 build. A run abort and an engine abandon in
+# the segmented mode still need tests of their own, and join this list.
+SEG_BL4_TESTS := test_segment_pivot_failure test_segment_low_count test_segment_ring_upsets \
+                 test_segment_bank_upsets test_mode_changes test_upload_by_segment \
+                 test_walker_global_mode test_diagnostic_window_regions
+
 SPLIT_RUNS := \
   $(call top_runs,top_bl16,test_top,test_single_bit_upsets test_reset_mid_traffic \
     $(filter test_double_bit_%,$(call top_tests,test_top))) \
   $(call top_runs,top_bl16,test_range,test_window_fill test_window_fill_onboard) \
   $(call top_runs,top_bl16,test_review,test_reset_first_cycle test_axi_random_backpressure) \
-  $(call top_runs,top_seg_bl4,test_segments,$(filter-out test_segmented_window_fill \
-    test_materials_by_segment,$(call top_tests,test_segments))) \
+  $(call top_runs,top_seg_bl4,test_segments,$(SEG_BL4_TESTS)) \
   $(call top_runs,top_odd,test_top,test_host_end_to_end test_window_statistics \
     test_double_bit_transposer test_ram_inventory) \
   $(call top_runs,top_odd,test_segments,test_segmented_window_fill) \
@@ -263,7 +269,8 @@ COV_LONG_RUNS := factor_d64
 # ============================================================================
 # Rules
 # ============================================================================
-.PHONY: coverage coverage-runs coverage-report coverage-ci coverage-long coverage-clean cov-force
+.PHONY: coverage coverage-runs coverage-report coverage-ci coverage-long coverage-unique \
+        coverage-clean cov-force
 
 coverage:
 	@$(MAKE) -f $(COV_DIR)/coverage.mk --no-print-directory -j$(COV_JOBS) coverage-runs
@@ -312,6 +319,12 @@ coverage-long:
 	@$(MAKE) -f $(COV_DIR)/coverage.mk --no-print-directory -j$(COV_JOBS) \
 	  $(foreach r,$(COV_LONG_RUNS) $(COV_RUNS),$(COV_BUILD)/$(r)/status)
 	@python3 $(COV_REPORT) $(COV_REPORT_OPTS) $(COV_LONG_RUNS) $(COV_RUNS)
+
+# Points that only one run hits, by run, after the runs. A run that hits no
+# point of its own adds nothing to the figures while every other run stays.
+coverage-unique:
+	@python3 $(COV_DIR)/cov_unique.py --root $(COV_ROOT) --build $(COV_BUILD) \
+	  --cover-module ino_rxd_cover --cover-module ino_factor_cover $(or $(COV_UNIQUE_RUNS),$(COV_RUNS))
 
 coverage-clean:
 	rm -rf $(COV_BUILD)

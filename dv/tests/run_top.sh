@@ -7,10 +7,14 @@
 # run_top.sh -x JOB                 run one job of the list
 # run_top.sh -s [BUILD...]          results of the builds' last runs
 # run_top.sh -n                     names of the long builds
+# run_top.sh -c                     check the covered list against the builds
 # No build names selects every build but default and the long builds, whose
 # names end in _long: single runs too long for CI, run by make test-top-long.
 # The builds named in TOP_VERILATOR_BUILDS (the long builds unless set) run on
 # Verilator without coverage, and every other build runs on the simulator.
+# With TOP_COVERED naming a covered list, a test that a coverage run runs at
+# the same parameters is not run again, and the summary takes the result of
+# that coverage run.
 set -uo pipefail
 
 here="$(cd "$(dirname "$0")" && pwd)"
@@ -18,18 +22,20 @@ root="$(cd "$here/../.." && pwd)"
 out="${BUILD_DIR:-$root/build/dv}"
 flist="${TB_FILELIST:-$root/dv/tb/tb.f}"
 seconds_seed="$here/top_seconds.txt"
+covered_file="${TOP_COVERED:-}"
 
 jobs=1
 mode=run
 job=""
-while getopts "j:lx:sn" opt; do
+while getopts "j:lx:snc" opt; do
   case "$opt" in
     j) jobs="$OPTARG" ;;
     l) mode=list ;;
     x) mode=one; job="$OPTARG" ;;
     s) mode=summary ;;
     n) mode=long ;;
-    *) echo "usage: run_top.sh [-j JOBS | -l | -x JOB | -s | -n] [BUILD...]" >&2; exit 2 ;;
+    c) mode=check ;;
+    *) echo "usage: run_top.sh [-j JOBS | -l | -x JOB | -s | -n | -c] [BUILD...]" >&2; exit 2 ;;
   esac
 done
 shift $((OPTIND - 1))
@@ -129,15 +135,17 @@ done
 
 mkdir -p "$out"
 
-# One line per job: JOB NEEDS SECONDS, NEEDS "-" for none
+# One line per job: JOB NEEDS SECONDS COVERED, NEEDS "-" for none, COVERED
+# the folder of the coverage run that stands for the job, or "-". The
+# covered list is read only when the argument names it.
 job_list() {
   ENTRIES="$(printf '%s\n' "${selected[@]}")" \
-    python3 - "$here" "$out/seconds.txt" "$seconds_seed" <<'PY'
+    python3 - "$here" "$out/seconds.txt" "$seconds_seed" "${1:-}" <<'PY'
 import os
 import re
 import sys
 
-here, measured, seed = sys.argv[1:4]
+here, measured, seed, covered_path = sys.argv[1:5]
 sys.path.insert(0, os.path.join(here, "..", "model"))
 import rxd_model  # noqa: E402
 pattern = re.compile(r"@cocotb\.test\b[^\n]*\n(?:@[^\n]*\n)*async def (test_\w+)")
@@ -158,10 +166,29 @@ for path in (seed, measured):
                 if len(words) == 2 and not words[0].startswith("#"):
                     seconds[words[0]] = float(words[1])
 
+# Covered list: BUILD, the eight parameters, MODULE.TEST and the coverage
+# run's folder. A line of a selected build with other parameters stops the
+# run, so that an edit of either list cannot skip a test silently.
+covered = {}
+params = {}
+if covered_path:
+    try:
+        with open(covered_path) as handle:
+            lines = [line.split() for line in handle if line.strip()]
+    except OSError:
+        print(f"run_top: no covered list {covered_path}", file=sys.stderr)
+        sys.exit(2)
+    for words in lines:
+        if len(words) != 11:
+            print(f"run_top: covered list: bad line {' '.join(words)}", file=sys.stderr)
+            sys.exit(2)
+        covered[(words[0], words[9])] = (words[1:9], words[10])
+
 jobs = []
 for order, entry in enumerate(os.environ["ENTRIES"].splitlines()):
     words = entry.split()
     name, modules, flt = words[0], words[1].split(","), words[10]
+    params[name] = words[2:10]
     problems = rxd_model.Build(*[int(v) for v in words[2:10]]).check()
     if problems:
         print(f"run_top: build {name}: {'; '.join(problems)}", file=sys.stderr)
@@ -170,25 +197,52 @@ for order, entry in enumerate(os.environ["ENTRIES"].splitlines()):
     if not found:
         print(f"run_top: build {name} selects no test", file=sys.stderr)
         sys.exit(2)
+    for (build, test), (values, run) in covered.items():
+        if build == name and values != words[2:10]:
+            print(f"run_top: build {name} ({' '.join(words[2:10])}) differs from its "
+                  f"coverage run {os.path.basename(run)} ({' '.join(values)})", file=sys.stderr)
+            sys.exit(2)
+    runs = {t: covered[(name, t)][1] for t in found if (name, t) in covered}
     if len(found) == 1:
-        jobs.append((name, "-", seconds.get(name), order))
+        jobs.append((name, "-", seconds.get(name), order, runs.get(found[0], "-")))
         continue
     compile_job = f"{name}.compile"
-    jobs.append((compile_job, "-", seconds.get(compile_job), order))
+    jobs.append((compile_job, "-", seconds.get(compile_job), order,
+                 "all" if len(runs) == len(found) else "-"))
     for test in found:
-        jobs.append((f"{name}.{test}", compile_job, seconds.get(f"{name}.{test}"), order))
+        jobs.append((f"{name}.{test}", compile_job, seconds.get(f"{name}.{test}"), order,
+                     runs.get(test, "-")))
+
+# Every build of the covered list must exist and have a test run under
+# coverage. A coverage run may hold tests that the build leaves to another.
+if covered_path and os.environ.get("CHECK") == "1":
+    status = 0
+    for build in sorted({build for build, _ in covered}):
+        mine = [j for j in jobs if j[0].split(".")[0] == build and not j[0].endswith(".compile")]
+        skip = [j for j in mine if j[4] != "-"]
+        if build not in params:
+            print(f"run_top: covered list names no build {build}", file=sys.stderr)
+            status = 2
+        elif not skip:
+            print(f"run_top: covered list: no test of build {build} is run under coverage",
+                  file=sys.stderr)
+            status = 2
+        else:
+            print(f"run_top: {build}: {len(skip)} of {len(mine)} tests run under coverage")
+    sys.exit(status)
 
 # A compile goes ahead of its longest test
 longest = {}
-for job, needs, secs, _ in jobs:
+for job, needs, secs, _, _ in jobs:
     if needs != "-" and secs is not None:
         longest[needs] = max(longest.get(needs, 0), secs)
-jobs = [(job, needs, longest.get(job, secs), order) for job, needs, secs, order in jobs]
+jobs = [(job, needs, longest.get(job, secs), order, run)
+        for job, needs, secs, order, run in jobs]
 
 # Never measured first, then longest first, then list order
 jobs.sort(key=lambda j: (j[2] is not None, -(j[2] or 0), j[0] not in longest, j[3]))
-for job, needs, secs, _ in jobs:
-    print(job, needs, "-" if secs is None else int(secs))
+for job, needs, secs, _, run in jobs:
+    print(job, needs, "-" if secs is None else int(secs), run)
 PY
 }
 
@@ -247,6 +301,18 @@ job_body() {
   return "$status"
 }
 
+# A job that a coverage run stands for is not run. Its status names the run,
+# and the summary reads that run's status.
+skip_job() {
+  echo covered > "$out/$1.status"
+  echo "$2" > "$out/$1.covered"
+  if [[ "$2" == all ]]; then
+    echo "=== $1: not needed, every test of the build runs under coverage"
+  else
+    echo "=== $1: run under coverage (${2##*/})"
+  fi
+}
+
 run_job() {
   local status=0 wall user system TIMEFORMAT="%0R %0U %0S"
   rm -f "$out/$1.status"
@@ -265,14 +331,14 @@ run_job() {
 # status of its run: a failed concurrent assertion or simulator error fails
 # the build even where the results file shows passes.
 summary() {
-  local list passed=0 failed=0 known=0 failures=() name counts good bad listed
-  list="$(job_list)" || return 2
+  local list passed=0 failed=0 known=0 cov_runs=0 failures=() name counts good bad listed under
+  list="$(job_list "$covered_file")" || return 2
   cat "$out"/*.seconds 2>/dev/null | sort -k2 -n -r > "$out/seconds.txt.new" \
     && mv "$out/seconds.txt.new" "$out/seconds.txt"
   for entry in "${selected[@]}"; do
     name="${entry%% *}"
     echo "=== $name"
-    counts="$(JOBS="$(awk -v b="$name" '$1 == b || index($1, b ".") == 1 { print $1 }' <<<"$list")" \
+    counts="$(JOBS="$(awk -v b="$name" '$1 == b || index($1, b ".") == 1 { print $1, $4 }' <<<"$list")" \
       python3 - "$out" "$here/known_issues.txt" <<'PY'
 import os
 import sys
@@ -281,13 +347,29 @@ import xml.etree.ElementTree as ET
 out, known_file = sys.argv[1:3]
 with open(known_file) as handle:
     known = {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
-good = bad = listed = 0
-for job in os.environ["JOBS"].split():
+good = bad = listed = covered = 0
+for line in os.environ["JOBS"].splitlines():
+    job, run = line.split()
     build, _, rest = job.partition(".")
     if rest == "compile":
         continue
     status_file = os.path.join(out, job + ".status")
     status = open(status_file).read().strip() if os.path.exists(status_file) else "missing"
+    if status == "covered":
+        # Skipped here, so the coverage run's own status counts
+        run_status = os.path.join(run, "status")
+        if run == "-":
+            print(f"  {job}: skipped, and no coverage run stands for it", file=sys.stderr)
+            bad += 1
+        elif not os.path.exists(run_status):
+            print(f"  {job}: coverage run {os.path.basename(run)} has no status", file=sys.stderr)
+            bad += 1
+        elif open(run_status).read().strip() != "0":
+            print(f"  {job}: coverage run {os.path.basename(run)} failed", file=sys.stderr)
+            bad += 1
+        else:
+            covered += 1
+        continue
     results = os.path.join(out, build, rest, "results.xml") if rest else \
               os.path.join(out, build, "results.xml")
     try:
@@ -314,20 +396,21 @@ for job in os.environ["JOBS"].split():
     elif status == "missing":
         print(f"  {job}: no status", file=sys.stderr)
         bad += 1
-print(good, bad, listed)
+print(good, bad, listed, covered)
 PY
 )"
-    read -r good bad listed <<<"$counts"
-    echo "$name: $good passed, $bad failed, $listed known issues"
+    read -r good bad listed under <<<"$counts"
+    echo "$name: $good passed, $bad failed, $listed known issues, $under run under coverage"
     passed=$((passed + good))
     failed=$((failed + bad))
     known=$((known + listed))
-    [[ "$bad" != "0" || $((good + listed)) == "0" ]] && failures+=("$name")
+    cov_runs=$((cov_runs + under))
+    [[ "$bad" != "0" || $((good + listed + under)) == "0" ]] && failures+=("$name")
   done
   echo "=== slowest jobs (s)"
   head -n 8 "$out/seconds.txt" | sed 's/^/  /'
   [[ ${#failures[@]} -gt 0 ]] && echo "failing builds: ${failures[*]}"
-  echo "$passed passed, $failed failed, $known known issues"
+  echo "$passed passed, $failed failed, $known known issues, $cov_runs run under coverage"
   [[ $failed -eq 0 && ${#failures[@]} -eq 0 ]]
 }
 
@@ -339,7 +422,25 @@ case "$mode" in
     job_list | awk '{ print $1 "=" ($2 == "-" ? "" : $2) }'
     exit "${PIPESTATUS[0]}"
     ;;
+  check)
+    [[ -n "$covered_file" ]] || { echo "run_top: -c needs TOP_COVERED" >&2; exit 2; }
+    CHECK=1 job_list "$covered_file"
+    exit $?
+    ;;
   one)
+    run="-"
+    if [[ -n "$covered_file" ]]; then
+      if ! list="$(job_list "$covered_file" 2> "$out/$job.log")"; then
+        cat "$out/$job.log" >&2
+        echo 2 > "$out/$job.status"
+        exit 2
+      fi
+      run="$(awk -v j="$job" '$1 == j { print $4 }' <<<"$list")"
+    fi
+    if [[ -n "$run" && "$run" != "-" ]]; then
+      skip_job "$job" "$run"
+      exit 0
+    fi
     run_job "$job"
     exit $?
     ;;
@@ -350,10 +451,14 @@ case "$mode" in
 esac
 
 # Up to JOBS processes at a time, each test after its build's compile
-list="$(job_list)" || exit 2
+list="$(job_list "$covered_file")" || exit 2
 rm -f "$out"/*.status
 pending=()
-while read -r name needs _; do
+while read -r name needs _ run; do
+  if [[ "$run" != "-" ]]; then
+    skip_job "$name" "$run"
+    continue
+  fi
   pending+=("$name:$needs")
 done <<<"$list"
 declare -A started=()

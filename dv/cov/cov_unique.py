@@ -1,0 +1,79 @@
+#!/usr/bin/env python3
+# ============================================================================
+# cov_unique.py : coverage points that only one run hits
+# ============================================================================
+
+import argparse
+import os
+import re
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import cov_report  # noqa: E402
+
+
+def hit_points(path, root, modules):
+    """RTL line and branch points and cover points hit by one run"""
+    hits = set()
+    for name, line, column, kind, comment, _, count in cov_report.read_points(path, root):
+        if count > 0:
+            hits.add((kind if kind == "branch" else "line", name, line, column, comment))
+    for module in modules:
+        for label, count in cov_report.cover_hits(path, module).items():
+            if count > 0:
+                hits.add(("cover", module, 0, "0", label))
+    return hits
+
+
+def cpu_seconds(path):
+    """user and system seconds from a run's time file, 0 when absent"""
+    try:
+        text = open(path).read()
+    except OSError:
+        return 0
+    words = re.findall(r"(\d+) s (user|system)", text)
+    return sum(int(value) for value, _ in words)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--root", required=True)
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--cover-module", action="append", default=[])
+    parser.add_argument("runs", nargs="+")
+    args = parser.parse_args()
+
+    hits = {}
+    for run in args.runs:
+        data = os.path.join(args.build, run, "coverage.dat")
+        if not os.path.exists(data):
+            print(f"coverage: {run}: no coverage.dat", file=sys.stderr)
+            return 1
+        hits[run] = hit_points(data, args.root, args.cover_module)
+
+    # Points of each run that no other run hits
+    owners = {}
+    for run, points in hits.items():
+        for point in points:
+            owners.setdefault(point, []).append(run)
+    rows = []
+    for run in args.runs:
+        alone = [p for p in hits[run] if owners[p] == [run]]
+        kinds = {kind: sum(1 for p in alone if p[0] == kind)
+                 for kind in ("line", "branch", "cover")}
+        seconds = cpu_seconds(os.path.join(args.build, run, "time"))
+        rows.append((run, seconds, kinds))
+
+    print(f"{'Run':<58} {'CPU s':>6} {'lines':>6} {'branches':>9} {'cover':>6}")
+    print("-" * 89)
+    for run, seconds, kinds in sorted(rows, key=lambda r: -r[1]):
+        print(f"{run:<58} {seconds:>6} {kinds['line']:>6} {kinds['branch']:>9} "
+              f"{kinds['cover']:>6}")
+    idle = [r for r in rows if not any(r[2].values())]
+    print(f"coverage: {len(idle)} of {len(rows)} runs hit no point of their own, "
+          f"{sum(r[1] for r in idle)} CPU s")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
