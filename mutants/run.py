@@ -9,11 +9,17 @@ run, because none of them is a kill. A survivor listed in equivalent.tsv
 passes only when a sequential miter of the mutated and the original unit is
 proved by abc for every parameter set given there, and the same proof finds
 the planted fault of that row.
+
+Rows run on a thread pool of their own (--jobs), or one row per process
+under make: --record keeps each row's verdict in the build folder, so that
+make can run the rows on its own job slots, and --summary then judges them
+all. --list prints the row ids, longest first.
 """
 
 import argparse
 import concurrent.futures
 import csv
+import json
 import os
 import re
 import shutil
@@ -28,6 +34,8 @@ WAIVERS = ROOT / "mutants" / "waivers.tsv"
 EQUIVALENT = ROOT / "mutants" / "equivalent.tsv"
 KNOWN = ROOT / "mutants" / "known_issues.tsv"
 WORK = ROOT / "build" / "mutants"
+RESULTS = WORK / "results"
+SECONDS = ROOT / "mutants" / "seconds.txt"
 COPY_ITEMS = ["rtl", "dv", "tools", "mutants", "lint", "syn", "formal", "Makefile"]
 
 
@@ -193,15 +201,24 @@ def run_one(row, timeout, proof):
     return row, verdict, log, time.monotonic() - start
 
 
+def child_env(row):
+    """The copy's make runs alone on its one slot. The settings of a calling
+    make (its jobserver and its command-line variables) are not passed on."""
+    env = {k: v for k, v in os.environ.items()
+           if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
+    env["MUTANT"] = row["id"]
+    return env
+
+
 def check_one(row, timeout, proof):
     dest = make_copy(row)
     if dest is None:
         return row, "line-gone", ""
     build = subprocess.run(["make", "-s", "-C", str(dest), "compile-check"],
-                           capture_output=True, text=True)
+                           capture_output=True, text=True, env=child_env(row))
     if build.returncode != 0:
         return row, "no-build", build.stdout[-2000:] + build.stderr[-2000:]
-    env = dict(os.environ, MUTANT=row["id"])
+    env = child_env(row)
     try:
         test = subprocess.run(["make", "-s", "-C", str(dest), row["test"]],
                               capture_output=True, text=True, timeout=timeout,
@@ -218,12 +235,52 @@ def check_one(row, timeout, proof):
     return row, verdict, log
 
 
+def row_seconds():
+    """Seconds of each row: the seed file, then the last recorded runs."""
+    seconds = {}
+    if SECONDS.exists():
+        for line in SECONDS.read_text().splitlines():
+            words = line.split()
+            if len(words) == 2 and not words[0].startswith("#"):
+                seconds[words[0]] = float(words[1])
+    for path in RESULTS.glob("*.json") if RESULTS.exists() else []:
+        try:
+            seconds[path.stem] = json.loads(path.read_text())["seconds"]
+        except (OSError, ValueError, KeyError):
+            pass
+    return seconds
+
+
+def record(result):
+    row, verdict, log, seconds = result
+    RESULTS.mkdir(parents=True, exist_ok=True)
+    path = RESULTS / f"{row['id']}.json"
+    path.write_text(json.dumps({"verdict": verdict, "log": log, "seconds": seconds}))
+
+
+def recorded(row):
+    """The recorded result of a row, or a missing verdict, which fails."""
+    path = RESULTS / f"{row['id']}.json"
+    try:
+        data = json.loads(path.read_text())
+        return row, data["verdict"], data["log"], data["seconds"]
+    except (OSError, ValueError, KeyError):
+        return row, "missing", "", 0.0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", default="", help="units, separated by commas or spaces")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--ids", default="", help="row ids, separated by commas or spaces")
     parser.add_argument("--timeout", type=int, default=1800)
+    mode = parser.add_mutually_exclusive_group()
+    mode.add_argument("--list", action="store_true",
+                      help="print the selected row ids, longest first")
+    mode.add_argument("--record", action="store_true",
+                      help="run the selected rows and keep their verdicts for --summary")
+    mode.add_argument("--summary", action="store_true",
+                      help="judge the kept verdicts of the selected rows")
     args = parser.parse_args()
 
     rows = load(TABLE)
@@ -234,8 +291,13 @@ def main():
     if ids:
         rows = [r for r in rows if r["id"] in ids]
     if not rows:
-        print("mutants: no rows selected")
+        print("mutants: no rows selected", file=sys.stderr if args.list else sys.stdout)
         sys.exit(1)
+    if args.list:
+        seconds = row_seconds()
+        order = sorted(rows, key=lambda r: (r["id"] in seconds, -seconds.get(r["id"], 0)))
+        print(" ".join(r["id"] for r in order))
+        return
     waived = {w["id"]: w["reason"] for w in load(WAIVERS)}
     proofs = {p["id"]: p for p in load(EQUIVALENT)}
     known = {k["id"]: k["reason"] for k in load(KNOWN)}
@@ -243,12 +305,26 @@ def main():
         sys.exit("mutants: more than two waivers")
 
     WORK.mkdir(parents=True, exist_ok=True)
+    if args.record:
+        # A row that ends without a verdict must not leave an older one
+        for row in rows:
+            (RESULTS / f"{row['id']}.json").unlink(missing_ok=True)
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, row, args.timeout, proofs.get(row["id"]))
-                   for row in rows]
-        for future in concurrent.futures.as_completed(futures):
-            results.append(future.result())
+    if args.summary:
+        results = [recorded(row) for row in rows]
+    else:
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            futures = [pool.submit(run_one, row, args.timeout, proofs.get(row["id"]))
+                       for row in rows]
+            for future in concurrent.futures.as_completed(futures):
+                results.append(future.result())
+                if args.record:
+                    record(results[-1])
+    if args.record:
+        # The summary judges the row, as for the top-level jobs
+        for row, verdict, _, seconds in results:
+            print(f"mutant {row['id']}: {verdict} {seconds:.0f} s")
+        return
 
     results.sort(key=lambda item: item[0]["id"])
     # A listed survivor is an open known issue, not a waiver: it is reported
@@ -257,6 +333,11 @@ def main():
     failed = 0
     listed = 0
     for row, verdict, log, seconds in results:
+        if verdict == "missing":
+            print(f"{row['id']} {row['unit']:<16} {row['file']}:{row['line']} "
+                  f"missing (no recorded result)")
+            failed += 1
+            continue
         ok = verdict in ("killed", "equivalent") or (
             verdict == "survived" and row["id"] in waived)
         note = f" (waived: {waived[row['id']]})" if row["id"] in waived else ""
