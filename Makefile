@@ -51,28 +51,28 @@ gflags = $(foreach p,$(BUILD_$(1)),-G $(p))
 vflags = $(foreach p,$(BUILD_$(1)),-G$(p))
 
 .PHONY: all ci lint lint-verilator lint-slang test test-model test-units \
-        test-top elab mutants compile-check formal synth coverage clean
+        test-top elab mutants compile-check formal formal-ci synth coverage clean
 
 all: ci
 
-# Phase 1 runs every check, test and coverage run on one set of NPROC job
-# slots, longest first: each top-level test and coverage run is a target of
-# its own, and a Verilator compile takes one slot. The synthesis check of the
-# default build and the gate-level run of the small build go beside them.
-# Phase 2 runs the mutants, which take every core themselves.
-CI_PHASE1 := test-top-default coverage-ci test-top synth-check gl test-units test-model formal elab lint
-CI_PHASE2 := mutants
+# CI runs every check, test, coverage run and mutant on one set of NPROC job
+# slots. Each top-level test, coverage run, engine job and mutant is a target
+# of its own, and make starts them in the order of CI_GOALS, each list
+# longest first. The longest single jobs lead. A Verilator compile takes one
+# slot, and the synthesis check and the gate-level run go beside the rest.
+# A top-level test that a coverage run runs at the same parameters runs only
+# under coverage (TOP_SKIP_COVERED, see dv/tests.mk).
+CI_EARLY  = test-top-default $(addprefix mutant-,$(wordlist 1,3,$(MUTANT_LIST)))
+CI_GOALS  = $(CI_EARLY) coverage-ci test-top formal-ci synth-check test-units gl \
+             mutants-ci test-model elab lint
 
 ci:
-	@start=$$(date +%s); echo "=== ci: $(CI_PHASE1)"; \
-	  $(MAKE) --no-print-directory -k -j$(NPROC) VERILATOR_JOBS=1 $(CI_PHASE1); status=$$?; \
-	  echo "=== ci: phase 1 took $$(( $$(date +%s) - start )) s"; \
-	  [ $$status -eq 0 ] || { echo "ci: $(CI_PHASE1) failed"; exit 1; }
-	@start=$$(date +%s); echo "=== ci: $(CI_PHASE2)"; \
-	  $(MAKE) --no-print-directory $(CI_PHASE2); status=$$?; \
-	  echo "=== ci: phase 2 took $$(( $$(date +%s) - start )) s"; \
-	  [ $$status -eq 0 ] || { echo "ci: $(CI_PHASE2) failed"; exit 1; }
-	@echo "ci: $(words $(CI_PHASE1) $(CI_PHASE2)) passed, 0 failed"
+	@start=$$(date +%s); echo "=== ci: $(CI_GOALS)"; \
+	  $(MAKE) --no-print-directory -k -j$(NPROC) VERILATOR_JOBS=1 TOP_SKIP_COVERED=1 \
+	    $(CI_GOALS); status=$$?; \
+	  echo "=== ci: took $$(( $$(date +%s) - start )) s"; \
+	  [ $$status -eq 0 ] || { echo "ci: failed, see the errors above"; exit 1; }
+	@echo "ci: every target passed"
 
 # ============================================================================
 # Lint
@@ -106,8 +106,8 @@ elab-%:
 # ============================================================================
 # Tests
 # ============================================================================
-include $(ROOT)/dv/tests.mk
 include $(ROOT)/dv/cov/coverage.mk
+include $(ROOT)/dv/tests.mk
 
 test: test-model test-units test-top test-top-default
 
@@ -117,16 +117,35 @@ test-model:
 # ============================================================================
 # Mutants
 # ============================================================================
+# One target per row, longest first, each keeping its verdict for the
+# summary. Alone, the rows run on NPROC slots of their own.
 MUTANT_UNITS ?=
+MUTANT_RUN   := python3 $(ROOT)/mutants/run.py --units "$(MUTANT_UNITS)"
+MUTANT_LIST  := $(shell $(MUTANT_RUN) --list)
+
+.PHONY: mutants-ci mutant-rows
 
 mutants:
-	python3 $(ROOT)/mutants/run.py --units "$(MUTANT_UNITS)" --jobs $(NPROC)
+	@$(MAKE) --no-print-directory -k -j$(NPROC) mutants-ci
+
+mutant-rows: $(addprefix mutant-,$(MUTANT_LIST))
+
+mutants-ci: mutant-rows
+	@$(MUTANT_RUN) --summary
+
+mutant-%:
+	@$(MUTANT_RUN) --ids $* --record || true
 
 # ============================================================================
 # Formal
 # ============================================================================
 formal:
 	$(MAKE) -C $(ROOT)/formal
+
+# The proofs on the caller's job slots
+formal-ci:
+	+@$(MAKE) -s -C $(ROOT)/formal -f $(ROOT)/formal/Makefile \
+	  $$($(MAKE) -s --no-print-directory -C $(ROOT)/formal list)
 
 clean:
 	rm -rf $(BUILD)
