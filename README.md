@@ -153,15 +153,33 @@ The memory that the segments add at the default build is listed below.
 make ci
 ```
 
-`make ci` runs, on one set of job slots, `lint` (Verilator and slang on
-every shipped build), `elab` (the synthesis tool's elaboration check, which
-fails on any latch, loop, undriven or multiply driven net and on any
-warning), `test` (model self-checks, unit regressions and top-level
-regressions), `formal`, `synth-check` (synthesis and static timing of the
-default build), `gl` (gate-level runs of the synthesized small build) and
-the coverage runs, then `mutants`. `.ci/run` installs the Python packages
-and runs it. Tools and their commands are kept in `tools/`, whose README
-gives their versions and which tool runs each step.
+`make ci` runs `lint` (Verilator and slang on every shipped build), `elab`
+(the synthesis tool's elaboration check, which fails on any latch, loop,
+undriven or multiply driven net and on any warning), `test` (model
+self-checks, unit regressions and top-level regressions), `formal`,
+`synth-check` (synthesis and static timing of the default build), `gl`
+(gate-level runs of the synthesized small build), the coverage runs and
+`mutants`. `.ci/run` installs the Python packages and runs it. Tools and
+their commands are kept in `tools/`, whose README gives their versions and
+which tool runs each step.
+
+Everything runs in one make on NPROC job slots (8 by default on 8 cores).
+Each top-level test, coverage run, engine job, proof and mutant row is a
+target of its own, so that no part waits for another to end, and the
+longest jobs start first (the default build's test and the three longest
+mutant rows, then each list longest first). The suites are judged at the
+end by their summaries, and `make ci` fails when any target fails.
+`make mutants` alone still runs every row on NPROC slots.
+
+CI runs a top-level test only once. A test that a coverage run also runs,
+on a build with the same parameters, runs only under coverage, where the
+same concurrent assertions are on and a failure fails the coverage target.
+The builds concerned are listed in `dv/tests.mk` (`TOP_COVERED_PAIRS`).
+Before any test starts, `run_top.sh -c` checks that each pair has equal
+parameters, and a job whose build differs from its coverage run fails, so
+that a later edit cannot skip a test silently. The summary of `run_top.sh`
+counts such a test as run under coverage, from the coverage run's status,
+never as passed. `make test-top` runs every test on the simulator.
 
 Targets outside CI:
 
