@@ -61,14 +61,14 @@ all: ci
 # longest first. The longest single jobs lead. A Verilator compile takes one
 # slot, and the synthesis check and the gate-level run go beside the rest.
 # A top-level test that a coverage run runs at the same parameters runs only
-# under coverage (TOP_SKIP_COVERED, see dv/tests.mk).
+# under coverage (SKIP_COVERED, see dv/tests.mk).
 CI_EARLY  = test-top-default $(addprefix mutant-,$(wordlist 1,3,$(MUTANT_LIST)))
 CI_GOALS  = $(CI_EARLY) coverage-ci test-top formal-ci synth-check test-units gl \
              mutants-ci test-model elab lint
 
 ci:
 	@start=$$(date +%s); echo "=== ci: $(CI_GOALS)"; \
-	  $(MAKE) --no-print-directory -k -j$(NPROC) VERILATOR_JOBS=1 TOP_SKIP_COVERED=1 \
+	  $(MAKE) --no-print-directory -k -j$(NPROC) VERILATOR_JOBS=1 SKIP_COVERED=1 \
 	    $(CI_GOALS); status=$$?; \
 	  echo "=== ci: took $$(( $$(date +%s) - start )) s"; \
 	  [ $$status -eq 0 ] || { echo "ci: failed, see the errors above"; exit 1; }

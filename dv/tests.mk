@@ -21,6 +21,35 @@ UNIT_RUN_writer     := INO_ROOT=$(ROOT) $(SIM_COCOTB) -b $(BUILD)/writer/sim \
                        -m test_event_writer -p $(ROOT)/dv/unit/writer -G FIFO_WORDS=16
 UNIT_RUN_regs       := dv/unit/regs/run.sh
 
+# ============================================================================
+# Unit builds run under coverage
+# ============================================================================
+# With SKIP_COVERED=1, as in CI, the statistics benches leave to coverage the
+# builds that a coverage run runs at the same parameters. The build tables of
+# the runners are compared with the coverage lists word for word, so a build
+# whose parameters differ runs here.
+runner_table = $(shell sed -n '/^builds="/,/^"/p' $(ROOT)/dv/unit/stats/$(1) | \
+  awk 'NF > 1 { name = $$1; $$1 = ""; line = substr($$0, 2); gsub(/ /, "_", line); \
+  print name "=" line }')
+left_of      = $(foreach e,$(call runner_table,$(1)),$(if $(filter \
+  $(word 2,$(subst =, ,$(e))),$(2)),,$(word 1,$(subst =, ,$(e)))))
+taken_of     = $(foreach e,$(call runner_table,$(1)),$(if $(filter \
+  $(word 2,$(subst =, ,$(e))),$(2)),$(word 1,$(subst =, ,$(e)))))
+
+ifeq ($(SKIP_COVERED),1)
+STATS_LEFT    := $(call left_of,run.sh,$(STATS_BUILDS)) $(call left_of,run_ring.sh,$(RING_BUILDS))
+SCATTER_LEFT  := $(call left_of,run_scatter.sh,$(SCATTER_BUILDS))
+STATS_TAKEN   := $(call taken_of,run.sh,$(STATS_BUILDS)) \
+                 $(call taken_of,run_ring.sh,$(RING_BUILDS)) \
+                 $(call taken_of,run_scatter.sh,$(SCATTER_BUILDS))
+UNIT_RUN_stats = ( status=0; \
+  $(if $(strip $(STATS_LEFT)),dv/unit/stats/run.sh $(STATS_LEFT) || status=1;) \
+  $(if $(strip $(SCATTER_LEFT)),BUILD_DIR=$(BUILD)/stats/scatter \
+    dv/unit/stats/run_scatter.sh $(SCATTER_LEFT) || status=1;) \
+  echo "$(words $(STATS_TAKEN)) builds run under coverage ($(strip $(STATS_TAKEN)))"; \
+  exit $$status )
+endif
+
 .PHONY: test-units test-top test-top-default test-top-long test-factor test-factor-small \
         $(addprefix test-,$(UNITS))
 
@@ -81,12 +110,12 @@ TOP_OUT := $(BUILD)/top
 # ============================================================================
 # Top-level tests run under coverage
 # ============================================================================
-# With TOP_SKIP_COVERED=1, as in CI, a test that a coverage run runs at the
+# With SKIP_COVERED=1, as in CI, a test that a coverage run runs at the
 # same parameters is not run again on the simulator, and the summary counts
 # the coverage run's status. Each pair names a build of run_top.sh and the
 # coverage build that stands for it. The check (run_top.sh -c) fails when the
 # parameters of a pair differ or a line of the list stands for no test.
-TOP_SKIP_COVERED  ?= 0
+SKIP_COVERED  ?= 0
 TOP_COVERED_PAIRS := range_bl16=top_bl16 small_up=top_small small_l2=top_small \
                      review=top_small odd=top_odd lanes1=top_lanes1 lanes7=top_lanes7 \
                      lanes8=top_lanes8 factor_a=top_factor factor_b=top_factor \
@@ -116,7 +145,7 @@ top-covered:
 	@printf '%s\n' $(covered_lines) | tr -s ' ' > $(TOP_COVERED_FILE)
 	@cd $(ROOT) && TOP_COVERED=$(TOP_COVERED_FILE) dv/tests/run_top.sh -c
 
-ifeq ($(TOP_SKIP_COVERED),1)
+ifeq ($(SKIP_COVERED),1)
 TOP_RUN := cd $(ROOT) && BUILD_DIR=$(TOP_OUT) TOP_COVERED=$(TOP_COVERED_FILE) dv/tests/run_top.sh
 TOP_COVERED_DEPS  = $(addsuffix /status,$(addprefix $(COV_BUILD)/,$(sort $(covered_runs))))
 else
@@ -133,7 +162,7 @@ $(foreach j,$(TOP_LIST) $(TOP_DEFAULT_LIST),$(if $(call top_need,$(j)),\
 
 .PHONY: top-jobs top-default-jobs
 
-top-job-%: | $(if $(filter 1,$(TOP_SKIP_COVERED)),top-covered)
+top-job-%: | $(if $(filter 1,$(SKIP_COVERED)),top-covered)
 	@$(TOP_RUN) -x $* || true
 
 top-jobs: $(addprefix top-job-,$(TOP_JOBS))
