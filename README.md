@@ -179,7 +179,14 @@ Before any test starts, `run_top.sh -c` checks that each pair has equal
 parameters, and a job whose build differs from its coverage run fails, so
 that a later edit cannot skip a test silently. The summary of `run_top.sh`
 counts such a test as run under coverage, from the coverage run's status,
-never as passed. `make test-top` runs every test on the simulator.
+never as passed. `make test-top` runs every test on the simulator. The
+statistics unit tests likewise leave to coverage each scatter, ring and
+statistics bench build whose parameters appear in a coverage list
+(`dv/cov/coverage.mk`), and name those builds in their result line, while
+`make test-stats` alone runs them all. Mutants always run their full tests.
+`make coverage-unique`, after the coverage runs, lists for each run the
+lines, branches and cover points that no other run hits, to find runs that
+add nothing.
 
 Targets outside CI:
 
