@@ -63,7 +63,7 @@ all: ci
 # A top-level test that a coverage run runs at the same parameters runs only
 # under coverage (SKIP_COVERED, see dv/tests.mk).
 CI_EARLY  = test-top-default $(addprefix mutant-,$(wordlist 1,3,$(MUTANT_LIST)))
-CI_GOALS  = $(CI_EARLY) coverage-ci test-top formal-ci synth-check test-units gl \
+CI_GOALS  = $(CI_EARLY) formal-ci coverage-ci test-top synth-check test-units gl \
              mutants-ci test-model elab lint
 
 ci:
@@ -142,10 +142,20 @@ mutant-%:
 formal:
 	$(MAKE) -C $(ROOT)/formal
 
-# The proofs on the caller's job slots
+# The proofs on the caller's job slots, the longest first
+FORMAL_FIRST := writer/progress_upset seg/planted fifo/progress_upset seg/ring2 writer/progress \
+                seg/ring3 fifo/offer_upset fifo/progress
+
 formal-ci:
-	+@$(MAKE) -s -C $(ROOT)/formal -f $(ROOT)/formal/Makefile \
-	  $$($(MAKE) -s --no-print-directory -C $(ROOT)/formal list)
+	+@list="$$($(MAKE) -s --no-print-directory -C $(ROOT)/formal list)"; \
+	  first=""; rest=""; \
+	  for t in $(FORMAL_FIRST); do \
+	    case " $$(echo $$list) " in *" $$t "*) first="$$first $$t" ;; esac; \
+	  done; \
+	  for t in $$list; do \
+	    case " $$first " in *" $$t "*) ;; *) rest="$$rest $$t" ;; esac; \
+	  done; \
+	  $(MAKE) -s -C $(ROOT)/formal -f $(ROOT)/formal/Makefile $$first $$rest
 
 clean:
 	rm -rf $(BUILD)
