@@ -72,6 +72,24 @@ def main():
     idle = [r for r in rows if not any(r[2].values())]
     print(f"coverage: {len(idle)} of {len(rows)} runs hit no point of their own, "
           f"{sum(r[1] for r in idle)} CPU s")
+
+    # Runs that can go together, the costliest first: a run goes when the
+    # runs still kept hit every point that it hits
+    seconds = {run: cost for run, cost, _ in rows}
+    count = {}
+    for points in hits.values():
+        for point in points:
+            count[point] = count.get(point, 0) + 1
+    dropped = []
+    for run in sorted(args.runs, key=lambda r: -seconds[r]):
+        if all(count[p] > 1 for p in hits[run]):
+            for point in hits[run]:
+                count[point] -= 1
+            dropped.append(run)
+    print(f"coverage: {len(dropped)} runs can go together without losing a point, "
+          f"{sum(seconds[r] for r in dropped)} CPU s:")
+    for run in dropped:
+        print(f"  {run}")
     return 0
 
 

@@ -201,8 +201,11 @@ $(foreach b,$(SEQ_BUILDS),$(eval RUN_seq_$(b) = -t ino_sequencer_tb \
   SEGMENTS=$(word 5,$(subst _, ,$(b))))))
 COV_SEQ_RUNS := $(addprefix seq_,$(SEQ_BUILDS))
 
-# Scatter and ring (stats/run.sh), PIXELS_DET_BANDS_LANES_BLOCK_LINES_WINDOW_BLOCKS
-STATS_BUILDS := 16_8_1_2_2 20_8_3_2_3 32_24_7_3_2 24_24_8_2_4
+# Scatter and ring (stats/run.sh), PIXELS_DET_BANDS_LANES_BLOCK_LINES_WINDOW_BLOCKS.
+# Of the statistics benches only the builds below hit a point that the others
+# miss (make coverage-unique over every build of the three runners). The
+# other builds run on the simulator alone.
+STATS_BUILDS := 20_8_3_2_3
 stats_word = $(word $(2),$(subst _, ,$(1)))
 $(foreach b,$(STATS_BUILDS),$(eval RUN_stats_$(b) = -t tb_stats \
   -f $(COV_DIR)/stats.f -m test_stats -p $(COV_UNIT)/stats \
@@ -217,7 +220,7 @@ $(foreach b,$(STATS_BUILDS),$(eval ENV_stats_$(b) = \
 # Ring by segment (stats/run_ring.sh),
 # DET_BANDS_WINDOW_BLOCKS_SEGMENTS_SLOTS_BLOCK_LINES. SLOTS and BLOCK_LINES
 # shape the bench's scatter traffic and reach it through the environment.
-RING_BUILDS := 8_2_4_5_2 12_3_3_5_3 8_8_8_9_2 8_2_1_4_2 24_4_2_3_2
+RING_BUILDS := 8_2_4_5_2 8_2_1_4_2
 $(foreach b,$(RING_BUILDS),$(eval RUN_stats_ring_$(b) = -t tb_ring \
   -f $(COV_DIR)/ring.f -m test_ring -p $(COV_UNIT)/stats \
   $(addprefix -G ,DET_BANDS=$(call stats_word,$(b),1) \
@@ -229,7 +232,7 @@ $(foreach b,$(RING_BUILDS),$(eval ENV_stats_ring_$(b) = \
 
 # Scatter accumulator by segment (stats/run_scatter.sh),
 # PIXELS_DET_BANDS_LANES_BLOCK_LINES_SEGMENTS
-SCATTER_BUILDS := 16_8_1_2_1 20_8_3_3_3 20_8_2_2_3 28_8_2_8_4 36_12_4_3_4
+SCATTER_BUILDS := 36_12_4_3_4
 $(foreach b,$(SCATTER_BUILDS),$(eval RUN_stats_scatter_$(b) = -t tb_scatter \
   -f $(COV_DIR)/scatter.f -m test_scatter -p $(COV_UNIT)/stats \
   $(addprefix -G ,PIXELS=$(call stats_word,$(b),1) DET_BANDS=$(call stats_word,$(b),2) \
