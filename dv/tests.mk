@@ -46,7 +46,8 @@ UNIT_RUN_stats = ( status=0; \
   $(if $(strip $(STATS_LEFT)),dv/unit/stats/run.sh $(STATS_LEFT) || status=1;) \
   $(if $(strip $(SCATTER_LEFT)),BUILD_DIR=$(BUILD)/stats/scatter \
     dv/unit/stats/run_scatter.sh $(SCATTER_LEFT) || status=1;) \
-  echo "$(words $(STATS_TAKEN)) builds run under coverage ($(strip $(STATS_TAKEN)))"; \
+  echo "$$([ $$status -eq 0 ] && echo pass || echo FAIL), $(words $(STATS_TAKEN)) builds" \
+    "run under coverage ($(strip $(STATS_TAKEN)))"; \
   exit $$status )
 endif
 
