@@ -319,15 +319,22 @@ score engine.
 
 Each item is a missing feature, a missed target or a known weakness.
 
-1. CI is not near half an hour, after two attempts. Release 1.0 passed CI
-   in 61 minutes (3,668 s) on 8 cores, just over the hour. A rehearsal of
-   this version in a clean clone took 97 minutes (73 for the checks, tests
-   and coverage, then 24 for the mutants) on a machine also running
-   layouts, equivalence checks, a second mutant run and long simulations.
-   The segmented statistics add their builds, tests, proofs and mutants. The
-   simulators' own cost per cycle sets the floor: about 0.25 ms of CPU a
-   cycle for the smallest top-level build on the simulator and about 1 ms
-   under Verilator with coverage.
+1. CI is not near half an hour, and not yet within the hour. Release 1.0
+   passed CI in 61 minutes (3,668 s) on 8 cores. A rehearsal of this
+   version in a clean clone took 97 minutes (73 for the checks, tests and
+   coverage, then 24 for the mutants) on a machine also running layouts,
+   equivalence checks, a second mutant run and long simulations. CI now runs
+   every part on one set of job slots and no top-level test twice, which
+   removes 3,150 CPU seconds of simulator runs and the wait of the mutants
+   for the slowest check. From the CPU seconds of that rehearsal and of the
+   runs that changed since, it should take about 77 minutes on 8 idle cores
+   for 36,900 CPU seconds (coverage 13,000, mutants 8,800, top-level tests
+   6,650, unit tests 3,000, proofs 2,700, the default build's test 1,450),
+   against about 95 minutes for the same work in two phases. The packing is
+   within a minute of the CPU sum over 8 cores, so only less work can bring
+   it down. The simulators' own cost per cycle sets the floor: about
+   0.25 ms of CPU a cycle for the smallest top-level build on the simulator
+   and about 1 ms under Verilator with coverage.
 2. The mutant proofs use a sequential miter of the original and mutated unit
    proved by abc's `dprove`, each with a planted fault that the same proof
    must find, and not eqy. eqy's SAT strategy was seen to pass a planted
@@ -402,8 +409,10 @@ Each item is a missing feature, a missed target or a known weakness.
 13. The segmented statistics are not closed. Not yet done: a formal proof
     that no W or mu RAM is read by the score engine or the feed and written
     by the engine or the host in one cycle (the concurrent assertions hold
-    in every simulation), and cover points for the per-segment outcomes and
-    the mode changes in the coverage runs.
+    in every simulation), and a top-level test of a run abort in a segment
+    above 0. Every cover point of the segmented mode is hit in the coverage
+    runs of the seg_bl4 build but `seg_run_abort`, which waits for that
+    test, so the coverage target fails until it is added.
 14. A segment restart that lands on the first line of a block is not reached
     by any top-level test. The model and the units follow the specification
     there (the new accumulating entry's region is marked dead), but only the
