@@ -407,8 +407,10 @@ PY
     cov_runs=$((cov_runs + under))
     [[ "$bad" != "0" || $((good + listed + under)) == "0" ]] && failures+=("$name")
   done
-  echo "=== slowest jobs (s)"
-  head -n 8 "$out/seconds.txt" | sed 's/^/  /'
+  if [[ -f "$out/seconds.txt" ]]; then
+    echo "=== slowest jobs (s)"
+    head -n 8 "$out/seconds.txt" | sed 's/^/  /'
+  fi
   [[ ${#failures[@]} -gt 0 ]] && echo "failing builds: ${failures[*]}"
   echo "$passed passed, $failed failed, $known known issues, $cov_runs run under coverage"
   [[ $failed -eq 0 && ${#failures[@]} -eq 0 ]]
