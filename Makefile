@@ -147,7 +147,7 @@ FORMAL_FIRST := writer/progress_upset seg/planted fifo/progress_upset seg/ring2 
                 seg/ring3 fifo/offer_upset fifo/progress
 
 formal-ci:
-	+@list="$$($(MAKE) -s --no-print-directory -C $(ROOT)/formal list)"; \
+	+@list="$$(MAKEFLAGS= $(MAKE) -s --no-print-directory -C $(ROOT)/formal list)"; \
 	  first=""; rest=""; \
 	  for t in $(FORMAL_FIRST); do \
 	    case " $$(echo $$list) " in *" $$t "*) first="$$first $$t" ;; esac; \
