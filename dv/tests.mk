@@ -115,8 +115,8 @@ TOP_OUT := $(BUILD)/top
 # same parameters is not run again on the simulator, and the summary counts
 # the coverage run's status. Each pair names a build of run_top.sh and the
 # coverage build that stands for it. The check (run_top.sh -c) fails when the
-# parameters of a pair differ or a line of the list stands for no test.
-SKIP_COVERED  ?= 0
+# parameters of a pair differ or a pair stands for no test.
+SKIP_COVERED      ?= 0
 TOP_COVERED_PAIRS := range_bl16=top_bl16 small_up=top_small small_l2=top_small \
                      review=top_small odd=top_odd lanes1=top_lanes1 lanes7=top_lanes7 \
                      lanes8=top_lanes8 factor_a=top_factor factor_b=top_factor \
