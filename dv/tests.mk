@@ -36,12 +36,17 @@ left_of      = $(foreach e,$(call runner_table,$(1)),$(if $(filter \
 taken_of     = $(foreach e,$(call runner_table,$(1)),$(if $(filter \
   $(word 2,$(subst =, ,$(e))),$(2)),$(word 1,$(subst =, ,$(e)))))
 
+COV_STATS_MAIN    = $(patsubst stats_%,%,$(filter-out stats_ring_% stats_scatter_%,$(COV_STATS_RUNS)))
+COV_STATS_RING    = $(patsubst stats_ring_%,%,$(filter stats_ring_%,$(COV_STATS_RUNS)))
+COV_STATS_SCATTER = $(patsubst stats_scatter_%,%,$(filter stats_scatter_%,$(COV_STATS_RUNS)))
+
 ifeq ($(SKIP_COVERED),1)
-STATS_LEFT    := $(call left_of,run.sh,$(STATS_BUILDS)) $(call left_of,run_ring.sh,$(RING_BUILDS))
-SCATTER_LEFT  := $(call left_of,run_scatter.sh,$(SCATTER_BUILDS))
-STATS_TAKEN   := $(call taken_of,run.sh,$(STATS_BUILDS)) \
-                 $(call taken_of,run_ring.sh,$(RING_BUILDS)) \
-                 $(call taken_of,run_scatter.sh,$(SCATTER_BUILDS))
+STATS_LEFT    := $(call left_of,run.sh,$(COV_STATS_MAIN)) \
+                 $(call left_of,run_ring.sh,$(COV_STATS_RING))
+SCATTER_LEFT  := $(call left_of,run_scatter.sh,$(COV_STATS_SCATTER))
+STATS_TAKEN   := $(call taken_of,run.sh,$(COV_STATS_MAIN)) \
+                 $(call taken_of,run_ring.sh,$(COV_STATS_RING)) \
+                 $(call taken_of,run_scatter.sh,$(COV_STATS_SCATTER))
 UNIT_RUN_stats = ( status=0; \
   $(if $(strip $(STATS_LEFT)),dv/unit/stats/run.sh $(STATS_LEFT) || status=1;) \
   $(if $(strip $(SCATTER_LEFT)),BUILD_DIR=$(BUILD)/stats/scatter \

@@ -12,17 +12,28 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import cov_report  # noqa: E402
 
 
-def hit_points(path, root, modules):
-    """RTL line and branch points and cover points hit by one run"""
+def run_points(path, root, modules):
+    """RTL line and branch points and cover points of one run: those it hits
+    and every one it holds"""
     hits = set()
+    held = set()
     for name, line, column, kind, comment, _, count in cov_report.read_points(path, root):
+        point = (kind if kind == "branch" else "line", name, line, column, comment)
+        held.add(point)
         if count > 0:
-            hits.add((kind if kind == "branch" else "line", name, line, column, comment))
+            hits.add(point)
     for module in modules:
         for label, count in cov_report.cover_hits(path, module).items():
+            point = ("cover", module, 0, "0", label)
+            held.add(point)
             if count > 0:
-                hits.add(("cover", module, 0, "0", label))
-    return hits
+                hits.add(point)
+    return hits, held
+
+
+def hit_points(path, root, modules):
+    """points hit by one run"""
+    return run_points(path, root, modules)[0]
 
 
 def cpu_seconds(path):
@@ -44,12 +55,13 @@ def main():
     args = parser.parse_args()
 
     hits = {}
+    held = {}
     for run in args.runs:
         data = os.path.join(args.build, run, "coverage.dat")
         if not os.path.exists(data):
             print(f"coverage: {run}: no coverage.dat", file=sys.stderr)
             return 1
-        hits[run] = hit_points(data, args.root, args.cover_module)
+        hits[run], held[run] = run_points(data, args.root, args.cover_module)
 
     # Points of each run that no other run hits
     owners = {}
@@ -74,17 +86,24 @@ def main():
           f"{sum(r[1] for r in idle)} CPU s")
 
     # Runs that can go together, the costliest first: a run goes when the
-    # runs still kept hit every point that it hits
+    # runs still kept hit every point that it hits and hold every point that
+    # it holds, so that neither the hits nor the total of the report move
     seconds = {run: cost for run, cost, _ in rows}
-    count = {}
-    for points in hits.values():
-        for point in points:
-            count[point] = count.get(point, 0) + 1
+    hit_count = {}
+    held_count = {}
+    for run in args.runs:
+        for point in hits[run]:
+            hit_count[point] = hit_count.get(point, 0) + 1
+        for point in held[run]:
+            held_count[point] = held_count.get(point, 0) + 1
     dropped = []
     for run in sorted(args.runs, key=lambda r: -seconds[r]):
-        if all(count[p] > 1 for p in hits[run]):
+        if all(hit_count[p] > 1 for p in hits[run]) and \
+           all(held_count[p] > 1 for p in held[run]):
             for point in hits[run]:
-                count[point] -= 1
+                hit_count[point] -= 1
+            for point in held[run]:
+                held_count[point] -= 1
             dropped.append(run)
     print(f"coverage: {len(dropped)} runs can go together without losing a point, "
           f"{sum(seconds[r] for r in dropped)} CPU s:")

@@ -137,12 +137,14 @@ RUN_prim_tmr_reg           = -t ino_tmr_reg -f $(PRIM)/tmr_reg.f -m test_tmr_reg
 RUN_prim_error_log         = -t ino_error_log -f $(PRIM)/error_log.f -m test_error_log \
                              -p $(PRIM) -G N_SRC=12
 
-COV_PRIM_RUNS := $(addprefix prim_secded_,$(SECDED_WIDTHS)) \
+COV_PRIM_ALL  := $(addprefix prim_secded_,$(SECDED_WIDTHS)) \
                  $(addprefix prim_mul_,$(MUL_SHAPES)) \
                  prim_edac_sweep prim_edac_no_writeback prim_edac_split \
                  prim_edac_ring_word prim_edac_macros $(addprefix prim_ram_,$(RAM_SHAPES)) \
                  $(addsuffix _macros,$(addprefix prim_ram_,$(RAM_SHAPES))) \
                  prim_tmr_reg prim_error_log
+COV_PRIM_RUNS := prim_edac_ring_word prim_mul_25_25_1 prim_ram_256_84_macros \
+                 prim_ram_4160_39_macros prim_ram_64_39_macros prim_error_log
 
 # Coefficient bank (run_coef.sh)
 $(foreach d,8 12 64,$(eval RUN_coef_d$(d) = -t ino_coef_bank \
@@ -175,7 +177,8 @@ $(foreach b,$(RECORD_BUILDS),$(eval RUN_record_$(b) = -t ino_record_former \
   -f $(COV_UNIT)/record/record.f -m test_record_former -p $(COV_UNIT)/record \
   $(addprefix -G ,PIXELS=$(word 1,$(subst _, ,$(b))) DET_BANDS=$(word 2,$(subst _, ,$(b))) \
   LANES=$(word 3,$(subst _, ,$(b))))))
-COV_RECORD_RUNS := record_fp32_conv $(addprefix record_,$(RECORD_BUILDS))
+COV_RECORD_ALL  := record_fp32_conv $(addprefix record_,$(RECORD_BUILDS))
+COV_RECORD_RUNS := record_16_8_4
 
 # Score engine (score/run.sh), DET_BANDS_LANES_PIXELS
 SCORE_BUILDS := 8_1_16 8_4_16 12_3_16 16_8_20
@@ -201,11 +204,8 @@ $(foreach b,$(SEQ_BUILDS),$(eval RUN_seq_$(b) = -t ino_sequencer_tb \
   SEGMENTS=$(word 5,$(subst _, ,$(b))))))
 COV_SEQ_RUNS := $(addprefix seq_,$(SEQ_BUILDS))
 
-# Scatter and ring (stats/run.sh), PIXELS_DET_BANDS_LANES_BLOCK_LINES_WINDOW_BLOCKS.
-# Of the statistics benches only the builds below hit a point that the others
-# miss (make coverage-unique over every build of the three runners). The
-# other builds run on the simulator alone.
-STATS_BUILDS := 20_8_3_2_3
+# Scatter and ring (stats/run.sh), PIXELS_DET_BANDS_LANES_BLOCK_LINES_WINDOW_BLOCKS
+STATS_BUILDS := 16_8_1_2_2 20_8_3_2_3 32_24_7_3_2 24_24_8_2_4
 stats_word = $(word $(2),$(subst _, ,$(1)))
 $(foreach b,$(STATS_BUILDS),$(eval RUN_stats_$(b) = -t tb_stats \
   -f $(COV_DIR)/stats.f -m test_stats -p $(COV_UNIT)/stats \
@@ -220,7 +220,7 @@ $(foreach b,$(STATS_BUILDS),$(eval ENV_stats_$(b) = \
 # Ring by segment (stats/run_ring.sh),
 # DET_BANDS_WINDOW_BLOCKS_SEGMENTS_SLOTS_BLOCK_LINES. SLOTS and BLOCK_LINES
 # shape the bench's scatter traffic and reach it through the environment.
-RING_BUILDS := 8_2_4_5_2 8_2_1_4_2
+RING_BUILDS := 8_2_4_5_2 12_3_3_5_3 8_8_8_9_2 8_2_1_4_2 24_4_2_3_2
 $(foreach b,$(RING_BUILDS),$(eval RUN_stats_ring_$(b) = -t tb_ring \
   -f $(COV_DIR)/ring.f -m test_ring -p $(COV_UNIT)/stats \
   $(addprefix -G ,DET_BANDS=$(call stats_word,$(b),1) \
@@ -232,7 +232,7 @@ $(foreach b,$(RING_BUILDS),$(eval ENV_stats_ring_$(b) = \
 
 # Scatter accumulator by segment (stats/run_scatter.sh),
 # PIXELS_DET_BANDS_LANES_BLOCK_LINES_SEGMENTS
-SCATTER_BUILDS := 36_12_4_3_4
+SCATTER_BUILDS := 16_8_1_2_1 20_8_3_3_3 20_8_2_2_3 28_8_2_8_4 36_12_4_3_4
 $(foreach b,$(SCATTER_BUILDS),$(eval RUN_stats_scatter_$(b) = -t tb_scatter \
   -f $(COV_DIR)/scatter.f -m test_scatter -p $(COV_UNIT)/stats \
   $(addprefix -G ,PIXELS=$(call stats_word,$(b),1) DET_BANDS=$(call stats_word,$(b),2) \
@@ -243,8 +243,10 @@ $(foreach b,$(SCATTER_BUILDS),$(eval ENV_stats_scatter_$(b) = \
   LANES=$(call stats_word,$(b),3) BLOCK_LINES=$(call stats_word,$(b),4) \
   SEGMENTS=$(call stats_word,$(b),5)))
 
-COV_STATS_RUNS := $(addprefix stats_,$(STATS_BUILDS)) $(addprefix stats_ring_,$(RING_BUILDS)) \
+COV_STATS_ALL  := $(addprefix stats_,$(STATS_BUILDS)) $(addprefix stats_ring_,$(RING_BUILDS)) \
                   $(addprefix stats_scatter_,$(SCATTER_BUILDS))
+COV_STATS_RUNS := stats_20_8_3_2_3 stats_ring_8_2_4_5_2 stats_ring_8_2_1_4_2 \
+                  stats_scatter_36_12_4_3_4
 
 # Transposer (transposer/run.sh), PIXELS_DET_BANDS_LANES
 TRANSPOSER_BUILDS := 16_8_1 20_12_1 20_8_2 36_12_3 16_8_4 20_12_5 36_8_7 20_8_8
@@ -253,12 +255,21 @@ $(foreach b,$(TRANSPOSER_BUILDS),$(eval RUN_transposer_$(b) = -t ino_transposer_
   -p $(COV_UNIT)/transposer:$(COV_UNIT)/seq \
   $(addprefix -G ,PIXELS=$(word 1,$(subst _, ,$(b))) DET_BANDS=$(word 2,$(subst _, ,$(b))) \
   LANES=$(word 3,$(subst _, ,$(b))))))
-COV_TRANSPOSER_RUNS := $(addprefix transposer_,$(TRANSPOSER_BUILDS))
+COV_TRANSPOSER_ALL  := $(addprefix transposer_,$(TRANSPOSER_BUILDS))
+COV_TRANSPOSER_RUNS := transposer_16_8_1 transposer_20_8_8
 
 # Register file and event writer, at their bench defaults
 RUN_regs   = -t tb_ino_regs -f $(COV_UNIT)/regs/tb.f -m test_regs -p $(COV_UNIT)/regs
 RUN_writer = -t tb_ino_event_writer -f $(COV_UNIT)/writer/tb.f -m test_event_writer \
              -p $(COV_UNIT)/writer
+
+# Of the builds of the primitive, record former, transposer and statistics
+# benches, the _RUNS lists keep those whose points the others do not all hit
+# and hold (make coverage-spare), so the figures are those that the _ALL lists
+# give. The unit regressions still run every build on the simulator.
+COV_SPARE_RUNS := $(filter-out $(COV_PRIM_RUNS) $(COV_RECORD_RUNS) $(COV_TRANSPOSER_RUNS) \
+                  $(COV_STATS_RUNS),$(COV_PRIM_ALL) $(COV_RECORD_ALL) $(COV_TRANSPOSER_ALL) \
+                  $(COV_STATS_ALL))
 
 # Longest first: make starts the runs in this order
 COV_UNIT_RUNS := $(COV_FACTOR_RUNS) $(COV_PRIM_RUNS) $(COV_COEF_RUNS) $(COV_INGEST_RUNS) \
@@ -273,7 +284,7 @@ COV_LONG_RUNS := factor_d64
 # Rules
 # ============================================================================
 .PHONY: coverage coverage-runs coverage-report coverage-ci coverage-long coverage-unique \
-        coverage-clean cov-force
+        coverage-spare coverage-clean cov-force
 
 coverage:
 	@$(MAKE) -f $(COV_DIR)/coverage.mk --no-print-directory -j$(COV_JOBS) coverage-runs
@@ -323,11 +334,18 @@ coverage-long:
 	  $(foreach r,$(COV_LONG_RUNS) $(COV_RUNS),$(COV_BUILD)/$(r)/status)
 	@python3 $(COV_REPORT) $(COV_REPORT_OPTS) $(COV_LONG_RUNS) $(COV_RUNS)
 
-# Points that only one run hits, by run, after the runs. A run that hits no
-# point of its own adds nothing to the figures while every other run stays.
+# Points that only one run hits, by run, after the runs, and the runs that
+# can go together without moving a figure. COV_UNIQUE_RUNS narrows the list.
 coverage-unique:
 	@python3 $(COV_DIR)/cov_unique.py --root $(COV_ROOT) --build $(COV_BUILD) \
 	  --cover-module ino_rxd_cover --cover-module ino_factor_cover $(or $(COV_UNIQUE_RUNS),$(COV_RUNS))
+
+# The unit runs with the spare builds, to check the choice of the _RUNS lists
+coverage-spare:
+	@$(MAKE) -f $(COV_DIR)/coverage.mk --no-print-directory -j$(COV_JOBS) \
+	  $(foreach r,$(COV_UNIT_RUNS) $(COV_SPARE_RUNS),$(COV_BUILD)/$(r)/status)
+	@$(MAKE) -f $(COV_DIR)/coverage.mk --no-print-directory coverage-unique \
+	  COV_UNIQUE_RUNS="$(COV_UNIT_RUNS) $(COV_SPARE_RUNS)"
 
 coverage-clean:
 	rm -rf $(COV_BUILD)
