@@ -185,8 +185,13 @@ statistics bench build whose parameters appear in a coverage list
 (`dv/cov/coverage.mk`), and name those builds in their result line, while
 `make test-stats` alone runs them all. Mutants always run their full tests.
 `make coverage-unique`, after the coverage runs, lists for each run the
-lines, branches and cover points that no other run hits, to find runs that
-add nothing.
+lines, branches and cover points that no other run hits, and the runs that
+can go together without moving a figure. On that basis the coverage lists
+of the primitive, record former, transposer and statistics benches keep 13
+of their 57 builds (`make coverage-spare` runs the other 44 and repeats the
+check). Every one of the 57 builds still runs in the unit regressions on
+the simulator, but for the four statistics builds that CI leaves to
+coverage.
 
 Targets outside CI:
 
