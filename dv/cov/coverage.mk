@@ -151,7 +151,8 @@ $(foreach d,8 12 64,$(eval RUN_coef_d$(d) = -t ino_coef_bank \
   -f $(COV_UNIT)/coef/coef.f -m test_coef_bank -p $(COV_UNIT)/coef -G DET_BANDS=$(d)))
 $(foreach s,3 8,$(eval RUN_coef_seg_d8_s$(s) = -t ino_coef_bank \
   -f $(COV_UNIT)/coef/coef.f -m test_coef_seg -p $(COV_UNIT)/coef -G DET_BANDS=8 -G SEGMENTS=$(s)))
-COV_COEF_RUNS := coef_d8 coef_d12 coef_d64 coef_seg_d8_s3 coef_seg_d8_s8
+COV_COEF_ALL  := coef_d8 coef_d12 coef_d64 coef_seg_d8_s3 coef_seg_d8_s8
+COV_COEF_RUNS := coef_d12 coef_seg_d8_s3
 
 # Factorization engine (run_factor.sh), the small triangles and D 36, with
 # the engine's cover points. The default triangle (D 64) runs in
@@ -167,7 +168,8 @@ $(foreach b,$(INGEST_BUILDS),$(eval RUN_ingest_$(b) = -t ino_ingest \
   -f $(COV_DIR)/ingest.f -m test_ingest -p $(COV_UNIT)/ingest \
   $(addprefix -G ,PIXELS=$(word 1,$(subst _, ,$(b))) IN_BANDS=$(word 2,$(subst _, ,$(b))) \
   DET_BANDS=$(word 3,$(subst _, ,$(b))))))
-COV_INGEST_RUNS := $(addprefix ingest_,$(INGEST_BUILDS))
+COV_INGEST_ALL  := $(addprefix ingest_,$(INGEST_BUILDS))
+COV_INGEST_RUNS := ingest_16_24_8 ingest_36_16_8
 
 # Record former (run_record.sh), PIXELS_DET_BANDS_LANES
 RECORD_BUILDS := 16_8_4 20_12_3 16_8_1 24_8_8 36_16_5
@@ -189,7 +191,8 @@ $(foreach b,$(SCORE_BUILDS),$(eval RUN_score_$(b) = -t ino_score_engine \
 $(foreach b,$(SCORE_BUILDS),$(eval ENV_score_$(b) = \
   SCORE_DET_BANDS=$(word 1,$(subst _, ,$(b))) SCORE_LANES=$(word 2,$(subst _, ,$(b))) \
   SCORE_PIXELS=$(word 3,$(subst _, ,$(b)))))
-COV_SCORE_RUNS := $(addprefix score_,$(SCORE_BUILDS))
+COV_SCORE_ALL  := $(addprefix score_,$(SCORE_BUILDS))
+COV_SCORE_RUNS := score_12_3_16
 
 # Sequencer (seq/run.sh), PIXELS_DET_BANDS_LANES_BLOCK_LINES_SEGMENTS, with
 # the test modules of each build as seq/run.sh chooses them
@@ -202,7 +205,8 @@ $(foreach b,$(SEQ_BUILDS),$(eval RUN_seq_$(b) = -t ino_sequencer_tb \
   $(addprefix -G ,PIXELS=$(word 1,$(subst _, ,$(b))) DET_BANDS=$(word 2,$(subst _, ,$(b))) \
   LANES=$(word 3,$(subst _, ,$(b))) BLOCK_LINES=$(word 4,$(subst _, ,$(b))) \
   SEGMENTS=$(word 5,$(subst _, ,$(b))))))
-COV_SEQ_RUNS := $(addprefix seq_,$(SEQ_BUILDS))
+COV_SEQ_ALL  := $(addprefix seq_,$(SEQ_BUILDS))
+COV_SEQ_RUNS := seq_544_8_1_2_3
 
 # Scatter and ring (stats/run.sh), PIXELS_DET_BANDS_LANES_BLOCK_LINES_WINDOW_BLOCKS
 STATS_BUILDS := 16_8_1_2_2 20_8_3_2_3 32_24_7_3_2 24_24_8_2_4
@@ -263,13 +267,15 @@ RUN_regs   = -t tb_ino_regs -f $(COV_UNIT)/regs/tb.f -m test_regs -p $(COV_UNIT)
 RUN_writer = -t tb_ino_event_writer -f $(COV_UNIT)/writer/tb.f -m test_event_writer \
              -p $(COV_UNIT)/writer
 
-# Of the builds of the primitive, record former, transposer and statistics
-# benches, the _RUNS lists keep those whose points the others do not all hit
-# and hold (make coverage-spare), so the figures are those that the _ALL lists
-# give. The unit regressions still run every build on the simulator.
-COV_SPARE_RUNS := $(filter-out $(COV_PRIM_RUNS) $(COV_RECORD_RUNS) $(COV_TRANSPOSER_RUNS) \
-                  $(COV_STATS_RUNS),$(COV_PRIM_ALL) $(COV_RECORD_ALL) $(COV_TRANSPOSER_ALL) \
-                  $(COV_STATS_ALL))
+# Of the builds of each unit bench with an _ALL list, the _RUNS list keeps
+# those whose points the others do not all hit and hold (make
+# coverage-spare), so the figures are those that the _ALL lists give. The
+# unit regressions still run every build on the simulator.
+COV_UNIT_ALL   := $(COV_PRIM_ALL) $(COV_COEF_ALL) $(COV_INGEST_ALL) $(COV_RECORD_ALL) \
+                  $(COV_SCORE_ALL) $(COV_SEQ_ALL) $(COV_STATS_ALL) $(COV_TRANSPOSER_ALL)
+COV_SPARE_RUNS := $(filter-out $(COV_PRIM_RUNS) $(COV_COEF_RUNS) $(COV_INGEST_RUNS) \
+                  $(COV_RECORD_RUNS) $(COV_SCORE_RUNS) $(COV_SEQ_RUNS) $(COV_STATS_RUNS) \
+                  $(COV_TRANSPOSER_RUNS),$(COV_UNIT_ALL))
 
 # Longest first: make starts the runs in this order
 COV_UNIT_RUNS := $(COV_FACTOR_RUNS) $(COV_PRIM_RUNS) $(COV_COEF_RUNS) $(COV_INGEST_RUNS) \

@@ -187,11 +187,11 @@ statistics bench build whose parameters appear in a coverage list
 `make coverage-unique`, after the coverage runs, lists for each run the
 lines, branches and cover points that no other run hits, and the runs that
 can go together without moving a figure. On that basis the coverage lists
-of the primitive, record former, transposer and statistics benches keep 13
-of their 57 builds (`make coverage-spare` runs the other 44 and repeats the
-check). Every one of the 57 builds still runs in the unit regressions on
-the simulator, but for the four statistics builds that CI leaves to
-coverage.
+of the unit benches keep 19 of their 74 builds, which hit and hold every
+line and branch point that the 74 do, for 916 of 4,065 CPU seconds
+(`make coverage-spare` runs the other 55 and repeats the check). Every one
+of the 74 builds still runs in the unit regressions on the simulator, but
+for the four statistics builds that CI leaves to coverage.
 
 Targets outside CI:
 
