@@ -329,15 +329,17 @@ Each item is a missing feature, a missed target or a known weakness.
    version in a clean clone took 97 minutes (73 for the checks, tests and
    coverage, then 24 for the mutants) on a machine also running layouts,
    equivalence checks, a second mutant run and long simulations. CI now runs
-   every part on one set of job slots and no top-level test twice, which
-   removes 3,150 CPU seconds of simulator runs and the wait of the mutants
-   for the slowest check. From the CPU seconds of that rehearsal and of the
-   runs that changed since, it should take about 77 minutes on 8 idle cores
-   for 36,900 CPU seconds (coverage 13,000, mutants 8,800, top-level tests
-   6,650, unit tests 3,000, proofs 2,700, the default build's test 1,450),
-   against about 95 minutes for the same work in two phases. The packing is
-   within a minute of the CPU sum over 8 cores, so only less work can bring
-   it down. The simulators' own cost per cycle sets the floor: about
+   every part on one set of job slots, no top-level test twice and only the
+   unit bench builds that add a coverage point, which removes 3,150 CPU
+   seconds of simulator runs, 3,150 of coverage runs and the wait of the
+   mutants for the slowest check. From the CPU seconds of that rehearsal and
+   of the runs that changed since, it should take about 72 minutes on 8 idle
+   cores for 34,500 CPU seconds (coverage 10,600, mutants 8,800, top-level
+   tests 6,650, unit tests 3,000, proofs 2,700, the default build's test
+   1,450), against about 95 minutes for the same work in two phases. The
+   packing is within a minute of the CPU sum over 8 cores, so only less work
+   can bring it down. The top-level coverage runs have not been checked for
+   points of their own (`make coverage-unique` after a full run). The simulators' own cost per cycle sets the floor: about
    0.25 ms of CPU a cycle for the smallest top-level build on the simulator
    and about 1 ms under Verilator with coverage.
 2. The mutant proofs use a sequential miter of the original and mutated unit
