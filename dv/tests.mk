@@ -47,13 +47,13 @@ SCATTER_LEFT  := $(call left_of,run_scatter.sh,$(COV_STATS_SCATTER))
 STATS_TAKEN   := $(call taken_of,run.sh,$(COV_STATS_MAIN)) \
                  $(call taken_of,run_ring.sh,$(COV_STATS_RING)) \
                  $(call taken_of,run_scatter.sh,$(COV_STATS_SCATTER))
-UNIT_RUN_stats = ( status=0; \
+UNIT_RUN_stats = bash -c 'status=0; \
   $(if $(strip $(STATS_LEFT)),dv/unit/stats/run.sh $(STATS_LEFT) || status=1;) \
   $(if $(strip $(SCATTER_LEFT)),BUILD_DIR=$(BUILD)/stats/scatter \
     dv/unit/stats/run_scatter.sh $(SCATTER_LEFT) || status=1;) \
   echo "$$([ $$status -eq 0 ] && echo pass || echo FAIL), $(words $(STATS_TAKEN)) builds" \
     "run under coverage ($(strip $(STATS_TAKEN)))"; \
-  exit $$status )
+  exit $$status'
 endif
 
 .PHONY: test-units test-top test-top-default test-top-long test-factor test-factor-small \
