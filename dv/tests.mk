@@ -21,6 +21,41 @@ UNIT_RUN_writer     := INO_ROOT=$(ROOT) $(SIM_COCOTB) -b $(BUILD)/writer/sim \
                        -m test_event_writer -p $(ROOT)/dv/unit/writer -G FIFO_WORDS=16
 UNIT_RUN_regs       := dv/unit/regs/run.sh
 
+# ============================================================================
+# Unit builds run under coverage
+# ============================================================================
+# With SKIP_COVERED=1, as in CI, the statistics benches leave to coverage the
+# builds that a coverage run runs at the same parameters. The build tables of
+# the runners are compared with the coverage lists word for word, so a build
+# whose parameters differ runs here.
+runner_table = $(shell sed -n '/^builds="/,/^"/p' $(ROOT)/dv/unit/stats/$(1) | \
+  awk 'NF > 1 { name = $$1; $$1 = ""; line = substr($$0, 2); gsub(/ /, "_", line); \
+  print name "=" line }')
+left_of      = $(foreach e,$(call runner_table,$(1)),$(if $(filter \
+  $(word 2,$(subst =, ,$(e))),$(2)),,$(word 1,$(subst =, ,$(e)))))
+taken_of     = $(foreach e,$(call runner_table,$(1)),$(if $(filter \
+  $(word 2,$(subst =, ,$(e))),$(2)),$(word 1,$(subst =, ,$(e)))))
+
+COV_STATS_MAIN    = $(patsubst stats_%,%,$(filter-out stats_ring_% stats_scatter_%,$(COV_STATS_RUNS)))
+COV_STATS_RING    = $(patsubst stats_ring_%,%,$(filter stats_ring_%,$(COV_STATS_RUNS)))
+COV_STATS_SCATTER = $(patsubst stats_scatter_%,%,$(filter stats_scatter_%,$(COV_STATS_RUNS)))
+
+ifeq ($(SKIP_COVERED),1)
+STATS_LEFT    := $(call left_of,run.sh,$(COV_STATS_MAIN)) \
+                 $(call left_of,run_ring.sh,$(COV_STATS_RING))
+SCATTER_LEFT  := $(call left_of,run_scatter.sh,$(COV_STATS_SCATTER))
+STATS_TAKEN   := $(call taken_of,run.sh,$(COV_STATS_MAIN)) \
+                 $(call taken_of,run_ring.sh,$(COV_STATS_RING)) \
+                 $(call taken_of,run_scatter.sh,$(COV_STATS_SCATTER))
+UNIT_RUN_stats = bash -c 'status=0; \
+  $(if $(strip $(STATS_LEFT)),dv/unit/stats/run.sh $(STATS_LEFT) || status=1;) \
+  $(if $(strip $(SCATTER_LEFT)),BUILD_DIR=$(BUILD)/stats/scatter \
+    dv/unit/stats/run_scatter.sh $(SCATTER_LEFT) || status=1;) \
+  echo "$$([ $$status -eq 0 ] && echo pass || echo FAIL), $(words $(STATS_TAKEN)) builds" \
+    "run under coverage ($(strip $(STATS_TAKEN)))"; \
+  exit $$status'
+endif
+
 .PHONY: test-units test-top test-top-default test-top-long test-factor test-factor-small \
         $(addprefix test-,$(UNITS))
 
@@ -77,7 +112,52 @@ test-factor: factor-jobs
 # other target. A job records its status and never stops make, and the
 # summary of run_top.sh passes or fails the suite. Run with -jN.
 TOP_OUT := $(BUILD)/top
+
+# ============================================================================
+# Top-level tests run under coverage
+# ============================================================================
+# With SKIP_COVERED=1, as in CI, a test that a coverage run runs at the
+# same parameters is not run again on the simulator, and the summary counts
+# the coverage run's status. Each pair names a build of run_top.sh and the
+# coverage build that stands for it. The check (run_top.sh -c) fails when the
+# parameters of a pair differ or a pair stands for no test.
+SKIP_COVERED      ?= 0
+TOP_COVERED_PAIRS := range_bl16=top_bl16 small_up=top_small small_l2=top_small \
+                     review=top_small odd=top_odd lanes1=top_lanes1 lanes7=top_lanes7 \
+                     lanes8=top_lanes8 factor_a=top_factor factor_b=top_factor \
+                     corners=top_corners ring_f16=top_ring_f16 seg_bl4=top_seg_bl4
+TOP_COVERED_FILE  := $(TOP_OUT)/covered.txt
+
+pair_sim = $(firstword $(subst =, ,$(1)))
+pair_cov = $(word 2,$(subst =, ,$(1)))
+
+# One line per test: BUILD, parameters, MODULE.TEST, coverage run folder
+covered_split = $(foreach r,$(SPLIT_RUNS),$(if $(filter $(call pair_cov,$(1)),\
+  $(call run_part,$(r),1)),"$(call pair_sim,$(1)) $(strip $(BUILD_$(call pair_cov,$(1)))) \
+  $(call run_part,$(r),2).$(call run_part,$(r),3) $(COV_BUILD)/$(r)"))
+covered_whole = $(foreach r,$(filter $(call pair_cov,$(1)),$(WHOLE_RUNS)),\
+  $(foreach t,$(TESTS_$(r)),"$(call pair_sim,$(1)) $(strip $(BUILD_$(r))) $(t) $(COV_BUILD)/$(r)"))
+covered_lines = $(foreach p,$(TOP_COVERED_PAIRS),$(call covered_split,$(p)) $(call covered_whole,$(p)))
+
+# Coverage runs of the pairs, whose status the summary reads
+covered_runs  = $(foreach p,$(TOP_COVERED_PAIRS),$(foreach r,$(SPLIT_RUNS),$(if \
+  $(filter $(call pair_cov,$(p)),$(call run_part,$(r),1)),$(r))) \
+  $(filter $(call pair_cov,$(p)),$(WHOLE_RUNS)))
+
+.PHONY: top-covered
+
+top-covered:
+	@mkdir -p $(TOP_OUT)
+	@printf '%s\n' $(covered_lines) | tr -s ' ' > $(TOP_COVERED_FILE)
+	@cd $(ROOT) && TOP_COVERED=$(TOP_COVERED_FILE) dv/tests/run_top.sh -c
+
+ifeq ($(SKIP_COVERED),1)
+TOP_RUN := cd $(ROOT) && BUILD_DIR=$(TOP_OUT) TOP_COVERED=$(TOP_COVERED_FILE) dv/tests/run_top.sh
+TOP_COVERED_DEPS  = $(addsuffix /status,$(addprefix $(COV_BUILD)/,$(sort $(covered_runs))))
+else
 TOP_RUN := cd $(ROOT) && BUILD_DIR=$(TOP_OUT) dv/tests/run_top.sh
+TOP_COVERED_DEPS  =
+endif
 
 TOP_LIST         := $(shell $(TOP_RUN) -l)
 TOP_DEFAULT_LIST := $(shell $(TOP_RUN) -l default)
@@ -88,13 +168,13 @@ $(foreach j,$(TOP_LIST) $(TOP_DEFAULT_LIST),$(if $(call top_need,$(j)),\
 
 .PHONY: top-jobs top-default-jobs
 
-top-job-%:
+top-job-%: | $(if $(filter 1,$(SKIP_COVERED)),top-covered)
 	@$(TOP_RUN) -x $* || true
 
 top-jobs: $(addprefix top-job-,$(TOP_JOBS))
 top-default-jobs: $(addprefix top-job-,$(TOP_DEFAULT_JOBS))
 
-test-top: top-jobs
+test-top: top-jobs $(TOP_COVERED_DEPS)
 	@$(TOP_RUN) -s
 
 test-top-default: top-default-jobs

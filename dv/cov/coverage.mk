@@ -44,8 +44,9 @@ top_env     = INO_BUILD=$(subst $(space),$(comma),$(strip $(1)))
 # SEGMENTS.
 # The ring build has a single test.
 BUILD_top_ring_f16 := 32  8  8 4 2 2  16  2
-RUN_top_ring_f16 = $(call top_build,$(BUILD_top_ring_f16)) -m test_top -e 'test_full_output_ring'
-WHOLE_RUNS      := top_ring_f16
+RUN_top_ring_f16   = $(call top_build,$(BUILD_top_ring_f16)) -m test_top -e 'test_full_output_ring'
+TESTS_top_ring_f16 := test_top.test_full_output_ring
+WHOLE_RUNS         := top_ring_f16
 $(foreach r,$(WHOLE_RUNS),$(eval ENV_$(r) = $(call top_env,$(BUILD_$(r)))))
 
 # Builds whose tests run one per process on one shared compile, longest
@@ -62,13 +63,23 @@ BUILD_top_lanes7  := 28 16  8 7  2 2 256  2
 BUILD_top_lanes8  := 32 16  8 8  2 2 256  2
 BUILD_top_lanes1  := 16  8  8 1  2 2 256  2
 BUILD_top_corners := 64 16  8 4  2 2  16  2
+BUILD_top_seg_bl4 := 32 16  8 4  4 2 256  4
+# Segment tests of the seg_bl4 build
+SEG_BL4_TESTS := test_segment_pivot_failure test_segment_low_count test_segment_ring_upsets \
+                 test_segment_bank_upsets test_mode_changes test_upload_by_segment \
+                 test_walker_global_mode test_diagnostic_window_regions \
+                 test_segment_run_abort test_segment_restart_at_block_start \
+                 test_mode_change_during_run
+
 SPLIT_RUNS := \
   $(call top_runs,top_bl16,test_top,test_single_bit_upsets test_reset_mid_traffic \
     $(filter test_double_bit_%,$(call top_tests,test_top))) \
   $(call top_runs,top_bl16,test_range,test_window_fill test_window_fill_onboard) \
   $(call top_runs,top_bl16,test_review,test_reset_first_cycle test_axi_random_backpressure) \
+  $(call top_runs,top_seg_bl4,test_segments,$(SEG_BL4_TESTS)) \
   $(call top_runs,top_odd,test_top,test_host_end_to_end test_window_statistics \
     test_double_bit_transposer test_ram_inventory) \
+  $(call top_runs,top_odd,test_segments,test_segmented_window_fill) \
   $(call top_runs,top_lanes8,test_top,test_host_end_to_end test_no_statistics \
     test_double_bit_w_bank test_ram_inventory) \
   $(call top_runs,top_lanes8,test_review,test_axi_random_backpressure) \
@@ -80,7 +91,7 @@ SPLIT_RUNS := \
   $(call top_runs,top_corners,test_corners,$(call top_tests,test_corners)) \
   $(call top_runs,top_small,test_top,$(filter-out test_full_output_ring,$(call top_tests,test_top))) \
   $(call top_runs,top_small,test_review,$(filter-out test_axi_random_backpressure,$(call top_tests,test_review)))
-SPLIT_BUILDS := top_bl16 top_odd top_lanes8 top_lanes7 top_factor top_corners top_lanes1 top_small
+SPLIT_BUILDS := top_bl16 top_seg_bl4 top_odd top_lanes8 top_lanes7 top_factor top_corners top_lanes1 top_small
 
 run_part = $(word $(2),$(subst ., ,$(1)))
 $(foreach r,$(SPLIT_RUNS),$(eval RUN_$(r) = $(call top_build,$(BUILD_$(call run_part,$(r),1))) \
@@ -127,19 +138,22 @@ RUN_prim_tmr_reg           = -t ino_tmr_reg -f $(PRIM)/tmr_reg.f -m test_tmr_reg
 RUN_prim_error_log         = -t ino_error_log -f $(PRIM)/error_log.f -m test_error_log \
                              -p $(PRIM) -G N_SRC=12
 
-COV_PRIM_RUNS := $(addprefix prim_secded_,$(SECDED_WIDTHS)) \
+COV_PRIM_ALL  := $(addprefix prim_secded_,$(SECDED_WIDTHS)) \
                  $(addprefix prim_mul_,$(MUL_SHAPES)) \
                  prim_edac_sweep prim_edac_no_writeback prim_edac_split \
                  prim_edac_ring_word prim_edac_macros $(addprefix prim_ram_,$(RAM_SHAPES)) \
                  $(addsuffix _macros,$(addprefix prim_ram_,$(RAM_SHAPES))) \
                  prim_tmr_reg prim_error_log
+COV_PRIM_RUNS := prim_edac_ring_word prim_mul_25_25_1 prim_ram_256_84_macros \
+                 prim_ram_4160_39_macros prim_ram_64_39_macros prim_error_log
 
 # Coefficient bank (run_coef.sh)
 $(foreach d,8 12 64,$(eval RUN_coef_d$(d) = -t ino_coef_bank \
   -f $(COV_UNIT)/coef/coef.f -m test_coef_bank -p $(COV_UNIT)/coef -G DET_BANDS=$(d)))
 $(foreach s,3 8,$(eval RUN_coef_seg_d8_s$(s) = -t ino_coef_bank \
   -f $(COV_UNIT)/coef/coef.f -m test_coef_seg -p $(COV_UNIT)/coef -G DET_BANDS=8 -G SEGMENTS=$(s)))
-COV_COEF_RUNS := coef_d8 coef_d12 coef_d64 coef_seg_d8_s3 coef_seg_d8_s8
+COV_COEF_ALL  := coef_d8 coef_d12 coef_d64 coef_seg_d8_s3 coef_seg_d8_s8
+COV_COEF_RUNS := coef_d12 coef_seg_d8_s3
 
 # Factorization engine (run_factor.sh), the small triangles and D 36, with
 # the engine's cover points. The default triangle (D 64) runs in
@@ -155,7 +169,8 @@ $(foreach b,$(INGEST_BUILDS),$(eval RUN_ingest_$(b) = -t ino_ingest \
   -f $(COV_DIR)/ingest.f -m test_ingest -p $(COV_UNIT)/ingest \
   $(addprefix -G ,PIXELS=$(word 1,$(subst _, ,$(b))) IN_BANDS=$(word 2,$(subst _, ,$(b))) \
   DET_BANDS=$(word 3,$(subst _, ,$(b))))))
-COV_INGEST_RUNS := $(addprefix ingest_,$(INGEST_BUILDS))
+COV_INGEST_ALL  := $(addprefix ingest_,$(INGEST_BUILDS))
+COV_INGEST_RUNS := ingest_16_24_8 ingest_36_16_8
 
 # Record former (run_record.sh), PIXELS_DET_BANDS_LANES
 RECORD_BUILDS := 16_8_4 20_12_3 16_8_1 24_8_8 36_16_5
@@ -165,7 +180,8 @@ $(foreach b,$(RECORD_BUILDS),$(eval RUN_record_$(b) = -t ino_record_former \
   -f $(COV_UNIT)/record/record.f -m test_record_former -p $(COV_UNIT)/record \
   $(addprefix -G ,PIXELS=$(word 1,$(subst _, ,$(b))) DET_BANDS=$(word 2,$(subst _, ,$(b))) \
   LANES=$(word 3,$(subst _, ,$(b))))))
-COV_RECORD_RUNS := record_fp32_conv $(addprefix record_,$(RECORD_BUILDS))
+COV_RECORD_ALL  := record_fp32_conv $(addprefix record_,$(RECORD_BUILDS))
+COV_RECORD_RUNS := record_16_8_4
 
 # Score engine (score/run.sh), DET_BANDS_LANES_PIXELS
 SCORE_BUILDS := 8_1_16 8_4_16 12_3_16 16_8_20
@@ -176,7 +192,8 @@ $(foreach b,$(SCORE_BUILDS),$(eval RUN_score_$(b) = -t ino_score_engine \
 $(foreach b,$(SCORE_BUILDS),$(eval ENV_score_$(b) = \
   SCORE_DET_BANDS=$(word 1,$(subst _, ,$(b))) SCORE_LANES=$(word 2,$(subst _, ,$(b))) \
   SCORE_PIXELS=$(word 3,$(subst _, ,$(b)))))
-COV_SCORE_RUNS := $(addprefix score_,$(SCORE_BUILDS))
+COV_SCORE_ALL  := $(addprefix score_,$(SCORE_BUILDS))
+COV_SCORE_RUNS := score_12_3_16
 
 # Sequencer (seq/run.sh), PIXELS_DET_BANDS_LANES_BLOCK_LINES_SEGMENTS, with
 # the test modules of each build as seq/run.sh chooses them
@@ -189,7 +206,8 @@ $(foreach b,$(SEQ_BUILDS),$(eval RUN_seq_$(b) = -t ino_sequencer_tb \
   $(addprefix -G ,PIXELS=$(word 1,$(subst _, ,$(b))) DET_BANDS=$(word 2,$(subst _, ,$(b))) \
   LANES=$(word 3,$(subst _, ,$(b))) BLOCK_LINES=$(word 4,$(subst _, ,$(b))) \
   SEGMENTS=$(word 5,$(subst _, ,$(b))))))
-COV_SEQ_RUNS := $(addprefix seq_,$(SEQ_BUILDS))
+COV_SEQ_ALL  := $(addprefix seq_,$(SEQ_BUILDS))
+COV_SEQ_RUNS := seq_544_8_1_2_3
 
 # Scatter and ring (stats/run.sh), PIXELS_DET_BANDS_LANES_BLOCK_LINES_WINDOW_BLOCKS
 STATS_BUILDS := 16_8_1_2_2 20_8_3_2_3 32_24_7_3_2 24_24_8_2_4
@@ -203,7 +221,37 @@ $(foreach b,$(STATS_BUILDS),$(eval ENV_stats_$(b) = \
   PIXELS=$(call stats_word,$(b),1) DET_BANDS=$(call stats_word,$(b),2) \
   LANES=$(call stats_word,$(b),3) BLOCK_LINES=$(call stats_word,$(b),4) \
   WINDOW_BLOCKS=$(call stats_word,$(b),5)))
-COV_STATS_RUNS := $(addprefix stats_,$(STATS_BUILDS))
+
+# Ring by segment (stats/run_ring.sh),
+# DET_BANDS_WINDOW_BLOCKS_SEGMENTS_SLOTS_BLOCK_LINES. SLOTS and BLOCK_LINES
+# shape the bench's scatter traffic and reach it through the environment.
+RING_BUILDS := 8_2_4_5_2 12_3_3_5_3 8_8_8_9_2 8_2_1_4_2 24_4_2_3_2
+$(foreach b,$(RING_BUILDS),$(eval RUN_stats_ring_$(b) = -t tb_ring \
+  -f $(COV_DIR)/ring.f -m test_ring -p $(COV_UNIT)/stats \
+  $(addprefix -G ,DET_BANDS=$(call stats_word,$(b),1) \
+  WINDOW_BLOCKS=$(call stats_word,$(b),2) SEGMENTS=$(call stats_word,$(b),3))))
+$(foreach b,$(RING_BUILDS),$(eval ENV_stats_ring_$(b) = \
+  DET_BANDS=$(call stats_word,$(b),1) WINDOW_BLOCKS=$(call stats_word,$(b),2) \
+  SEGMENTS=$(call stats_word,$(b),3) SLOTS=$(call stats_word,$(b),4) \
+  BLOCK_LINES=$(call stats_word,$(b),5)))
+
+# Scatter accumulator by segment (stats/run_scatter.sh),
+# PIXELS_DET_BANDS_LANES_BLOCK_LINES_SEGMENTS
+SCATTER_BUILDS := 16_8_1_2_1 20_8_3_3_3 20_8_2_2_3 28_8_2_8_4 36_12_4_3_4
+$(foreach b,$(SCATTER_BUILDS),$(eval RUN_stats_scatter_$(b) = -t tb_scatter \
+  -f $(COV_DIR)/scatter.f -m test_scatter -p $(COV_UNIT)/stats \
+  $(addprefix -G ,PIXELS=$(call stats_word,$(b),1) DET_BANDS=$(call stats_word,$(b),2) \
+  LANES=$(call stats_word,$(b),3) BLOCK_LINES=$(call stats_word,$(b),4) \
+  SEGMENTS=$(call stats_word,$(b),5))))
+$(foreach b,$(SCATTER_BUILDS),$(eval ENV_stats_scatter_$(b) = \
+  PIXELS=$(call stats_word,$(b),1) DET_BANDS=$(call stats_word,$(b),2) \
+  LANES=$(call stats_word,$(b),3) BLOCK_LINES=$(call stats_word,$(b),4) \
+  SEGMENTS=$(call stats_word,$(b),5)))
+
+COV_STATS_ALL  := $(addprefix stats_,$(STATS_BUILDS)) $(addprefix stats_ring_,$(RING_BUILDS)) \
+                  $(addprefix stats_scatter_,$(SCATTER_BUILDS))
+COV_STATS_RUNS := stats_20_8_3_2_3 stats_ring_8_2_4_5_2 stats_ring_8_2_1_4_2 \
+                  stats_scatter_36_12_4_3_4
 
 # Transposer (transposer/run.sh), PIXELS_DET_BANDS_LANES
 TRANSPOSER_BUILDS := 16_8_1 20_12_1 20_8_2 36_12_3 16_8_4 20_12_5 36_8_7 20_8_8
@@ -212,12 +260,23 @@ $(foreach b,$(TRANSPOSER_BUILDS),$(eval RUN_transposer_$(b) = -t ino_transposer_
   -p $(COV_UNIT)/transposer:$(COV_UNIT)/seq \
   $(addprefix -G ,PIXELS=$(word 1,$(subst _, ,$(b))) DET_BANDS=$(word 2,$(subst _, ,$(b))) \
   LANES=$(word 3,$(subst _, ,$(b))))))
-COV_TRANSPOSER_RUNS := $(addprefix transposer_,$(TRANSPOSER_BUILDS))
+COV_TRANSPOSER_ALL  := $(addprefix transposer_,$(TRANSPOSER_BUILDS))
+COV_TRANSPOSER_RUNS := transposer_16_8_1 transposer_20_8_8
 
 # Register file and event writer, at their bench defaults
 RUN_regs   = -t tb_ino_regs -f $(COV_UNIT)/regs/tb.f -m test_regs -p $(COV_UNIT)/regs
 RUN_writer = -t tb_ino_event_writer -f $(COV_UNIT)/writer/tb.f -m test_event_writer \
              -p $(COV_UNIT)/writer
+
+# Of the builds of each unit bench with an _ALL list, the _RUNS list keeps
+# those whose points the others do not all hit and hold (make
+# coverage-spare), so the figures are those that the _ALL lists give. The
+# unit regressions still run every build on the simulator.
+COV_UNIT_ALL   := $(COV_PRIM_ALL) $(COV_COEF_ALL) $(COV_INGEST_ALL) $(COV_RECORD_ALL) \
+                  $(COV_SCORE_ALL) $(COV_SEQ_ALL) $(COV_STATS_ALL) $(COV_TRANSPOSER_ALL)
+COV_SPARE_RUNS := $(filter-out $(COV_PRIM_RUNS) $(COV_COEF_RUNS) $(COV_INGEST_RUNS) \
+                  $(COV_RECORD_RUNS) $(COV_SCORE_RUNS) $(COV_SEQ_RUNS) $(COV_STATS_RUNS) \
+                  $(COV_TRANSPOSER_RUNS),$(COV_UNIT_ALL))
 
 # Longest first: make starts the runs in this order
 COV_UNIT_RUNS := $(COV_FACTOR_RUNS) $(COV_PRIM_RUNS) $(COV_COEF_RUNS) $(COV_INGEST_RUNS) \
@@ -231,7 +290,8 @@ COV_LONG_RUNS := factor_d64
 # ============================================================================
 # Rules
 # ============================================================================
-.PHONY: coverage coverage-runs coverage-report coverage-ci coverage-long coverage-clean cov-force
+.PHONY: coverage coverage-runs coverage-report coverage-ci coverage-long coverage-unique \
+        coverage-spare coverage-clean cov-force
 
 coverage:
 	@$(MAKE) -f $(COV_DIR)/coverage.mk --no-print-directory -j$(COV_JOBS) coverage-runs
@@ -280,6 +340,19 @@ coverage-long:
 	@$(MAKE) -f $(COV_DIR)/coverage.mk --no-print-directory -j$(COV_JOBS) \
 	  $(foreach r,$(COV_LONG_RUNS) $(COV_RUNS),$(COV_BUILD)/$(r)/status)
 	@python3 $(COV_REPORT) $(COV_REPORT_OPTS) $(COV_LONG_RUNS) $(COV_RUNS)
+
+# Points that only one run hits, by run, after the runs, and the runs that
+# can go together without moving a figure. COV_UNIQUE_RUNS narrows the list.
+coverage-unique:
+	@python3 $(COV_DIR)/cov_unique.py --root $(COV_ROOT) --build $(COV_BUILD) \
+	  --cover-module ino_rxd_cover --cover-module ino_factor_cover $(or $(COV_UNIQUE_RUNS),$(COV_RUNS))
+
+# The unit runs with the spare builds, to check the choice of the _RUNS lists
+coverage-spare:
+	@$(MAKE) -f $(COV_DIR)/coverage.mk --no-print-directory -j$(COV_JOBS) \
+	  $(foreach r,$(COV_UNIT_RUNS) $(COV_SPARE_RUNS),$(COV_BUILD)/$(r)/status)
+	@$(MAKE) -f $(COV_DIR)/coverage.mk --no-print-directory coverage-unique \
+	  COV_UNIQUE_RUNS="$(COV_UNIT_RUNS) $(COV_SPARE_RUNS)"
 
 coverage-clean:
 	rm -rf $(COV_BUILD)

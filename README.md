@@ -153,15 +153,45 @@ The memory that the segments add at the default build is listed below.
 make ci
 ```
 
-`make ci` runs, on one set of job slots, `lint` (Verilator and slang on
-every shipped build), `elab` (the synthesis tool's elaboration check, which
-fails on any latch, loop, undriven or multiply driven net and on any
-warning), `test` (model self-checks, unit regressions and top-level
-regressions), `formal`, `synth-check` (synthesis and static timing of the
-default build), `gl` (gate-level runs of the synthesized small build) and
-the coverage runs, then `mutants`. `.ci/run` installs the Python packages
-and runs it. Tools and their commands are kept in `tools/`, whose README
-gives their versions and which tool runs each step.
+`make ci` runs `lint` (Verilator and slang on every shipped build), `elab`
+(the synthesis tool's elaboration check, which fails on any latch, loop,
+undriven or multiply driven net and on any warning), `test` (model
+self-checks, unit regressions and top-level regressions), `formal`,
+`synth-check` (synthesis and static timing of the default build), `gl`
+(gate-level runs of the synthesized small build), the coverage runs and
+`mutants`. `.ci/run` installs the Python packages and runs it. Tools and
+their commands are kept in `tools/`, whose README gives their versions and
+which tool runs each step.
+
+Everything runs in one make on NPROC job slots (8 by default on 8 cores).
+Each top-level test, coverage run, engine job, proof and mutant row is a
+target of its own, so that no part waits for another to end, and the
+longest jobs start first (the default build's test and the three longest
+mutant rows, then each list longest first). The suites are judged at the
+end by their summaries, and `make ci` fails when any target fails.
+`make mutants` alone still runs every row on NPROC slots.
+
+CI runs a top-level test only once. A test that a coverage run also runs,
+on a build with the same parameters, runs only under coverage, where the
+same concurrent assertions are on and a failure fails the coverage target.
+The builds concerned are listed in `dv/tests.mk` (`TOP_COVERED_PAIRS`).
+Before any test starts, `run_top.sh -c` checks that each pair has equal
+parameters, and a job whose build differs from its coverage run fails, so
+that a later edit cannot skip a test silently. The summary of `run_top.sh`
+counts such a test as run under coverage, from the coverage run's status,
+never as passed. `make test-top` runs every test on the simulator. The
+statistics unit tests likewise leave to coverage each scatter, ring and
+statistics bench build whose parameters appear in a coverage list
+(`dv/cov/coverage.mk`), and name those builds in their result line, while
+`make test-stats` alone runs them all. Mutants always run their full tests.
+`make coverage-unique`, after the coverage runs, lists for each run the
+lines, branches and cover points that no other run hits, and the runs that
+can go together without moving a figure. On that basis the coverage lists
+of the unit benches keep 19 of their 74 builds, which hit and hold every
+line and branch point that the 74 do, for 916 of 4,065 CPU seconds
+(`make coverage-spare` runs the other 55 and repeats the check). Every one
+of the 74 builds still runs in the unit regressions on the simulator, but
+for the four statistics builds that CI leaves to coverage.
 
 Targets outside CI:
 
@@ -295,15 +325,24 @@ score engine.
 
 Each item is a missing feature, a missed target or a known weakness.
 
-1. CI is not near half an hour, after two attempts. Release 1.0 passed CI
-   in 61 minutes (3,668 s) on 8 cores, just over the hour. A rehearsal of
-   this version in a clean clone took 97 minutes (73 for the checks, tests
-   and coverage, then 24 for the mutants) on a machine also running
-   layouts, equivalence checks, a second mutant run and long simulations.
-   The segmented statistics add their builds, tests, proofs and mutants. The
-   simulators' own cost per cycle sets the floor: about 0.25 ms of CPU a
-   cycle for the smallest top-level build on the simulator and about 1 ms
-   under Verilator with coverage.
+1. CI is not near half an hour, and not yet within the hour. Release 1.0
+   passed CI in 61 minutes (3,668 s) on 8 cores. A rehearsal of this
+   version in a clean clone took 97 minutes (73 for the checks, tests and
+   coverage, then 24 for the mutants) on a machine also running layouts,
+   equivalence checks, a second mutant run and long simulations. CI now runs
+   every part on one set of job slots, no top-level test twice and only the
+   unit bench builds that add a coverage point, which removes 3,150 CPU
+   seconds of simulator runs, 3,150 of coverage runs and the wait of the
+   mutants for the slowest check. From the CPU seconds of that rehearsal and
+   of the runs that changed since, it should take about 72 minutes on 8 idle
+   cores for 34,500 CPU seconds (coverage 10,600, mutants 8,800, top-level
+   tests 6,650, unit tests 3,000, proofs 2,700, the default build's test
+   1,450), against about 95 minutes for the same work in two phases. The
+   packing is within a minute of the CPU sum over 8 cores, so only less work
+   can bring it down. The top-level coverage runs have not been checked for
+   points of their own (`make coverage-unique` after a full run). The simulators' own cost per cycle sets the floor: about
+   0.25 ms of CPU a cycle for the smallest top-level build on the simulator
+   and about 1 ms under Verilator with coverage.
 2. The mutant proofs use a sequential miter of the original and mutated unit
    proved by abc's `dprove`, each with a planted fault that the same proof
    must find, and not eqy. eqy's SAT strategy was seen to pass a planted
@@ -377,5 +416,3 @@ Each item is a missing feature, a missed target or a known weakness.
     and stays outside CI. The gate-level runs other than the start from
     unknown state use cell models written from the Liberty functions,
     because the kit's models are six to seven times slower.
-13. The segmented statistics are not closed. Not yet done: cover points for
-    the per-segment outcomes and the mode changes in the coverage runs.
