@@ -209,10 +209,13 @@ def run_one(row, timeout, proof):
 
 def child_env(row):
     """The copy's make runs alone on its one slot. The settings of a calling
-    make (its jobserver and its command-line variables) are not passed on."""
+    make (its jobserver and its command-line variables) are not passed on.
+    The unit scripts stop at the first failing build, since one failure
+    kills the row."""
     env = {k: v for k, v in os.environ.items()
            if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
     env["MUTANT"] = row["id"]
+    env["STOP_AT_FAILURE"] = "1"
     return env
 
 

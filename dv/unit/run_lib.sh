@@ -4,7 +4,8 @@
 # ============================================================================
 # Sourced by a unit script that sets here, root and build. Each run call
 # runs one cocotb build and adds its counts; finish prints the total and
-# sets the exit status.
+# sets the exit status. With STOP_AT_FAILURE set, the first failing build
+# ends the script, as the mutant runs want.
 
 runner="$root/tools/run-cocotb.sh"
 passed=0
@@ -30,6 +31,10 @@ run() {
   passed=$((passed + p))
   failed=$((failed + f))
   printf '%-24s %3d passed, %3d failed\n' "$name" "$p" "$f"
+  if [[ -n "${STOP_AT_FAILURE:-}" && $f -ne 0 ]]; then
+    finish
+    exit 1
+  fi
 }
 
 finish() {

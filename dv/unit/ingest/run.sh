@@ -40,5 +40,8 @@ for build in "${builds[@]}"; do
     -m test_ingest -p "$here" -s "$seed" \
     -G "PIXELS=$pixels" -G "IN_BANDS=$in_bands" -G "DET_BANDS=$det_bands" \
     || status=1
+  if [[ -n "${STOP_AT_FAILURE:-}" && "$status" != 0 ]]; then
+    exit 1
+  fi
 done
 exit "$status"

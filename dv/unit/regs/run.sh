@@ -27,5 +27,8 @@ for b in "${builds[@]}"; do
     -G "PIXELS=$pixels" -G "IN_BANDS=$in_bands" -G "DET_BANDS=$bands" -G "LANES=$lanes" \
     -G "BLOCK_LINES=$block" -G "WINDOW_BLOCKS=$window" -G "SEGMENTS=$segments" \
     | grep -E "run-cocotb" || failed=1
+  if [[ -n "${STOP_AT_FAILURE:-}" && "$failed" != 0 ]]; then
+    exit 1
+  fi
 done
 exit "$failed"

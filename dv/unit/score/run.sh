@@ -51,6 +51,7 @@ for build in "${builds[@]}"; do
       -t ino_score_engine -f "$here/score.f" -m test_score_engine -p "$here" \
       -G "DET_BANDS=$bands" -G "LANES=$lanes" -G "PIXELS=$pixels" -s "$seed"; then
     failed=$((failed + 1))
+    [[ -n "${STOP_AT_FAILURE:-}" ]] && break
   fi
 done
 echo "score engine: ${#builds[@]} builds, ${failed} failed"

@@ -47,6 +47,9 @@ run_build() {
     -t ino_sequencer_tb -f "$flist" -m "$modules" -p "$here" ${filter:+-e "$filter"} \
     -G "PIXELS=$pixels" -G "DET_BANDS=$bands" -G "LANES=$lanes" \
     -G "BLOCK_LINES=$block" -G "SEGMENTS=$segments" | grep -E "run-cocotb" || failed=1
+  if [[ -n "${STOP_AT_FAILURE:-}" && "$failed" != 0 ]]; then
+    exit 1
+  fi
 }
 
 for b in "${builds[@]}"; do

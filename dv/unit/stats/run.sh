@@ -128,6 +128,7 @@ while read -r bench name settings; do
   else
     summary+=("$name: FAIL")
     status=1
+    [[ -n "${STOP_AT_FAILURE:-}" ]] && break
   fi
 done <<< "$builds"
 

@@ -38,5 +38,8 @@ for b in "${builds[@]}"; do
     -p "$here:$root/dv/unit/seq" \
     -G "PIXELS=$pixels" -G "DET_BANDS=$bands" -G "LANES=$lanes" \
     | grep -E "run-cocotb|FAIL|Error|error" || failed=1
+  if [[ -n "${STOP_AT_FAILURE:-}" && "$failed" != 0 ]]; then
+    exit 1
+  fi
 done
 exit "$failed"
