@@ -103,7 +103,7 @@ module ino_edac_ram
   assign idle_addr    = hold_valid_r ? hold_addr_r : walk_addr;
 
   assign ram_en       = i_req || writeback_go || walk_go;
-  assign ram_we       = i_req ? i_we : hold_valid_r;
+  assign ram_we       = owner_write || (!i_req && writeback_go);
   assign ram_addr     = i_req ? i_addr : idle_addr;
 
   if (SWEEP != 0) begin : g_walker
