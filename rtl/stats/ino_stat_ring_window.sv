@@ -221,13 +221,32 @@ module ino_stat_ring_window
     end
   end
 
-  // High halves, each with the carry of the same leaves' low sum
+  // High halves, each with the carry of the same leaves' low sum. The upper
+  // bits of a high half are summed for either carry out of its lower bits
+  // and picked by it, because a ripple over the whole half misses the clock.
+  localparam int HI_LOWER_W = WIN_HI_W / 2;
+  localparam int HI_UPPER_W = WIN_HI_W - HI_LOWER_W;
+
+  function automatic logic [WIN_HI_W-1:0] hi_sum(input logic [WIN_HI_W-1:0] a,
+                                                 input logic [WIN_HI_W-1:0] b,
+                                                 input logic carry);
+    logic [HI_LOWER_W:0] lower;
+    logic [HI_UPPER_W-1:0] upper_0;
+    logic [HI_UPPER_W-1:0] upper_1;
+
+    lower   = (HI_LOWER_W + 1)'(a[HI_LOWER_W-1:0]) + (HI_LOWER_W + 1)'(b[HI_LOWER_W-1:0])
+              + (HI_LOWER_W + 1)'(carry);
+    upper_0 = a[WIN_HI_W-1:HI_LOWER_W] + b[WIN_HI_W-1:HI_LOWER_W];
+    upper_1 = a[WIN_HI_W-1:HI_LOWER_W] + b[WIN_HI_W-1:HI_LOWER_W] + HI_UPPER_W'(1);
+    return {lower[HI_LOWER_W] ? upper_1 : upper_0, lower[HI_LOWER_W-1:0]};
+  endfunction
+
   for (genvar s = 1; s < WIN_TREE_STAGES; s++) begin : g_win_hi
     for (genvar k = 0; k < (WIN_LEAVES >> s); k++) begin : g_node
       always_ff @(posedge i_clk) begin
         for (int n = 0; n < STAT_LANES; n++) begin
-          win_hi[s][k][n] <= win_hi[s-1][2*k][n] + win_hi[s-1][2*k+1][n]
-                             + WIN_HI_W'(win_carry[s-1][k][n]);
+          win_hi[s][k][n] <= hi_sum(win_hi[s-1][2*k][n], win_hi[s-1][2*k+1][n],
+                                    win_carry[s-1][k][n]);
         end
       end
     end
@@ -237,8 +256,8 @@ module ino_stat_ring_window
   always_ff @(posedge i_clk) begin
     for (int n = 0; n < STAT_LANES; n++) begin
       win_lo_out_r[n] <= win_lo[WIN_TREE_STAGES-1][0][n];
-      win_hi_out_r[n] <= win_hi[WIN_TREE_STAGES-1][0][n] + win_hi[WIN_TREE_STAGES-1][1][n]
-                         + WIN_HI_W'(win_carry[WIN_TREE_STAGES-1][0][n]);
+      win_hi_out_r[n] <= hi_sum(win_hi[WIN_TREE_STAGES-1][0][n], win_hi[WIN_TREE_STAGES-1][1][n],
+                                win_carry[WIN_TREE_STAGES-1][0][n]);
     end
   end
 
