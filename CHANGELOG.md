@@ -21,6 +21,12 @@ Changes since release 1.0.
 * New registers BUILD2, UPLOAD_SEG and SEG_STATUS, and the fields
   CTRL.SEGMENTED, STATUS.SEGMENTED and FACT_STATUS.SEGMENT. C header
   updated.
+* The region bases of a ring entry come from one package function, shared
+  by the scatter accumulator and the ring.
+* The SECDED RAM wrapper's write enable leaves out the walker's read term,
+  which is never a write, and the ring's window sum picks the upper bits of
+  each high half by the carry of its lower bits. Both were on paths that
+  missed the clock in synthesis.
 
 ### Specification
 * Section 11, Segmented Statistics, and the interface specification's
@@ -39,6 +45,22 @@ Changes since release 1.0.
   one cycle, at two segmented builds, each rejecting two planted faults. A
   new assertion checks that a registered bank write never goes to a pending
   half.
+* Top-level tests of a segment restart on the first line of a block, an
+  aborted run of segment 2 and a change of mode written during a run. The
+  soak starts each stretch in either mode and changes the mode both ways.
+* Cover points of the per-segment outcomes, segment restarts, mode changes,
+  lone swaps, uploads and selects, hit in new coverage runs of the seg_bl4
+  build.
+* Third mutant rows in the new lines of the ingest, scatter accumulator,
+  coefficient banks, score engine and register file, drawn only from the
+  lines changed since release 1.0. M38, M88 and M91 are proved equivalent.
+* The stats benches share one ring bench, one scatter bench, one helper
+  module and one runner. Repeated steps of the top-level, coefficient and
+  ingest tests are shared helpers.
+* CI runs every part on one set of job slots, skips the simulator run of a
+  test that a coverage run runs on the same parameters and keeps only the
+  unit coverage builds that add a point. Mutant runs stop at the first
+  failing build.
 
 ## 1.0
 
