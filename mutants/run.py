@@ -210,10 +210,13 @@ def run_one(row, timeout, proof):
 def child_env(row):
     """The copy's make runs alone on its one slot. The settings of a calling
     make (its jobserver and its command-line variables) are not passed on.
-    The unit scripts stop at the first failing build, since one failure
-    kills the row."""
+    Variables set on the calling make's command line reach the environment
+    too, and SKIP_COVERED would leave the copy's tests to coverage runs that
+    the copy never makes, so it is dropped as well. The unit scripts stop at
+    the first failing build, since one failure kills the row."""
     env = {k: v for k, v in os.environ.items()
-           if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
+           if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES",
+                        "SKIP_COVERED", "TOP_COVERED")}
     env["MUTANT"] = row["id"]
     env["STOP_AT_FAILURE"] = "1"
     return env
