@@ -291,8 +291,8 @@ which reach every end of the parameter ranges with on-board statistics.
 | Line and branch coverage | 98.0 % lines, 98.1 % branches over 153 runs, the engine at D = 8, 12 and 36 and the range build range_bl16 included; lowest unit rtl/prim at 91.5 % lines, then rtl/stats at 93.0 % | 90 % | `make coverage` |
 | Cover points | 71 points: 69 hit, 2 unreachable by construction (known issue 4) | every point | `make coverage` |
 | Mutants | 79 rows in every unit, 24 of them drawn in the lines of the segmented statistics: 63 killed, 11 proved equivalent by a sequential miter, each proof also finding a planted fault, 2 waived (M08, M10), 3 listed as known issues (M38, M88, M91, known issue 2) | all accounted for | `make mutants` |
-| Synthesis, default build (SEGMENTS 4), slow corner | 616,971 cells, 146,373 registers, 542,426 µm² with SRAM macros | | `make synth-check` |
-| Timing at 1,875 ps, static timing of the synthesized netlist, data pins | worst slack +12.8 ps (the ring's window snapshot through the live set into the window count of the run's segment), total negative slack 0 | 0 or more | `make synth-check` |
+| Synthesis, default build (SEGMENTS 4), slow corner | 615,341 cells, 146,372 registers, 542,301 µm² with SRAM macros | | `make synth-check` |
+| Timing at 1,875 ps, static timing of the synthesized netlist, data pins | worst slack +30.1 ps (the ring's window sum, low halves), total negative slack 0 | 0 or more | `make synth-check` |
 | Triplicated registers kept by synthesis | 5,464 bits in each of three copies: ring 2,063, coefficient banks 808, writer 702, sequencer 642, ingest 430, register file 257, scatter accumulator 230, factorization engine 178, transposer 148, record former 6 | every copy | `make synth-check` |
 | Equivalence, synthesized default build with SEGMENTS 4 (605,420 cells with 238 macros) | proved in the strict form, from any power-up state with x in the RTL free, in 203 s with other work on the machine | exit 0 | `make eq` |
 | Equivalence, routed netlists | both proved in the strict form, top level (SEGMENTS 2) in 672 s, engine in 259 s, with other work on the machine | exit 0 | `make eq-pnr` |
@@ -308,18 +308,18 @@ score engine.
 
 | Unit | Slack (ps) | Cells | Area (µm²) |
 |---|---|---|---|
-| score engine (lanes included) | +114.8 | 235,811 | 35,221.2 |
-| scatter accumulator (lanes included) | +263.4 | 64,545 | 9,591.4 |
-| ingest | +127.3 | 31,502 | 7,253.0 |
-| transposer | +388.9 | 7,071 | 161,997.4 |
-| statistics ring | +12.8 | 89,503 | 260,016.3 |
-| coefficient banks | +60.5 | 106,907 | 43,001.2 |
-| record former | +192.7 | 3,556 | 424.0 |
-| event writer | +160.5 | 16,314 | 5,337.8 |
-| error log | +147.8 | 11,758 | 1,569.9 |
-| register file | +134.7 | 7,941 | 1,015.0 |
-| sequencer | +291.2 | 7,891 | 1,041.2 |
-| factorization engine | +220.9 | 45,248 | 16,693.3 |
+| score engine (lanes included) | +105.1 | 235,957 | 35,190.2 |
+| scatter accumulator (lanes included) | +145.9 | 62,231 | 9,514.9 |
+| ingest | +161.6 | 31,490 | 7,249.9 |
+| transposer | +400.2 | 7,085 | 161,999.6 |
+| statistics ring | +30.1 | 90,074 | 260,044.6 |
+| coefficient banks | +85.0 | 106,489 | 42,959.0 |
+| record former | +167.1 | 3,548 | 423.7 |
+| event writer | +191.6 | 16,383 | 5,339.0 |
+| error log | +219.1 | 11,742 | 1,571.6 |
+| register file | +128.5 | 7,947 | 1,014.6 |
+| sequencer | +253.7 | 7,949 | 1,045.3 |
+| factorization engine | +157.6 | 45,261 | 16,682.1 |
 
 ## Known issues
 
@@ -376,19 +376,21 @@ Each item is a missing feature, a missed target or a known weakness.
    the same ring entry, bank RAM or table copy is counted and logged on
    every read until a held word is rewritten (specification, section 7).
 6. Synthesis slack moves by up to about 140 ps with small changes elsewhere
-   in the design, and the worst paths have only tens of picoseconds: the
-   ring's window snapshot into the window count of the run's segment
-   (+12.8 ps) and the ring's window adder. With the segments the first
-   synthesis missed the clock by 32.7 ps on the read steering of the
-   segments' mu RAMs, which the one-hot segment fields of the sequencer
-   fixed (+60.5 ps now). The synthesis of the reduced layout build misses
-   the clock by 32.7 ps before layout, on the ring entry RAM's path from a
-   voted macro select through the read multiplexer, the SECDED decode and
-   the walker's wait into the next macro enable. The entry RAMs are tiled
+   in the design, and the worst paths have only tens of picoseconds. A
+   change without new logic (the region bases of a ring entry from one
+   package function) moved the default build to -23.7 ps on the write-back
+   path of a segment's mu RAM, whose write enable still carried the walker's
+   read term, and with that term left out to -20.0 ps on the ripple carry
+   of the ring's window sum. The window sum now picks the upper bits of each
+   high half by the carry of its lower bits, and the worst path is the
+   ring's window sum in its low halves (+30.1 ps). The synthesis of the
+   reduced layout build misses the clock before layout, on the ring entry
+   RAM's path from a voted macro select through the read multiplexer, the
+   SECDED decode and the walker's wait into the next macro enable (known
+   from the segmented build on, -32.7 ps then). The entry RAMs are tiled
    from more macros with the segment regions, and the layout's repair
-   closes the path (+266.81 ps after layout). Synthesis meets the clock
-   with buffer trees on nets of 16 or more register pins and a 5 % derate
-   in its layout estimate.
+   closes the path. Synthesis meets the clock with buffer trees on nets of
+   16 or more register pins and a 5 % derate in its layout estimate.
 7. Some flops stay plain, because one upset there changes one result, like
    any datapath flop, and can neither misplace a stored word nor lose,
    repeat or reorder a record. The factorization engine's datapath, its work
