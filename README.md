@@ -384,13 +384,12 @@ Each item is a missing feature, a missed target or a known weakness.
    of the ring's window sum. The window sum now picks the upper bits of each
    high half by the carry of its lower bits, and the worst path is the
    ring's window sum in its low halves (+30.1 ps). The synthesis of the
-   reduced layout build misses the clock before layout, on the ring entry
-   RAM's path from a voted macro select through the read multiplexer, the
-   SECDED decode and the walker's wait into the next macro enable (known
-   from the segmented build on, -32.7 ps then). The entry RAMs are tiled
-   from more macros with the segment regions, and the layout's repair
-   closes the path. Synthesis meets the clock with buffer trees on nets of
-   16 or more register pins and a 5 % derate in its layout estimate.
+   reduced layout build missed the clock by 32.7 ps before layout with the
+   segments, on the ring entry RAM's path from a voted macro select through
+   the read multiplexer, the SECDED decode and the walker's wait into the
+   next macro enable, and now meets it by 14.8 ps. Synthesis meets the
+   clock with buffer trees on nets of 16 or more register pins and a 5 %
+   derate in its layout estimate.
 7. Some flops stay plain, because one upset there changes one result, like
    any datapath flop, and can neither misplace a stored word nor lose,
    repeat or reorder a record. The factorization engine's datapath, its work
