@@ -218,22 +218,22 @@ reduced build keeps every datapath width (25 x 25 lane multipliers, the
 36 x 36 engine multiplier, 48-bit sums, the 72-bit form) and places SRAM
 macros. No legal build comes near 40,000 cells, because memories under the
 macro limit stay in flops. The figures below were measured by `make pnr`
-on this version, whose reduced build has SEGMENTS 2, in 87 minutes on
-three cores with a CI run and other work on the machine, and `make eq-pnr`
-proves both routed netlists equal to the RTL in the strict form (top level
-in 672 s, engine in 259 s).
+on this version, whose reduced build has SEGMENTS 2, in 8 minutes on three
+cores at the lowest priority beside a CI run, and `make eq-pnr` proves both
+routed netlists equal to the RTL in the strict form (top level in 94 s,
+engine in 21 s).
 
 | Figure | Top level (32 / 12 / 12 / 1 / 2 / 2, SEGMENTS 2) | Factorization engine (D = 64) |
 |---|---|---|
-| Cells after synthesis | 208,475 | 44,799 |
-| Cells after layout | 221,517 | 51,495 |
+| Cells after synthesis | 208,356 | 44,803 |
+| Cells after layout | 221,607 | 49,811 |
 | SRAM macros | 59 | 3 |
-| Setup worst slack and TNS, slow corner | +266.81 ps, 0 | +330.26 ps, 0 |
-| Setup worst slack and TNS, fast corner | +880.61 ps, 0 | +842.43 ps, 0 |
-| Hold worst slack and TNS, slow corner | +35.54 ps, 0 | +34.95 ps, 0 |
-| Hold worst slack and TNS, fast corner | +6.67 ps, 0 | +7.01 ps, 0 |
-| Core area, utilization | 94,176.5 µm², 42.2 % | 41,797.3 µm², 41.9 % |
-| Unrouted nets | 0 of 227,774 | 0 of 53,093 |
+| Setup worst slack and TNS, slow corner | +252.09 ps, 0 | +383.09 ps, 0 |
+| Setup worst slack and TNS, fast corner | +901.10 ps, 0 | +797.58 ps, 0 |
+| Hold worst slack and TNS, slow corner | +30.61 ps, 0 | +41.06 ps, 0 |
+| Hold worst slack and TNS, fast corner | +6.72 ps, 0 | +8.11 ps, 0 |
+| Core area, utilization | 94,160.0 µm², 42.2 % | 41,797.3 µm², 41.6 % |
+| Unrouted nets | 0 of 227,898 | 0 of 51,416 |
 | Router DRC violations | 0 | 0 |
 
 The build of the top level is PIXELS / IN_BANDS / DET_BANDS / LANES /
@@ -294,8 +294,8 @@ which reach every end of the parameter ranges with on-board statistics.
 | Synthesis, default build (SEGMENTS 4), slow corner | 615,341 cells, 146,372 registers, 542,301 µm² with SRAM macros | | `make synth-check` |
 | Timing at 1,875 ps, static timing of the synthesized netlist, data pins | worst slack +30.1 ps (the ring's window sum, low halves), total negative slack 0 | 0 or more | `make synth-check` |
 | Triplicated registers kept by synthesis | 5,464 bits in each of three copies: ring 2,063, coefficient banks 808, writer 702, sequencer 642, ingest 430, register file 257, scatter accumulator 230, factorization engine 178, transposer 148, record former 6 | every copy | `make synth-check` |
-| Equivalence, synthesized default build with SEGMENTS 4 (605,420 cells with 238 macros) | proved in the strict form, from any power-up state with x in the RTL free, in 203 s with other work on the machine | exit 0 | `make eq` |
-| Equivalence, routed netlists | both proved in the strict form, top level (SEGMENTS 2) in 672 s, engine in 259 s, with other work on the machine | exit 0 | `make eq-pnr` |
+| Equivalence, synthesized default build with SEGMENTS 4 (606,220 cells with macros) | proved in the strict form, from any power-up state with x in the RTL free, in 247 s beside a CI run | exit 0 | `make eq` |
+| Equivalence, routed netlists | both proved in the strict form, top level (SEGMENTS 2) in 94 s, engine in 21 s, beside a CI run | exit 0 | `make eq-pnr` |
 | Gate level, synthesized small build with SEGMENTS 2 (246,654 cells) | from unknown state with the kit's cell models, every control output known from the second reset cycle on; `test_long_line` with cell models written from the Liberty functions, every record at its cycle and in memory | pass | `make gl` |
 | Gate level, eight lines, release 1.0 (258,392 cells) | `test_host_end_to_end` passes with every record at its cycle, 928 s of simulation with other work on the machine; not run on this version | pass | `make gl-long` |
 | CI time, clean clone, empty HOME, 8 cores | 97 min in a rehearsal of this version with layouts, equivalence checks, a second mutant run and long simulations on the machine (checks, tests and coverage 73 min, then the mutants 24 min); release 1.0 took 61 min in CI | near 30 min | `.ci/run` |
