@@ -28,29 +28,24 @@ UNIT_RUN_regs       := dv/unit/regs/run.sh
 # builds that a coverage run runs at the same parameters. The build tables of
 # the runners are compared with the coverage lists word for word, so a build
 # whose parameters differ runs here.
-runner_table = $(shell sed -n '/^builds="/,/^"/p' $(ROOT)/dv/unit/stats/$(1) | \
-  awk 'NF > 1 { name = $$1; $$1 = ""; line = substr($$0, 2); gsub(/ /, "_", line); \
-  print name "=" line }')
-left_of      = $(foreach e,$(call runner_table,$(1)),$(if $(filter \
-  $(word 2,$(subst =, ,$(e))),$(2)),,$(word 1,$(subst =, ,$(e)))))
-taken_of     = $(foreach e,$(call runner_table,$(1)),$(if $(filter \
-  $(word 2,$(subst =, ,$(e))),$(2)),$(word 1,$(subst =, ,$(e)))))
-
-COV_STATS_MAIN    = $(patsubst stats_%,%,$(filter-out stats_ring_% stats_scatter_%,$(COV_STATS_RUNS)))
-COV_STATS_RING    = $(patsubst stats_ring_%,%,$(filter stats_ring_%,$(COV_STATS_RUNS)))
-COV_STATS_SCATTER = $(patsubst stats_scatter_%,%,$(filter stats_scatter_%,$(COV_STATS_RUNS)))
+# Coverage run of each build of the stats runner, as NAME=RUN
+stats_table := $(shell sed -n '/^builds="/,/^"/p' $(ROOT)/dv/unit/stats/run.sh | awk ' \
+  NF > 2 { split("", v); for (i = 3; i <= NF; i++) { split($$i, kv, "="); v[kv[1]] = kv[2] } \
+    if ($$1 == "stats") run = "stats_" v["PIXELS"] "_" v["DET_BANDS"] "_" v["LANES"] "_" \
+      v["BLOCK_LINES"] "_" v["WINDOW_BLOCKS"]; \
+    else if ($$1 == "ring") run = "stats_ring_" v["DET_BANDS"] "_" v["WINDOW_BLOCKS"] "_" \
+      v["SEGMENTS"] "_" v["SLOTS"] "_" v["BLOCK_LINES"]; \
+    else run = "stats_scatter_" v["PIXELS"] "_" v["DET_BANDS"] "_" v["LANES"] "_" \
+      v["BLOCK_LINES"] "_" v["SEGMENTS"]; \
+    print $$2 "=" run }')
 
 ifeq ($(SKIP_COVERED),1)
-STATS_LEFT    := $(call left_of,run.sh,$(COV_STATS_MAIN)) \
-                 $(call left_of,run_ring.sh,$(COV_STATS_RING))
-SCATTER_LEFT  := $(call left_of,run_scatter.sh,$(COV_STATS_SCATTER))
-STATS_TAKEN   := $(call taken_of,run.sh,$(COV_STATS_MAIN)) \
-                 $(call taken_of,run_ring.sh,$(COV_STATS_RING)) \
-                 $(call taken_of,run_scatter.sh,$(COV_STATS_SCATTER))
+STATS_LEFT  := $(foreach e,$(stats_table),$(if $(filter $(word 2,$(subst =, ,$(e))), \
+                 $(COV_STATS_RUNS)),,$(word 1,$(subst =, ,$(e)))))
+STATS_TAKEN := $(foreach e,$(stats_table),$(if $(filter $(word 2,$(subst =, ,$(e))), \
+                 $(COV_STATS_RUNS)),$(word 1,$(subst =, ,$(e)))))
 UNIT_RUN_stats = bash -c 'status=0; \
   $(if $(strip $(STATS_LEFT)),dv/unit/stats/run.sh $(STATS_LEFT) || status=1;) \
-  $(if $(strip $(SCATTER_LEFT)),BUILD_DIR=$(BUILD)/stats/scatter \
-    dv/unit/stats/run_scatter.sh $(SCATTER_LEFT) || status=1;) \
   echo "$$([ $$status -eq 0 ] && echo pass || echo FAIL), $(words $(STATS_TAKEN)) builds" \
     "run under coverage ($(strip $(STATS_TAKEN)))"; \
   exit $$status'
