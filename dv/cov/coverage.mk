@@ -222,7 +222,7 @@ $(foreach b,$(STATS_BUILDS),$(eval ENV_stats_$(b) = \
   LANES=$(call stats_word,$(b),3) BLOCK_LINES=$(call stats_word,$(b),4) \
   WINDOW_BLOCKS=$(call stats_word,$(b),5)))
 
-# Ring by segment (stats/run_ring.sh),
+# Ring by segment (stats/run.sh -u ring),
 # DET_BANDS_WINDOW_BLOCKS_SEGMENTS_SLOTS_BLOCK_LINES. SLOTS and BLOCK_LINES
 # shape the bench's scatter traffic and reach it through the environment.
 RING_BUILDS := 8_2_4_5_2 12_3_3_5_3 8_8_8_9_2 8_2_1_4_2 24_4_2_3_2
@@ -235,7 +235,7 @@ $(foreach b,$(RING_BUILDS),$(eval ENV_stats_ring_$(b) = \
   SEGMENTS=$(call stats_word,$(b),3) SLOTS=$(call stats_word,$(b),4) \
   BLOCK_LINES=$(call stats_word,$(b),5)))
 
-# Scatter accumulator by segment (stats/run_scatter.sh),
+# Scatter accumulator by segment (stats/run.sh -u scatter),
 # PIXELS_DET_BANDS_LANES_BLOCK_LINES_SEGMENTS
 SCATTER_BUILDS := 16_8_1_2_1 20_8_3_3_3 20_8_2_2_3 28_8_2_8_4 36_12_4_3_4
 $(foreach b,$(SCATTER_BUILDS),$(eval RUN_stats_scatter_$(b) = -t tb_scatter \
