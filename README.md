@@ -183,7 +183,8 @@ never as passed. `make test-top` runs every test on the simulator. The
 statistics unit tests likewise leave to coverage each scatter, ring and
 statistics bench build whose parameters appear in a coverage list
 (`dv/cov/coverage.mk`), and name those builds in their result line, while
-`make test-stats` alone runs them all. Mutants always run their full tests.
+`make test-stats` alone runs them all. A mutant's test stops at the first
+failing build of its unit, because one failure kills the row.
 `make coverage-unique`, after the coverage runs, lists for each run the
 lines, branches and cover points that no other run hits, and the runs that
 can go together without moving a figure. On that basis the coverage lists
