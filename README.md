@@ -13,7 +13,7 @@ the factorization engine's work RAM, and the control of the record path are
 triplicated. In the segmented mode the swath is split across track into
 segments with statistics, runs and coefficients of their own.
 
-This is release 1.0 with the segmented statistics added (CHANGELOG.md,
+This is release 1.0 with the segmented statistics added (Changelog,
 Unreleased).
 
 ## Block diagram
@@ -129,7 +129,8 @@ section 4).
 | SEG_STATUS_g | 0x0500 + 4g | valid, host, stale, pending, active bank, filled, live blocks and last outcome of segment g |
 | Ring diagnostic window | 0x2000 | DIAG_SEL reaches every word of every region, dead flags at 0x2180, per-segment counts at 0x2400 |
 
-The memory that the segments add at the default build is listed below.
+The memories that change with the segments at the default build are listed
+below, with their check bits.
 
 | Memory | SEGMENTS 1 | SEGMENTS 4 (default) |
 |---|---|---|
@@ -145,7 +146,7 @@ The memory that the segments add at the default build is listed below.
 * `doc/design_review.rst`: review findings and the tests that cover them.
 * `doc/test_plan.rst`: builds, features, cover points and engine cases.
 * `tools/README.rst`: tool versions and which tool runs each step.
-* `CHANGELOG.md`: changes since the previous landing.
+* `CHANGELOG.md`: changes by release.
 
 ## Test command
 
@@ -247,8 +248,9 @@ written, because the reset has no buffer tree until placement.
 The figures below were measured on this repository with the make target
 named in the last column. `make test` runs the model self-checks, the unit
 regressions, the factorization engine's own testbench at D = 8, 12, 36 and
-64, and the top-level suite on the builds listed in `doc/test_plan.rst`,
-which reach every end of the parameter ranges with on-board statistics.
+64, and the top-level suite on the builds listed in the Inowroclaw-RXD Test
+Plan, sections 2 and 8, which reach every end of the parameter ranges with
+on-board statistics.
 
 | Result | Measured | Target | Make target |
 |---|---|---|---|
@@ -263,7 +265,7 @@ which reach every end of the parameter ranges with on-board statistics.
 | Default datapath with on-board statistics (BLOCK_LINES 2, WINDOW_BLOCKS 2) | window fill, three runs and two swaps in 9 lines at LINE_MIN, every record and summary bit-exact and at its cycle, tready high, 3,057 flags against float64 with no disagreement, 888 s on the Verilator model | as specified | `make test-long` |
 | Default build with on-board statistics (BLOCK_LINES 8, WINDOW_BLOCKS 8) | window fill over 72 lines at LINE_MIN, runs at blocks 8 and 9 and their swaps, one line scored with on-board W: 82 records, summaries included, bit-exact and at their cycles, tready high, 1,023 flags against float64 with no disagreement, worst score error 2^-13.95 at a loaded condition number up to 1.21e3, 115 min on the Verilator model with other work on the machine | as specified | `make test-default-window` |
 | Global mode on builds with SEGMENTS 2 to 4 | every top-level test of the release passes unchanged with CTRL.SEGMENTED clear, on builds with SEGMENTS 2, 3 and 4 | as before | `make test` |
-| Segmented window fill, SEGMENTS 1, 3, 4, 5 and 8 | on-board statistics through a window fill and the swaps of every segment, every record and summary bit-exact and at its cycle, on builds with 16 slots in 1 segment, 7 slots in 3, 8 in 4, 1,024 in 5 (RUNS_PER_LINE 3, BLOCK_LINES 2) and 8 in 8 | as specified | `make test` |
+| Segmented window fill, SEGMENTS 1, 3 and 8 | on-board statistics through a window fill and the swaps of every segment, every record and summary bit-exact and at its cycle, on builds with 16 slots in 1 segment, 7 slots in 3 and 8 in 8 (the builds with 8 slots in 4 segments and with 1,024 in 5, RUNS_PER_LINE 3, fill their windows in the tests below) | as specified | `make test` |
 | Default datapath, segmented mode (SEGMENTS 4, BLOCK_LINES 4, WINDOW_BLOCKS 2) | window fill over 12 lines at LINE_MIN, the runs of segments 0 to 3 in lines 8 to 11 and their swaps, line 12 scored with each segment's on-board W: 25 records, summaries included, bit-exact and at their cycles, every ring word of every region as the model holds it, tready high, worst score error 2^-15.34 over the four segments at loaded condition numbers up to 2.47e3, 1,018 flags against float64 with no disagreement | as specified | `make test-segment-window` |
 | Scene of five materials across the swath, 1,024 pixels in 5 segments | segmented mode: worst score error 2^-12.63 against a float64 RX per segment at loaded condition numbers 94 to 4.89e4, 2,040 flags compared with no disagreement, 39 background pixels flagged and all 10 targets; global mode on the same lines: 202 background pixels flagged, 186 of them only in the global mode | within 2^-10, flags agree | `make test` |
 | Per-segment outcomes | a pivot failure in one segment marks it stale while the others swap; a low count restarts one segment alone, which scores again from line 24 while the others score from line 12; a low count whose restart lands on the first line of a block, beside the swaps of the other segments, restarts that segment alone, which runs again at block 7; a double-bit upset in the work RAM during the run of segment 2 aborts that run alone, with FACT_STATUS.SEGMENT 2, and the segment keeps its stale half until its next good run; double-bit upsets in one region of a complete entry and of the accumulating entry, and in one segment's W and mu RAMs, act on that segment only | as specified | `make test` |
@@ -278,16 +280,16 @@ which reach every end of the parameter ranges with on-board statistics.
 | Upsets in one copy of every triplicated register of the design, top level (build tmr) | 103 registers found at run time, 2,202 bits a copy, 6,719 upsets hitting every copy bit over 12 lines with on-board statistics and host traffic: every record, summary and register read as the model predicts, at its cycle; a flip in all three copies of a threshold is seen | invisible | `make test` |
 | Constrained-random soak, three builds (SEGMENTS 2, 3 and 4), seeds 1 to 3 | 18 stretches between resets, each starting in the global or the segmented mode at random, 169 of 289 lines in the segmented mode, 26 mode changes both ways among upsets, commits, restarts, uploads by segment and resets, two segment restarts (one on the first line of a block), 3,122 records as the model predicts on the tap and in memory, every bit of every record and summary compared, 155 double-bit upsets, every segment register read as the model predicts | every record as predicted | `make test` |
 | Table commits | a commit takes effect at a first beat 3 cycles (mask) or DET_BANDS + 5 cycles (band map) after the CMD write and one line later at one cycle less, at D = 8 and 12 | as specified | `make test` |
-| Run outcomes | every counter and FACT_STATUS as the interface specification, section 4.6, states for good, low count, pivot, range, abort, three discard causes and stop | as specified | `make test` |
+| Run outcomes | every counter and FACT_STATUS as the Inowroclaw-RXD Interface Specification, section 4.6, states for good, low count, pivot, range, abort, three discard causes and stop | as specified | `make test` |
 | Bad swept words | one count and one log entry per bad word in the mask, band map, ring entry and W bank over many sweep periods, two bad words held at once and rewritten in either order, a fifth word counted on every read | reported once | `make test` |
-| Walker sweep | every swept word read within the period of the specification, section 6.1, on five builds | every word | `make test` |
+| Walker sweep | every swept word read within the period of the Inowroclaw-RXD Specification, section 6.1, on five builds | every word | `make test` |
 | SECDED, widths 10 to 256 | every single flip corrected, every double flip detected (exhaustive simulation) | all | `make test` |
 | SECDED proofs | single and double flips with free data at 10, 32, 69, 76, 96, 128 and 192 bits by BDDs; five planted codec faults each give a counterexample | full width, free data | `make formal` |
 | Record FIFO | order, no loss or duplicate, overflow flagged, progress within 5 cycles, each also with one bit of one copy of a triplicated register flipped in a cycle of the solver's choice: unbounded proofs | pass | `make formal` |
 | Event writer progress | a W beat within 8 cycles while a record is held, and the same with one bit of one copy of a writer register flipped in a cycle of the solver's choice: bounded proofs to depth 30 | pass | `make formal` |
 | SECDED RAM wrapper, TMR register, sequencer latency | one access per cycle, write-back cancelled by an owner write, corrected read, also with one bit of one copy of a read or write-back register flipped in any cycle, a bad word reported exactly when it is not held, single upset never seen, fixed start latency at the small, default, odd, min and max builds: unbounded proofs | pass | `make formal` |
 | Scatter chains and ring entry access, segmented statistics | every segment's chain ends the block in the final entry of the pair, and no ring entry RAM sees two accesses in one cycle, with the sequencer's schedule and the mode, restarts and segment restarts free, at 3 slots in 2 segments and 4 slots in 3 segments: unbounded proofs (k-induction, depth 12), each also rejecting a planted fault | pass | `make formal` |
-| Coefficient bank access, segmented statistics | no W or mu RAM takes two of a score or feed read, a run write and a host write in one cycle, and the bank's own checks hold, with the schedule, runs and host writes free under the rules of the test plan, at 3 slots in 2 segments and 4 slots in 3 segments: unbounded proofs (k-induction, depth 12) in 7 and 9 s; two planted faults (a write steered to the active half, run writes let through in the host-loaded mode) rejected by each | pass | `make formal` |
+| Coefficient bank access, segmented statistics | no W or mu RAM takes two of a score or feed read, a run write and a host write in one cycle, and the bank's own checks hold, with the schedule, runs and host writes free under the rules of the Inowroclaw-RXD Test Plan, section 6, at 3 slots in 2 segments and 4 slots in 3 segments: unbounded proofs (k-induction, depth 12) in 7 and 9 s; two planted faults (a write steered to the active half, run writes let through in the host-loaded mode) rejected by each | pass | `make formal` |
 | Formal run | every task passes: 62 proofs, the planted codec faults and the four planted faults of the segment proofs, each rejected | pass | `make formal` |
 | Line and branch coverage | 98.0 % lines, 98.1 % branches over 153 runs, the engine at D = 8, 12 and 36 and the range build range_bl16 included; lowest unit rtl/prim at 91.5 % lines, then rtl/stats at 93.0 % | 90 % | `make coverage` |
 | Cover points | 71 points: 69 hit, 2 unreachable by construction (known issue 4) | every point | `make coverage` |
@@ -375,7 +377,8 @@ Each item is a missing feature, a missed target or a known weakness.
    (`err_ring_lost`, `err_mask_lost`, `err_mubank_dbl`).
 5. A swept memory holds up to four reported bad words. A fifth bad word in
    the same ring entry, bank RAM or table copy is counted and logged on
-   every read until a held word is rewritten (specification, section 7).
+   every read until a held word is rewritten (Inowroclaw-RXD Specification,
+   section 7).
 6. Synthesis slack moves by up to about 140 ps with small changes elsewhere
    in the design, and the worst paths have only tens of picoseconds. A
    change without new logic (the region bases of a ring entry from one
@@ -399,11 +402,12 @@ Each item is a missing feature, a missed target or a known weakness.
    so one run can end with a wrong W, which the next good run replaces. In
    every RAM wrapper the read data, read valid and uncorrectable flags, the
    held codeword, the event register and the walker's address and pulse
-   stay plain, with the effects that the specification, section 7, lists
+   stay plain, with the effects that the Inowroclaw-RXD Specification,
+   section 7, lists
    (one word or one event, never a write to a wrong address). Record data
    registers in the FIFO and the writer change bits of one record only.
-8. The top level's layout is at 221,517 cells, not near 40,000, and
-   its hold margin at the fast corner is +6.67 ps. The SRAM macros
+8. The top level's layout is at 221,607 cells, not near 40,000, and
+   its hold margin at the fast corner is +6.72 ps. The SRAM macros
    have one typical Liberty view, read at both corners.
 9. The engine's abandon path (a statistics restart during a run) cannot be
     reached at the top level, because a run ends before the next line starts.
@@ -414,7 +418,7 @@ Each item is a missing feature, a missed target or a known weakness.
     XOR cell made an XNOR) ended with no answer (exit 2) after 1,547 s, and
     again from reset after 1,500 s, never with a difference. A failing check
     cannot pass, but it may not point at its cause.
-12. The eight-line gate-level run (`make gl-long`) takes 5 to 14 minutes
+12. The eight-line gate-level run (`make gl-long`) takes 5 to 16 minutes
     and stays outside CI. The gate-level runs other than the start from
     unknown state use cell models written from the Liberty functions,
     because the kit's models are six to seven times slower.
