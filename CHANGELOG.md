@@ -29,8 +29,9 @@ Changes since release 1.0.
   missed the clock in synthesis.
 
 ### Specification
-* Section 11, Segmented Statistics, and the interface specification's
-  registers, diagnostic window and concurrent requests for the new mode.
+* Section 11 of the Inowroclaw-RXD Specification, Segmented Statistics,
+  and the registers, diagnostic window and concurrent requests of the new
+  mode in the Inowroclaw-RXD Interface Specification.
 * The design review record gains the findings of the segmented plan, S1 to
   S5, each with its covering tests.
 
@@ -38,7 +39,10 @@ Changes since release 1.0.
 * The model follows the segmented mode. New top-level tests of a scene of
   several materials, per-segment outcomes, mode changes, uploads by
   segment, the walker in the global mode and the diagnostic window, on new
-  builds with SEGMENTS 1, 3, 4, 5 and 8, one with RUNS_PER_LINE 3.
+  builds with SEGMENTS 1, 4, 5 and 8, one with RUNS_PER_LINE 3, and on the
+  odd build with SEGMENTS 3.
+* The default datapath in the segmented mode through a window fill
+  (`make test-segment-window`), on a Verilator model.
 * Every build of the suite names SEGMENTS, and the existing tests run in
   the global mode on builds with SEGMENTS 2 to 4.
 * Proofs that no W or mu RAM of the coefficient banks takes two accesses in
@@ -51,9 +55,10 @@ Changes since release 1.0.
 * Cover points of the per-segment outcomes, segment restarts, mode changes,
   lone swaps, uploads and selects, hit in new coverage runs of the seg_bl4
   build.
-* Third mutant rows in the new lines of the ingest, scatter accumulator,
-  coefficient banks, score engine and register file, drawn only from the
-  lines changed since release 1.0. M38, M88 and M91 are proved equivalent.
+* Three mutant rows in the new lines of each of the nine units that the
+  segmented statistics changed (M72 to M100), drawn only from the lines
+  changed since release 1.0. M72, M78, M79, M88 and M91 are proved
+  equivalent, and M38 is proved again on the changed score engine.
 * The stats benches share one ring bench, one scatter bench, one helper
   module and one runner. Repeated steps of the top-level, coefficient and
   ingest tests are shared helpers.
@@ -64,7 +69,7 @@ Changes since release 1.0.
 
 ## 1.0
 
-Release 1.0. Changes since the previous landing.
+Release 1.0. Changes since the previous version.
 
 ### Design
 * The read flags and read address of every SECDED RAM wrapper, the flag and
@@ -94,7 +99,7 @@ Release 1.0. Changes since the previous landing.
   summary's host bit is set when a pixel of the line carries it.
 * A bad W or mu word found by the score engine in the middle of a line takes
   the statistics of every pixel slot that had not read all its words
-  (section 7).
+  (Inowroclaw-RXD Specification, section 7).
 * The saturation and mask bits of an uncorrectable row accumulator or
   transposer word are used as read, like its samples. Section 6.2 gives the
   layout of both words.
@@ -120,9 +125,9 @@ Release 1.0. Changes since the previous landing.
 ### Flow
 * The synthesis report lists the triplicated bits of every unit.
 
-## Previous landing
+## Previous version
 
-Changes since the landing before it.
+Changes since the version before it.
 
 ### Design
 * A swept memory holds up to four reported bad words at once, so a second
@@ -132,11 +137,12 @@ Changes since the landing before it.
   load enable.
 * The registers that steer writes are triplicated in the ingest tables, the
   statistics ring, the scatter accumulator, the coefficient banks, the
-  transposer and the row accumulator. The specification, section 7, lists
-  them and the paths left plain.
-* The interface specification states the lead between a CMD write and the
-  first beat at which a table commit or a statistics restart takes effect:
-  3 cycles for the mask, DET_BANDS + 5 for the band map, 2 for a restart.
+  transposer and the row accumulator. The Inowroclaw-RXD Specification,
+  section 7, lists them and the paths left plain.
+* The Inowroclaw-RXD Interface Specification states the lead between a CMD
+  write and the first beat at which a table commit or a statistics restart
+  takes effect: 3 cycles for the mask, DET_BANDS + 5 for the band map, 2
+  for a restart.
 
 ### Verification
 * Corner tests reach the cover points that no test reached, and two test
@@ -162,9 +168,9 @@ Changes since the landing before it.
 * The factorization engine's D = 64 tests and the coverage runs of the odd
   and lane builds run one process a test on a shared compile.
 
-## Landing before that
+## Version before that
 
-Changes since the landing that added the factorization engine.
+Changes since the version that added the factorization engine.
 
 ### Design
 * Ingest mask table: RAM requests, addresses and copy selects come from
@@ -190,7 +196,7 @@ Changes since the landing that added the factorization engine.
   (`make test-long`), and a target for the default build's first window
   (`make test-default-window`).
 * The score target against float64 is a test of its own at D = 8, 12, 36
-  and 64; the point beyond the range is a separate known issue.
+  and 64. The point beyond the range is a separate known issue.
 * Top-level tests of every run outcome and of the report-once rule.
 * Proofs of the record FIFO, the event writer, the SECDED RAM wrapper, the
   TMR register, an unbounded sequencer latency proof and SECDED with free
