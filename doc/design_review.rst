@@ -6,8 +6,9 @@ Inowroclaw-RXD Design Review Record
 ==========
 
 The architecture was reviewed twice before and during the design, and the
-factorization engine's specification once more before its release, by
-reviewers who had no part in it, working concrete cases through the plan.
+factorization engine's specification once more before its release, each
+time apart from the design work and by working concrete cases through the
+plan.
 Each finding below was shown with a failing case. The last column names the
 test or run that covers the fix.
 
@@ -163,7 +164,8 @@ test or run that covers the fix.
      - The step start cycles, the stale bit's life, a restart with a pending
        bank and wrapping block numbers allowed two readings.
      - low
-     - The specification states each, section 10.1, 10.9, 5.5 and 9.
+     - The Inowroclaw-RXD Specification states each, in sections 10.1,
+       10.9, 5.5 and 9.
      - run-end cycle checks of every factorization unit test, test_pivot_failure_midstream, test_stats_restart_midstream (top)
 
 2 Segmented Statistics
@@ -225,10 +227,11 @@ covers the fix.
        and several run slots a line where FACTOR_CYCLES fits LINE_MIN more
        than once, with the build check SEGMENTS <= BLOCK_LINES x
        RUNS_PER_LINE.
-     - test_segmented_window_fill (top, builds odd with 7 slots in 3
-       segments and seg_runs with RUNS_PER_LINE 3, BLOCK_LINES 2 and 5
-       segments), test_segmented_chains (statistics unit), segment tests of
-       the sequencer unit, the sequencer's run-slot proof
+     - test_segmented_window_fill (top, build odd with 7 slots in 3
+       segments), test_materials_by_segment (top, build seg_runs with
+       RUNS_PER_LINE 3, BLOCK_LINES 2 and 5 segments), test_segmented_chains
+       (statistics unit), segment tests of the sequencer unit, the
+       sequencer's run-slot proof
    * - S5
      - The ring's diagnostic window addressed 1,024 words and one count per
        entry, so regions 2 and 3 of a default entry and the per-segment
