@@ -333,13 +333,13 @@ Code Outcome   Condition                                                       C
                last cycle of step 4, 4 + P + C + I
 7    STOP      HOST_MODE or an open upload in a cycle of step 5 before the     FACT_STOPS                no further bank write, bank not pending
                run end cycle, or HOST_MODE in the run end cycle
-8    ABANDON   a restart line (section 9 of the specification) begins while    FACT_ABANDONS             nothing written
-               the run is in progress
+8    ABANDON   a restart line (Inowroclaw-RXD Specification, section 9)        FACT_ABANDONS             nothing written
+               begins while the run is in progress
 ==== ========= =============================================================== ========================= ===================================
 
 After a repeated pass of steps 1 and 2 every cycle above moves by P + 1. The
-effects on the banks and the stale flag are those of the specification,
-section 10.9.
+effects on the banks and the stale flag are those of the Inowroclaw-RXD
+Specification, section 10.9.
 
 In the segmented mode each run belongs to one segment. Its outcome is counted
 as above, and the bank effects, the pending bank of a DISCARD and the stale
@@ -468,7 +468,7 @@ UPLOAD_DONE before a CTRL.SEGMENTED change              the host bank of that up
 UPLOAD_SEG change while an upload is open               refused with SLVERR, the register and the upload's segment are unchanged
 UPLOAD_SEG write just before the first upload write     the upload takes the new segment, because the register port takes one write at a time
 HOST_MODE set while a run writes the inactive bank      the remaining writes and the end of the run are ignored, the bank stays invalid, FACT_STOPS counts
-HOST_MODE, an open upload or a pending bank at step 5   the run result is discarded without a failure, FACT_DISCARDS counts (specification, section 10.9)
+HOST_MODE, an open upload or a pending bank at step 5   the run result is discarded without a failure, FACT_DISCARDS counts (Inowroclaw-RXD Specification, section 10.9)
 Register access in the first cycle after reset          accepted at the end of that cycle and answered normally
 Register access during the table sweep                  accepted, table writes are refused while busy
 Sensor beat in the first cycle after reset              not accepted: tready stays low until the sweep ends
