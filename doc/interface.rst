@@ -308,6 +308,9 @@ SLVERR and starts no read. A diagnostic read of an entry is performed in the
 next cycle without a scatter or window access to the entry, ahead of the
 walker.
 
+The count of a region whose dead flag is set is never used and its value
+is not defined. It may read as the count of the block that died or as zero.
+
 4.6 Factorization outcomes
 --------------------------
 
