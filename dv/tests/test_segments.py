@@ -364,6 +364,83 @@ async def test_segmented_window_fill(dut):
                   seg_runs(env), flagged)
 
 
+async def poll_run_start(env, run, before, late=32):
+    """FACT_STARTS read back to back across a run's start cycle
+
+    A read that returns the old count must have been issued no later than
+    the start, and one that returns the new count must have come back no
+    earlier. Returns the last old and first new (issue, return) cycles.
+    """
+    old = new = None
+    while env.cycle <= run.start + late:
+        issued = env.cycle
+        count = await env.read(FACT_REGS["fact_starts"])
+        returned = env.cycle
+        if count == before:
+            old = (issued, returned)
+            assert issued <= run.start + 1, \
+                (f"segment {run.segment} run of block {run.block}: not started at cycle "
+                 f"{issued}, expected at {run.start}")
+        else:
+            new = (issued, returned)
+            assert count == before + 1, f"FACT_STARTS {count}, expected {before + 1}"
+            assert returned >= run.start, \
+                (f"segment {run.segment} run of block {run.block}: started by cycle "
+                 f"{returned}, expected at {run.start}")
+            break
+    assert new is not None, \
+        (f"segment {run.segment} run of block {run.block}: FACT_STARTS still {before} at "
+         f"cycle {env.cycle}, expected a start at {run.start}")
+    return old, new
+
+
+@cocotb.test(timeout_time=6 * TIMEOUT_MS, timeout_unit="ms")
+async def test_segment_run_slots(dut):
+    probe = env_mod.build_from_env(dut)
+    lines = fill_lines(probe) + probe.block_lines
+    env, scene = await seg_up(dut, lines)
+    b = env.build
+    model = env.model
+
+    # Every line: no start before its runs, each run seen starting at its
+    # own cycle, and its outcome reported with its segment
+    for row in range(2, 2 + lines):
+        before = await env.read(FACT_REGS["fact_starts"])
+        want = model.counters["fact_starts"]
+        assert before == want, f"line {len(model.lines)}: FACT_STARTS {before}, expected {want}"
+        task = await env.line_in_background(scene.beats(row))
+        res = model.lines[-1]
+        planned = [r for r in [model.run] + model.run_queue
+                   if r is not None and r.line is res]
+        for run in planned:
+            row_in_block, place = b.run_place(run.segment)
+            assert res.line == run.block * b.block_lines + row_in_block
+            assert run.start == res.last_cycle + rm.INGEST_LAT + place * b.factor_cycles
+            await env.wait_cycle(run.start - 24)
+            if run is not planned[0]:
+                fact = await env.read(env_mod.REG_FACT_STATUS)
+                assert fact >> 8 & 0x7 == previous.segment, \
+                    f"FACT_STATUS 0x{fact:x} before the run of segment {run.segment}"
+            old, new = await poll_run_start(env, run, before)
+            dut._log.info("line %d: segment %d run of block %d due at %d, last read before "
+                          "%s, first read after %s", res.line, run.segment, run.block,
+                          run.start, old, new)
+            before += 1
+            previous = run
+        await task
+        await after_runs(env)
+        fact = await env.read(env_mod.REG_FACT_STATUS)
+        assert fact == model.fact_status, \
+            f"line {res.line}: FACT_STATUS 0x{fact:x}, expected 0x{model.fact_status:x}"
+        if planned:
+            await check_segment_registers(env, f"after the runs of line {res.line}")
+
+    await finish_seg(env)
+    wb = b.window_blocks
+    want = [(k, g, "ok") for k in (wb, wb + 1) for g in range(b.segments)]
+    assert seg_runs(env) == want, seg_runs(env)
+
+
 # ============================================================================
 # Backgrounds that differ across the swath
 # ============================================================================
