@@ -926,7 +926,9 @@ always runs to its end, however many ring errors it sees, and the low-count
 check of a pass that has seen a ring error is left to the repeated pass.
 
 A run that ends in a pivot failure, a range failure or an abort leaves the
-inactive bank invalid, so the active bank stays in force. When HOST_MODE is
+inactive bank invalid, so the active bank stays in force. An inactive bank
+that waits for its swap was not written by the run, so a host upload that
+ended during the run is kept and swapped in as usual. When HOST_MODE is
 clear in its last cycle, such a run also marks the active bank stale,
 whether that bank came from a run or from the host and whether or not it is
 valid. While HOST_MODE is set the host owns the banks, so neither a failed

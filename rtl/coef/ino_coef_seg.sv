@@ -185,11 +185,13 @@ module ino_coef_seg
       window_nxt[idle_now]  = i_fact_window;
     end
 
-    // Failed run: the active coefficients are now stale
+    // Failed run: the active coefficients are now stale. A half that waits
+    // for its swap (a host upload that ended during the run) is kept.
     if (i_fact_fail) begin
-      valid_nxt[idle_now]   = 1'b0;
-      pending_nxt[idle_now] = 1'b0;
-      stale_nxt[act_now]    = 1'b1;
+      if (!pending_nxt[idle_now]) begin
+        valid_nxt[idle_now] = 1'b0;
+      end
+      stale_nxt[act_now] = 1'b1;
     end
 
     // Uncorrectable word

@@ -174,8 +174,8 @@ class CoefModel:
         if self.host_mode:
             return
         part = self.segs[seg]
-        part.banks[part.idle].valid = False
-        part.banks[part.idle].pending = False
+        if not part.banks[part.idle].pending:
+            part.banks[part.idle].valid = False
         part.banks[part.active].stale = True
 
     # Schedule

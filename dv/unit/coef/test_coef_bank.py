@@ -144,6 +144,32 @@ async def test_factorization_port(dut):
 
 
 @cocotb.test()
+async def test_failed_run_keeps_pending_host(dut):
+    """A failed run leaves a host upload that waits for its swap."""
+    bench, rng = await setup(dut, 17)
+    w_words, mu_words = bench.random_run_words(rng)
+    await bench.fact_run(0, 0xFF, w_words, mu_words)
+    await bench.block_start()
+
+    # Upload ended and HOST_MODE cleared while a run is still going
+    await bench.set_host_mode(True)
+    await bench.host_upload(rng, 9)
+    await bench.set_host_mode(False)
+    assert int(dut.o_pending.value) == 1
+
+    await bench.fact_fail()
+    bench.check_status()
+    assert int(dut.o_active_stale.value) == 1
+    assert int(dut.o_pending.value) == 1
+
+    await bench.block_start()
+    assert int(dut.o_active_valid.value) == 1
+    assert int(dut.o_active_host.value) == 1
+    assert int(dut.o_w_exp.value) == 9
+    await bench.check_reads()
+
+
+@cocotb.test()
 async def test_restart_invalidates_onboard(dut):
     """Restart invalidates on-board banks, host banks stay."""
     bench, rng = await setup(dut, 16)

@@ -27,6 +27,9 @@ Changes since release 1.0.
   which is never a write, and the ring's window sum picks the upper bits of
   each high half by the carry of its lower bits. Both were on paths that
   missed the clock in synthesis.
+* A failed run no longer invalidates an inactive half that waits for its
+  swap, so a host upload that ends while a run is going is swapped in at
+  the next block, as the model has it.
 
 ### Specification
 * Section 11 of the Inowroclaw-RXD Specification, Segmented Statistics,
