@@ -468,7 +468,9 @@ module ino_coef_seg
 
   assign {w_return, mu_return} = return_r[EDAC_RD_LAT-1];
 
-  // A word is good only if its half is still valid when the data returns
+  // A word is good only if its half is still valid when the data returns.
+  // A bad word found by a read of the same cycle, in either RAM of the
+  // half, counts too, because the half is invalid from that read on.
   logic [BANKS-1:0] w_good;
   logic [BANKS-1:0] mu_good;
 
@@ -476,8 +478,8 @@ module ino_coef_seg
     o_w_rdata  = '0;
     o_mu_rdata = '0;
     for (int b = 0; b < BANKS; b++) begin
-      w_good[b]  = w_return[b] & valid_r[b] & ~w_rerr[b];
-      mu_good[b] = mu_return[b] & valid_r[b] & ~mu_rerr[b];
+      w_good[b]  = w_return[b] & valid_r[b] & ~dbl[b];
+      mu_good[b] = mu_return[b] & valid_r[b] & ~dbl[b];
       o_w_rdata  = o_w_rdata | (w_good[b] ? w_rdata[b] : '0);
       o_mu_rdata = o_mu_rdata | (mu_good[b] ? mu_rdata[b] : '0);
     end

@@ -231,6 +231,47 @@ async def test_uncorrectable_invalidates(dut):
     await bench.check_reads()
 
 
+async def read_pair(bench, w_addr, mu_addr):
+    """One W and one mu read issued in the same cycle, results two cycles on."""
+    dut = bench.dut
+    bench.drive_seg()
+    dut.i_w_rd.value = 1
+    dut.i_w_addr.value = w_addr
+    dut.i_mu_rd.value = 1
+    dut.i_mu_addr.value = mu_addr
+    await bench.idle()
+    dut.i_w_rd.value = 0
+    dut.i_mu_rd.value = 0
+    await bench.idle()
+    result = int(dut.o_w_ok.value), int(dut.o_mu_ok.value), int(dut.o_w_rdata.value)
+    await bench.idle()
+    return result
+
+
+@cocotb.test()
+async def test_read_beside_bad_word(dut):
+    """A read issued in the cycle of the read that finds a bad word gets no data."""
+    bench, rng = await setup(dut, 19)
+
+    # Bad mu word, W read beside it
+    active = await bench.host_bank_active(rng)
+    bench.flip(active, "mu", 1, [3, 9])
+    w_ok, mu_ok, w_data = await read_pair(bench, 2, 1)
+    bench.model.uncorrectable(active)
+    assert (w_ok, mu_ok, w_data) == (0, 0, 0)
+    bench.check_status()
+
+    # Bad W word, mu read beside it
+    await bench.host_upload(rng, 3)
+    await bench.block_start()
+    active = int(dut.o_active_bank.value)
+    bench.flip(active, "w", 2, [0, 40])
+    w_ok, mu_ok, _ = await read_pair(bench, 2, 1)
+    bench.model.uncorrectable(active)
+    assert (w_ok, mu_ok) == (0, 0)
+    bench.check_status()
+
+
 @cocotb.test()
 async def test_walker_finds_double(dut):
     """The walker alone finds a double flip in the idle cycles of a valid bank."""

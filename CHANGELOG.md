@@ -30,6 +30,11 @@ Changes since release 1.0.
 * A failed run no longer invalidates an inactive half that waits for its
   swap, so a host upload that ends while a run is going is swapped in at
   the next block, as the model has it.
+* A W or mu read issued in the cycle of the read that finds a bad word of
+  the same half now returns no data, as the Inowroclaw-RXD Specification,
+  section 7, states. It could differ from the model only where a mu band's read cycle
+  equals the last W word address (DET_BANDS 8 with two words per band,
+  DET_BANDS 16 with three).
 
 ### Specification
 * Section 11 of the Inowroclaw-RXD Specification, Segmented Statistics,
