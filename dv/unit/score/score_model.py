@@ -2,8 +2,8 @@
 # score_model.py : reference score arithmetic and schedule constants
 # ============================================================================
 """Bit-exact reference of the score d = |W(x - mu)|^2 with the formats and
-roundings of the Inowroclaw-RXD Specification, section 3, and the schedule
-constants the score engine is timed by (section 2).
+roundings of the Inowroclaw-RXD Specification, section 4, and the schedule
+constants the score engine is timed by (section 3.1).
 """
 
 MANT_BITS = 24
