@@ -4,6 +4,7 @@
 
 import os
 import random
+import re
 import sys
 
 import cocotb
@@ -69,6 +70,8 @@ ST_SEGMENTED    = 1 << 15
 SEG_FLAGS       = ("valid", "host", "stale", "pending", "bank", "filled")  # SEG_STATUS bits 0 to 5
 SEG_INPUTS      = tuple(f"seg_{name}" for name in SEG_FLAGS) + ("seg_live",)
 DIAG_SEL        = 0x2100
+HEADER          = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "..", "sw",
+                               "ino_rxd_regs.h")
 
 
 # ============================================================================
@@ -1147,8 +1150,8 @@ async def test_diag_window_extent(dut):
         assert await env.read(0x2000 + offset) == (expected, OKAY), hex(offset)
         assert env.requests["diag"][-1][:2] == (0, offset), hex(offset)
 
-    # DIAG_SEL with a word field up to bit 27
-    for value in (0x0FFF000F, 0x08590003):
+    # DIAG_SEL with a word field up to bit 28
+    for value in (0x1FFF000F, 0x10BF0007, 0x08590003):
         assert await env.write(DIAG_SEL, value) == OKAY
         assert env.requests["diag"][-1] == (1, 0x100, value)
 
@@ -1167,3 +1170,118 @@ async def test_diag_window_extent(dut):
         assert await env.read(addr) == (0, SLVERR), hex(addr)
         assert await env.write(addr, 1) == SLVERR, hex(addr)
     assert len(env.requests["diag"]) == total
+
+
+# ============================================================================
+# C header
+# ============================================================================
+def header_defines():
+    """Macros of the C header that evaluate to a number or take numeric arguments."""
+    found = {}
+    pattern = re.compile(r"^#define\s+(\w+)(\(([\w, ]*)\))?\s+(.+?)\s*(/\*.*)?$")
+    with open(HEADER) as header:
+        for line in header:
+            match = pattern.match(line)
+            if not match:
+                continue
+            name, params, expr = match.group(1), match.group(3), match.group(4)
+            expr = re.sub(r"\b(0x[0-9A-Fa-f]+|\d+)u\b", r"\1", expr.replace("(uint32_t)", ""))
+            try:
+                found[name] = eval(f"lambda {params}: {expr}" if params is not None else expr)
+            except (NameError, SyntaxError):
+                continue
+    return found
+
+
+def header_field(defines, name, value):
+    return (value & defines[f"{name}_MASK"]) >> defines[f"{name}_SHIFT"]
+
+
+@cocotb.test()
+async def test_c_header(dut):
+    """The C header's offsets, bits and fields read what the register file returns."""
+    env = Env(dut)
+    await env.start()
+    p = build(dut)
+    h = header_defines()
+    assert await env.read(h["INO_ID"]) == (h["INO_ID_VALUE"], OKAY)
+
+    # build constants
+    fields = {"INO_BUILD0": ("DET_BANDS", "LANES", "BLOCK_LINES", "WINDOW_BLOCKS"),
+              "INO_BUILD1": ("PIXELS", "IN_BANDS"),
+              "INO_BUILD2": ("SEGMENTS", "RUNS_PER_LINE")}
+    for register, names in fields.items():
+        data, resp = await env.read(h[register])
+        assert resp == OKAY, register
+        for name in names:
+            assert header_field(h, f"{register}_{name}", data) == p[name], name
+    for name, key in (("INO_SLOT_CYCLES", "SC"), ("INO_REC_BASE", "REC_BASE"),
+                      ("INO_LINE_MIN", "LINE_MIN")):
+        assert await env.read(h[name]) == (p[key], OKAY), name
+
+    # reset values of the value registers
+    resets = {"INO_SAT_LEVEL": 0x3FFF, "INO_FLAG_THR_HI": 0xFFFF, "INO_EXCL_THR_HI": 0xFFFF,
+              "INO_LOAD_SHIFT": 8}
+    for name, value in resets.items():
+        assert await env.read(h[name]) == (value, OKAY), name
+
+    # CTRL and UPLOAD_SEG
+    ctrl = h["INO_CTRL_ENABLE"] | h["INO_CTRL_SEGMENTED"]
+    assert await env.write(h["INO_CTRL"], ctrl) == OKAY
+    assert int(dut.enable.value) == 1 and int(dut.segmented.value) == 1
+    assert int(dut.host_mode.value) == 0
+    last = p["SEGMENTS"] - 1
+    assert await env.write(h["INO_UPLOAD_SEG"], last) == OKAY
+    data, _ = await env.read(h["INO_UPLOAD_SEG"])
+    assert header_field(h, "INO_UPLOAD_SEG", data) == last
+
+    # STATUS bits
+    names = {name: name.upper() for name in STATUS_BITS}
+    names.update(fact_running="FACT_RUN", mode="SEGMENTED")
+    for name, bit in names.items():
+        getattr(dut, name).value = 1
+        await RisingEdge(dut.clk)
+        assert await env.read(h["INO_STATUS"]) == (h[f"INO_STATUS_{bit}"], OKAY), name
+        getattr(dut, name).value = 0
+
+    # SEG_STATUS fields and FACT_STATUS of the last segment
+    quiet = [dict({name: 0 for name in SEG_FLAGS}, live=0) for _ in range(MAX_SEGMENTS)]
+    bits = dict(zip(SEG_FLAGS, ("VALID", "HOST", "STALE", "PENDING", "ACTIVE_BANK", "FILLED")))
+    for name, bit in bits.items():
+        values = [dict(f) for f in quiet]
+        values[last][name] = 1
+        drive_segments(dut, values)
+        await RisingEdge(dut.clk)
+        assert await env.read(h["INO_SEG_STATUS"](last)) == (h[f"INO_SEG_{bit}"], OKAY), name
+    values = [dict(f) for f in quiet]
+    values[last]["live"] = 9
+    drive_segments(dut, values)
+    await FallingEdge(dut.clk)
+    env.set_event("discard", True, 0b101)
+    dut.fact_seg.value = last
+    await FallingEdge(dut.clk)
+    env.set_event("discard", False)
+    dut.fact_seg.value = 0
+    data, _ = await env.read(h["INO_SEG_STATUS"](last))
+    assert header_field(h, "INO_SEG_LIVE_BLOCKS", data) == 9
+    assert header_field(h, "INO_SEG_OUTCOME", data) == h["INO_OUTCOME_DISCARD"]
+    data, _ = await env.read(h["INO_FACT_STATUS"])
+    assert header_field(h, "INO_FACT_OUTCOME", data) == h["INO_OUTCOME_DISCARD"]
+    assert header_field(h, "INO_FACT_SEGMENT", data) == last
+    causes = h["INO_FACT_CAUSE_HOST_MODE"] | h["INO_FACT_CAUSE_PENDING"]
+    assert data & h["INO_FACT_CAUSE_MASK"] == causes
+
+    # the DIAG_SEL word field holds the last word of the largest ring entry
+    largest = rm.Build(segments=8).entry_words
+    select = (largest - 1) << h["INO_DIAG_SEL_WORD_SHIFT"] | 2
+    assert header_field(h, "INO_DIAG_SEL_WORD", select) == largest - 1, hex(select)
+    assert header_field(h, "INO_DIAG_SEL_ENTRY", select) == 2
+    assert await env.write(h["INO_RING_DIAG_SEL"], select) == OKAY
+    assert env.requests["diag"][-1] == (1, 0x100, select)
+    offsets = {"INO_RING_DIAG": (0x000, 4), "INO_RING_DIAG_COUNT": (0x040, 4),
+               "INO_RING_DIAG_WORD": (0x108, 4), "INO_RING_DIAG_DEAD": (0x180, 4)}
+    for name, (base, step) in offsets.items():
+        for index in (0, 5):
+            assert h[name](index) == 0x2000 + base + step * index, name
+    assert h["INO_RING_DIAG_STATUS"] == 0x2104
+    assert h["INO_RING_DIAG_SEG_COUNT"](9, 7) == 0x2000 + 0x400 + 32 * 9 + 4 * 7
