@@ -123,9 +123,13 @@ restarts block numbering only.
 The register port is an AXI4-Lite slave with one read and one write in
 flight. Reads of unmapped addresses return 0 with SLVERR. Writes to
 read-only registers have no effect and return SLVERR. Reads of the
-write-only upload windows return 0 with OKAY. An access to a unit window
-that is not answered within 64 cycles ends with SLVERR. Counters are 32 bits
-wide and wrap. Configuration registers are triplicated.
+write-only upload windows return 0 with OKAY. The byte strobes are merged
+into the registers of the register file, but a write to a unit window
+(W_EXP, BANDMAP_b, MASK_w, DIAG_SEL, MU_b, W_e) passes the whole data word,
+so the bytes that are not strobed are written as the master drives them.
+Host software must therefore write these windows as whole words. An access
+to a unit window that is not answered within 64 cycles ends with SLVERR.
+Counters are 32 bits wide and wrap. Configuration registers are triplicated.
 
 4.2 Register map
 ----------------
@@ -294,7 +298,7 @@ Offset       Access Content
 ============ ====== ===============================================================
 0x000+4e     RO     entry e: [31:30] state (0 free, 1 accumulating, 2 complete, 3 dead), [29:26] epoch, [15:0] block number
 0x040+4e     RO     entry e: pixel count of segment 0
-0x100        WO     DIAG_SEL: [3:0] entry, [27:16] word; starts a read
+0x100        RW     DIAG_SEL: [3:0] entry, [28:16] word; a write starts a read
 0x104        RO     DIAG_STATUS: [0] done, [1] uncorrectable
 0x108        RO     word bits 31:0, then 0x10C to 0x11C for bits 63:32 to 191:160
 0x180+4e     RO     entry e: [7:0] dead flag of each segment's region
@@ -302,11 +306,12 @@ Offset       Access Content
 ============ ====== ===============================================================
 
 Region g of an entry starts at word g x RING_WORDS, so the word field of
-DIAG_SEL reaches every word of every region. A select whose word is
-ENTRY_WORDS or more, or whose entry is ENTRIES or more, is refused with
-SLVERR and starts no read. A diagnostic read of an entry is performed in the
-next cycle without a scatter or window access to the entry, ahead of the
-walker.
+DIAG_SEL reaches every word of every region, up to word 4,287 of an entry
+with DET_BANDS 64 and SEGMENTS 8. A select whose word is ENTRY_WORDS or
+more, or whose entry is ENTRIES or more, is refused with SLVERR and starts
+no read. A read of DIAG_SEL returns the last select that was taken. A
+diagnostic read of an entry is performed in the next cycle without a scatter
+or window access to the entry, ahead of the walker.
 
 The count of a region whose dead flag is set is never used and its value
 is not defined. It may read as the count of the block that died or as zero.

@@ -21,6 +21,9 @@ Changes since release 1.0.
 * New registers BUILD2, UPLOAD_SEG and SEG_STATUS, and the fields
   CTRL.SEGMENTED, STATUS.SEGMENTED and FACT_STATUS.SEGMENT. C header
   updated.
+* The C header's DIAG_SEL word field covers bits 28:16, as the ring takes
+  it, so that the words past 4,095 of an entry with SEGMENTS 8 and
+  DET_BANDS 64 can be selected.
 * The region bases of a ring entry come from one package function, shared
   by the scatter accumulator and the ring.
 * The SECDED RAM wrapper's write enable leaves out the walker's read term,
@@ -32,6 +35,9 @@ Changes since release 1.0.
 * Section 11 of the Inowroclaw-RXD Specification, Segmented Statistics,
   and the registers, diagnostic window and concurrent requests of the new
   mode in the Inowroclaw-RXD Interface Specification.
+* The Inowroclaw-RXD Interface Specification gives DIAG_SEL as readable
+  with its word in bits 28:16, and states that a write to a unit window
+  passes the whole data word without its byte strobes.
 * The design review record gains the findings of the segmented plan, S1 to
   S5, each with its covering tests.
 
