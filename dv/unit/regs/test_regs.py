@@ -1285,3 +1285,18 @@ async def test_c_header(dut):
             assert h[name](index) == 0x2000 + base + step * index, name
     assert h["INO_RING_DIAG_STATUS"] == 0x2104
     assert h["INO_RING_DIAG_SEG_COUNT"](9, 7) == 0x2000 + 0x400 + 32 * 9 + 4 * 7
+
+
+@cocotb.test()
+async def test_window_strobes(dut):
+    """A unit window takes the whole data word of a write, whatever its byte strobes."""
+    env = Env(dut)
+    await env.start()
+
+    # the master drives the bytes it does not strobe as zero
+    assert await env.write(0x1000, 0x0201, strobe_bytes=(1, 2)) == OKAY
+    assert env.requests["bandmap"][-1] == (1, 0, 0x0200)
+    assert await env.write(0x1400, 0xA5A5A5A5, strobe_bytes=(0, 1)) == OKAY
+    assert env.requests["mask"][-1] == (1, 0, 0x000000A5)
+    assert await env.write(DIAG_SEL, 0x10BF0002, strobe_bytes=(2, 4)) == OKAY
+    assert env.requests["diag"][-1] == (1, 0x100, 0x10BF0000)
