@@ -129,7 +129,8 @@ into the registers of the register file, but a write to a unit window
 so the bytes that are not strobed are written as the master drives them.
 Host software must therefore write these windows as whole words. An access
 to a unit window that is not answered within 64 cycles ends with SLVERR.
-Counters are 32 bits wide and wrap. Configuration registers are triplicated.
+Counters are 32 bits wide and wrap. The configuration registers and the
+register of the CMD pulses are triplicated.
 
 4.2 Register map
 ----------------

@@ -440,13 +440,19 @@ module ino_regs_config
   // ==========================================================================
   // Commands
   // ==========================================================================
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cmd_r <= '0;
-    end else begin
-      cmd_r <= (wr_cmd && w_strb_r[0]) ? w_data_r[CMD_W-1:0] : '0;
-    end
-  end
+  // The pulses are voted like the configuration, because one upset here
+  // would act as a host command, such as an UPLOAD_DONE in mid-upload that
+  // swaps in a half-written bank.
+  ino_tmr_reg #(
+      .WIDTH      (CMD_W),
+      .RESET_VALUE('0)
+  ) u_cmd (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    ((wr_cmd && w_strb_r[0]) ? w_data_r[CMD_W-1:0] : '0),
+      .o_q    (cmd_r)
+  );
 
   assign o_stats_restart  = cmd_r[0];
   assign o_bandmap_commit = cmd_r[1];

@@ -1300,3 +1300,24 @@ async def test_window_strobes(dut):
     assert env.requests["mask"][-1] == (1, 0, 0x000000A5)
     assert await env.write(DIAG_SEL, 0x10BF0002, strobe_bytes=(2, 4)) == OKAY
     assert env.requests["diag"][-1] == (1, 0x100, 0x10BF0000)
+
+
+@cocotb.test()
+async def test_tmr_commands(dut):
+    """An upset in one copy of the command register gives no command pulse."""
+    env = Env(dut)
+    await env.start()
+    for bit, name in enumerate(COMMANDS):
+        pulses = dict(env.pulses)
+        victim = getattr(dut.u_regs.u_config.u_cmd, f"u_copy_{bit % 3}").q_r
+        await RisingEdge(dut.clk)
+        victim.value = 1 << bit
+        await ClockCycles(dut.clk, 3)
+        assert env.pulses == pulses, name
+        assert int(victim.value) == 0, name
+
+        # a host write still gives exactly one pulse
+        assert await env.write(0x24, 1 << bit) == OKAY
+        await ClockCycles(dut.clk, 2)
+        pulses[name] += 1
+        assert env.pulses == pulses, name

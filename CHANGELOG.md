@@ -21,6 +21,8 @@ Changes since release 1.0.
 * New registers BUILD2, UPLOAD_SEG and SEG_STATUS, and the fields
   CTRL.SEGMENTED, STATUS.SEGMENTED and FACT_STATUS.SEGMENT. C header
   updated.
+* The register of the CMD pulses is triplicated, so that one upset can no
+  longer act as a host command such as an UPLOAD_DONE in mid-upload.
 * The C header's DIAG_SEL word field covers bits 28:16, as the ring takes
   it, so that the words past 4,095 of an entry with SEGMENTS 8 and
   DET_BANDS 64 can be selected.
