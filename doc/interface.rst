@@ -122,9 +122,9 @@ restarts block numbering only.
 
 The register port is an AXI4-Lite slave with one read and one write in
 flight. Reads of unmapped addresses return 0 with SLVERR. Writes to
-read-only registers have no effect and return SLVERR. Reads of the
-write-only upload windows return 0 with OKAY. The byte strobes are merged
-into the registers of the register file, but a write to a unit window
+read-only registers have no effect and return SLVERR. Reads of CMD and of
+the write-only upload windows return 0 with OKAY. The byte strobes are
+merged into the registers of the register file, but a write to a unit window
 (W_EXP, BANDMAP_b, MASK_w, DIAG_SEL, MU_b, W_e) passes the whole data word,
 so the bytes that are not strobed are written as the master drives them.
 Host software must therefore write these windows as whole words. An access
