@@ -999,7 +999,9 @@ addition, invalidates every bank half except a host half whose upload ended
 while CTRL.SEGMENTED already held the new value. A host can therefore set
 the mode, upload coefficients and then start the stream, while halves
 loaded under the other mode never return. A change that is written back
-before a line sees it has no effect.
+before a line sees it has no effect. A host half keeps the value that
+CTRL.SEGMENTED held when its upload ended, even when that value was written
+back before a line saw it, and a later change to that value keeps the half.
 
 11.2 Memories
 -------------
