@@ -534,6 +534,47 @@ async def test_materials_by_segment(dut):
 # ============================================================================
 # Outcomes of one segment
 # ============================================================================
+def pixel_records(env, lines):
+    """pixel records seen on the tap in the given lines, by line and pixel"""
+    found = {}
+    for cycle, record in env.seen:
+        if rm.record_type(record) != rm.REC_PIXEL:
+            continue
+        fields = rm.decode_record(record)
+        if fields["line_low"] in lines:
+            fields["cycle"] = cycle
+            found[(fields["line_low"], fields["pixel"])] = fields
+    return found
+
+
+def check_pixel_bits(env, lines, want):
+    """every unmasked pixel of the lines has a record on the tap whose status
+    bits are those that want(line, segment) gives"""
+    seen = pixel_records(env, lines)
+    problems = []
+    compared = 0
+    for res in env.model.lines:
+        if res.line not in lines:
+            continue
+        for p in np.flatnonzero(~res.masked):
+            expected = want(res.line, int(res.pixel_seg[p]))
+            got = seen.get((res.line, int(p)))
+            if got is None:
+                problems.append(f"line {res.line} pixel {p}: no record, expected {expected}")
+                continue
+            compared += 1
+            bits = {name: got[name] for name in expected}
+            if bits != expected:
+                problems.append(f"line {res.line} pixel {p} (segment {res.pixel_seg[p]}) at "
+                                f"cycle {got['cycle']}: {bits}, expected {expected}")
+    for text in problems[:12]:
+        env.dut._log.error("pixel bits: %s", text)
+    assert not problems, f"{len(problems)} pixel records with wrong status bits"
+    env.dut._log.info("pixel bits: %d records of lines %d to %d", compared, min(lines),
+                      max(lines))
+    return seen
+
+
 @cocotb.test(timeout_time=4 * TIMEOUT_MS, timeout_unit="ms")
 async def test_segment_pivot_failure(dut):
     probe = env_mod.build_from_env(dut)
@@ -567,6 +608,83 @@ async def test_segment_pivot_failure(dut):
 
 
 @cocotb.test(timeout_time=6 * TIMEOUT_MS, timeout_unit="ms")
+async def test_segment_pivot_after_good(dut):
+    probe = env_mod.build_from_env(dut)
+    bl, wb = probe.block_lines, probe.window_blocks
+    victim = 1
+    fail_block = wb + 2
+    fail_line = bl * fail_block + probe.run_place(victim)[0]
+    lines = bl * (fail_block + 1) + 2
+    env, scene = await seg_up(dut, lines)
+    b = env.build
+    model = env.model
+    pixels = seg_pixels(b, victim)
+    others = [g for g in range(b.segments) if g != victim]
+
+    # The victim turns uniform at block WINDOW_BLOCKS, so its runs of that
+    # block and the next one see normal blocks and swap in good halves, and
+    # its run of block WINDOW_BLOCKS + 2 sees two uniform blocks and fails
+    scene.x[2 + bl * wb:, pixels] = np.rint(scene.mean).astype(np.int64)
+    scene.overrides = [o for o in scene.overrides if o[2] not in pixels]
+
+    # Every unmasked pixel is flagged from the swap of the last good half on
+    first = bl * fail_block
+    await send_rows(env, scene, range(2, 2 + first))
+    await env.set_thresholds(0, EXCL_D)
+    await send_rows(env, scene, range(2 + first, 2 + fail_line + 1))
+    await after_runs(env)
+    assert block_outcomes(env, fail_block - 1)[victim] == "ok", seg_runs(env)
+    assert block_outcomes(env, fail_block)[:victim + 1] == ["ok", "pivot"], seg_runs(env)
+    kept = model.active_bank(victim).run
+    assert kept is not None and kept.block == fail_block - 1 and kept.outcome == "ok"
+    await check_segment_registers(env, "after the failed run")
+    fact = await env.read(env_mod.REG_FACT_STATUS)
+    assert fact == rm.FACT_OUTCOME["pivot"] | victim << 8, f"FACT_STATUS 0x{fact:x}"
+    status = await read_seg_status(env, victim)
+    assert status & (SEG_VALID | SEG_STALE) == SEG_VALID | SEG_STALE \
+        and not status & (SEG_PENDING | SEG_HOST) \
+        and status >> 12 == rm.FACT_OUTCOME["pivot"], f"SEG_STATUS_{victim} 0x{status:x}"
+    banks = [await read_seg_status(env, g) & SEG_BANK for g in range(b.segments)]
+
+    # The other segments swap at the next block, the victim keeps its half
+    await send_rows(env, scene, range(2 + fail_line + 1, 2 + bl * (fail_block + 1) + 1))
+    await after_runs(env)
+    await check_segment_registers(env, "after the swaps of the other segments")
+    for g in range(b.segments):
+        status = await read_seg_status(env, g)
+        moved = status & SEG_BANK != banks[g]
+        if g == victim:
+            assert not moved and status & SEG_VALID and status & SEG_STALE, \
+                f"SEG_STATUS_{g} 0x{status:x}"
+        else:
+            assert moved and status & SEG_VALID and not status & SEG_STALE, \
+                f"SEG_STATUS_{g} 0x{status:x}"
+    await send_rows(env, scene, range(2 + len(model.lines), 2 + lines))
+    await after_runs(env)
+    await finish_seg(env)
+    assert model.counters["pivot_fails"] == 2
+    assert [r.segment for r in model.runs if r.outcome != "ok"] == [victim, victim]
+
+    # Stale from the line after the failed run, and scored with the kept half
+    # throughout, while every other segment scores with its newest half
+    span = range(first, lines)
+    seen = check_pixel_bits(env, span, lambda line, g: {
+        "stale": int(g == victim and line > fail_line), "no_stats": 0, "host": 0})
+    for res in model.lines[first:]:
+        assert res.seg_banks[victim].run is kept, (res.line, res.seg_banks[victim].run)
+        for g in others:
+            run = res.seg_banks[g].run
+            assert run.block == res.block - 1 and run.outcome == "ok", (res.line, g, run.block)
+        result = kept.result
+        for p, d in zip(pixels, rm.score_vectors(res.x[pixels], result.wm, result.ew, result.mu)):
+            got = seen[(res.line, p)]["score"]
+            assert int(got, 16) == rm.d_to_binary32(d), \
+                f"line {res.line} pixel {p}: score {got}, expected {rm.d_to_binary32(d):08x}"
+    dut._log.info("segment %d: good half of block %d kept after the failed run of line %d, "
+                  "runs %s", victim, kept.block, fail_line, seg_runs(env))
+
+
+@cocotb.test(timeout_time=6 * TIMEOUT_MS, timeout_unit="ms")
 async def test_segment_low_count(dut):
     probe = env_mod.build_from_env(dut)
     bl, wb = probe.block_lines, probe.window_blocks
@@ -583,6 +701,12 @@ async def test_segment_low_count(dut):
     await after_runs(env)
     lows = [(k, g) for k, g, o in seg_runs(env) if o == "low_count"]
     assert lows == [(wb, victim)], seg_runs(env)
+
+    # Every unmasked pixel is flagged from the restart line until the victim
+    # scores again, after a refill of WINDOW_BLOCKS blocks and one run
+    restart = len(model.lines)
+    back = bl * (wb + 4)
+    await env.set_thresholds(0, EXCL_D)
     await send_rows(env, scene, [2 + len(model.lines)])
     assert model.seg_restarts == [(model.lines[-1].line, victim)], model.seg_restarts
     await after_runs(env)
@@ -595,18 +719,26 @@ async def test_segment_low_count(dut):
     # The mask is lifted, so the victim refills from the next block
     await env.load_mask([5])
     while len(model.lines) < lines:
+        if len(model.lines) == back + 1:
+            await env.set_thresholds(FLAG_D, EXCL_D)
         await send_rows(env, scene, [2 + len(model.lines)])
     await after_runs(env)
     await finish_seg(env)
     pixels = seg_pixels(b, victim)
-    back = [res.line for res in model.lines if not res.pixel_no_stats[pixels].any()]
+    scored = [res.line for res in model.lines if not res.pixel_no_stats[pixels].any()]
     others = [res.line for res in model.lines
               if not res.pixel_no_stats[[p for p in range(b.pixels) if p not in pixels]].any()]
     dut._log.info("runs %s, victim scored from line %s, others from line %s",
-                  seg_runs(env), back[:1], others[:1])
+                  seg_runs(env), scored[:1], others[:1])
     assert others and others[0] == fill_lines(b)
-    assert back, "the victim never scored again"
+    assert scored and scored[0] == back, f"the victim scored again from line {scored[:1]}"
     assert model.counters["low_counts"] == 1
+
+    # No statistics in the victim alone once the window has filled, pixel by
+    # pixel. The restart line falls in the fill, which no segment scores.
+    fill = fill_lines(b)
+    check_pixel_bits(env, range(restart, back + 1), lambda line, g: {
+        "no_stats": int(line < fill or (g == victim and line < back)), "stale": 0, "host": 0})
 
 
 @cocotb.test(timeout_time=8 * TIMEOUT_MS, timeout_unit="ms")
