@@ -669,7 +669,11 @@ register changes bits of one record.
 
 One write path still has plain steering registers. The factorization
 engine's RAM requests and the address tags that lead to them can write a
-wrong work RAM word, so a run can end with a wrong W.
+wrong work RAM word, so a run can end with a wrong W. The bank write flags
+and addresses of the output step are plain as well. The engine passes the
+flags to the bank in step 5 alone, so an upset there can change one W or mu
+word of the result being written, but it never opens an inactive half
+between runs.
 
 8 Host-Loaded Mode
 ==================

@@ -648,11 +648,16 @@ module ino_factor_engine
   // Step 5: output
   // ==========================================================================
   // Bank writes are dropped in the cycle of the stop, since the out unit's
-  // own registers only clear in the next one.
-  assign o_fact_wr      = out_fact_wr & ~run_r.stopped;
+  // own registers only clear in the next one. They are also passed in step 5
+  // alone, because the out unit's write flags are plain and one upset
+  // between runs would open the inactive half and drop its pending result.
+  logic out_write_en;
+
+  assign out_write_en   = (run_r.step == STEP_OUT) & ~run_r.stopped;
+  assign o_fact_wr      = out_fact_wr & out_write_en;
   assign o_fact_w_addr  = out_fact_w_addr;
   assign o_fact_w_data  = out_fact_w_data;
-  assign o_fact_mu_wr   = out_fact_mu_wr & ~run_r.stopped;
+  assign o_fact_mu_wr   = out_fact_mu_wr & out_write_en;
   assign o_fact_mu_addr = out_fact_mu_addr;
   assign o_fact_mu_data = out_fact_mu_data;
 

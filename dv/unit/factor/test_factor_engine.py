@@ -10,7 +10,7 @@ from scipy.linalg import cholesky, solve_triangular
 
 import factor_cases as fc
 import factor_model as fm
-from factor_bench import (CAUSE_HOST, CAUSE_PENDING, CAUSE_UPLOAD, MEM_WORK, STEP_CYCLES,
+from factor_bench import (CAUSE_HOST, CAUSE_PENDING, CAUSE_UPLOAD, MEM_WORK, STEP_CYCLES, TAIL,
                           FactorBench, binary_pixels, entry_of, factor_cycles, gain_pixels,
                           gaussian_pixels, run_schedule, total)
 
@@ -619,6 +619,28 @@ async def test_reset_mid_run(dut):
     assert not int(dut.o_running.value), "o_running after reset"
     await bench.fill()
     await good_run(bench, entries, "after reset", rng)
+    no_stray(bench)
+
+
+@cocotb.test()
+async def test_idle_write_upsets(dut):
+    """an upset write flag of the output unit between runs writes no bank word"""
+    bench = await setup(dut)
+    rng = np.random.default_rng(24)
+    await good_run(bench, window(bench, rng, 100.0), "clean run")
+    # The net is set for one cycle and then given back the idle unit's 0,
+    # because a value written to a net holds until its driver changes.
+    for name in ("out_fact_wr", "out_fact_mu_wr"):
+        await bench.step(2 * TAIL)
+        target = bench.cycle + 2
+
+        def upset(cycle, handle=getattr(dut, name), target=target):
+            if cycle in (target, target + 1):
+                handle.value = int(cycle == target)
+
+        bench.watchers.append(upset)
+        await bench.step(4)
+        bench.watchers.remove(upset)
     no_stray(bench)
 
 
