@@ -675,6 +675,14 @@ flags to the bank in step 5 alone, so an upset there can change one W or mu
 word of the result being written, but it never opens an inactive half
 between runs.
 
+The scatter's block counts and the engine's window count and MIN_COUNT
+copy stay plain. An upset of a block count makes that block's count
+disagree with its sums in every run that reads it. An upset of the engine's
+window count or MIN_COUNT copy during a run can end the run with a false
+low count, which restarts the statistics in the global mode and the run's
+segment in the segmented mode, so that the swath or segment is scored
+without statistics until its window refills.
+
 8 Host-Loaded Mode
 ==================
 
