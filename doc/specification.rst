@@ -683,6 +683,11 @@ low count, which restarts the statistics in the global mode and the run's
 segment in the segmented mode, so that the swath or segment is scored
 without statistics until its window refills.
 
+The register port's channel state (the write and read states, the address
+and data taken, and their valid flags) stays plain. An upset there can give
+a response that was not asked for, join a write's data to the previous
+write's address, or repeat the previous write, a CMD write included.
+
 8 Host-Loaded Mode
 ==================
 
