@@ -406,6 +406,14 @@ Each item is a missing feature, a missed target or a known weakness.
    section 7, lists
    (one word or one event, never a write to a wrong address). Record data
    registers in the FIFO and the writer change bits of one record only.
+   Three plain groups have a wider effect. An upset of the engine's window
+   count or its copy of MIN_COUNT during a run can end the run with a false
+   low count, which restarts the statistics (the run's segment alone in the
+   segmented mode). An upset of the scatter accumulator's block count makes
+   one block's count disagree with its sums. An upset of the register
+   port's channel state can answer a request that was not made or repeat
+   the previous write, a CMD write included. The Inowroclaw-RXD Specification,
+   section 7, lists these.
 8. The top level's layout is at 221,607 cells, not near 40,000, and
    its hold margin at the fast corner is +6.72 ps. The SRAM macros
    have one typical Liberty view, read at both corners.
