@@ -19,12 +19,16 @@ module ino_scrub_walker #(
   // ==========================================================================
   // Address
   // ==========================================================================
-  // The last word can drop below the address between two steps, so the
-  // wrap compares with >= and the next step restarts the sweep.
+  // The last word can drop below the address between two steps. The address
+  // then wraps in the next cycle without a read, so the sweep never reads a
+  // word past the new last one. A step in the cycle of the change itself
+  // still reads the old address.
   always_comb begin
     addr_nxt = addr_r;
     if (i_step) begin
       addr_nxt = (addr_r >= i_last) ? '0 : addr_r + 1'b1;
+    end else if (addr_r > i_last) begin
+      addr_nxt = '0;
     end
   end
 

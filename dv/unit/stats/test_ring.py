@@ -678,3 +678,55 @@ async def test_segment_copy_upsets(dut):
     assert not [ev for ev in bench.events if ev["dbl"]]
     dut._log.info("%d flips over %d bits of the copies", upsets.flips, len(upsets.targets))
     assert upsets.flips >= len(upsets.targets), "some register bits never flipped"
+
+
+# ----------------------------------------------------------------------------
+# Walker reads around a mode change and a block start
+# ----------------------------------------------------------------------------
+def walker_addr(dut, entry):
+    return int(dut.u_ring.g_entry[entry].u_entry_ram.g_walker.u_walker.addr_r.value)
+
+
+@cocotb.test()
+async def test_walker_after_mode_change(dut):
+    """After a change to the global mode the walker reads nothing past region 0."""
+    bench = RingBench(dut)
+    await bench.start()
+    b = bench.build
+    if b.segments == 1:
+        dut._log.info("one segment: the walker has no other region to leave")
+        return
+    await segmented_start(bench, b.window + 1)
+
+    # wait for a walker of a complete entry beyond region 0
+    beyond = []
+    for _ in range(bench.sweep_cycles()):
+        await FallingEdge(dut.i_clk)
+        swept = int(dut.u_ring.sweep_en.value)
+        beyond = [e for e in range(b.entries)
+                  if swept >> e & 1 and walker_addr(dut, e) >= b.ring_words]
+        if beyond:
+            break
+    assert beyond, "no walker beyond region 0"
+
+    # the restart line stops every walker, and the regions past region 0
+    # then hold bad words that the global mode never writes
+    k, n = await bench.line_start(restart=True, segmented=False)
+    for e in range(b.entries):
+        for word in range(b.ring_words, b.entry_words):
+            bench.upset(e, word)
+    bench.events.clear()
+
+    await bench.scatter_line(k, n)
+    if n == b.block_lines - 1:
+        await bench.block_end(k)
+    bench.line += 1
+    for _ in range(b.block_lines - 1):
+        await bench.run_line()
+    for _ in range(2 * b.entries):
+        k, results = await bench.run_block(windows=[0])
+        bench.check_window(results[0], k, 0)
+        await ClockCycles(dut.i_clk, 2 * (2 * b.ring_words + b.bands))
+        await bench.check_table()
+    outside = [ev for ev in bench.events if ev["word"] >= b.ring_words]
+    assert not outside, f"walker reads outside region 0: {outside[:4]}"
