@@ -359,7 +359,11 @@ accumulating pair. At the end of the last scatter slot of the block's last
 line, the entry written last becomes complete and its partner is freed.
 Between these two points the ring can hold WINDOW_BLOCKS + 1 complete
 entries. When the accumulating block is dead, both entries of its pair are
-freed at its end. Block numbers are 16 bits wide and ages are taken modulo
+freed at its end. A read error counts against the pair only when the read
+was issued while its entry belonged to the pair. A walker or diagnostic read
+issued in the last cycles of an entry's old block returns after the block
+start that reuses the entry, with a word that the new block overwrites
+before it reads it, so the new block stays alive. Block numbers are 16 bits wide and ages are taken modulo
 2\ :sup:`16`, so the numbering can wrap. Word w < W_WORDS holds the sums of x_i x_j for packed entries
 e = i(i+1)/2 + j at word floor(e / 4), value e mod 4. The last D/4 words hold
 the band sums. The count, block number, state (free, accumulating, complete

@@ -243,6 +243,7 @@ module ino_stat_ring_table
   logic    [ ENTRIES-1:0]               next_window_nxt;
   logic    [ ENTRIES-1:0]               in_window;
   logic    [ ENTRIES-1:0]               held;
+  logic    [ ENTRIES-1:0]               pair_read;
   logic                                 same_block;
 
   window_t                              window_nxt;
@@ -341,7 +342,7 @@ module ino_stat_ring_table
       if (entry_r[e].state == ENTRY_COMPLETE) begin
         dead_nxt[e] = dead_nxt[e] | bad[e] | (i_sweep_bad[e] & active);
       end
-      if (first_hot_r[e] || second_hot_r[e]) begin
+      if (pair_read[e]) begin
         pair_bad = pair_bad | bad[e];
       end
       if (i_sched.line_start) begin
@@ -454,6 +455,27 @@ module ino_stat_ring_table
       .i_d    ({second_hot_nxt, first_hot_nxt}),
       .o_q    ({second_hot_r, first_hot_r})
   );
+
+  // Reads issued in the pair
+  // An error kills a region of the pair only when its read was issued while
+  // the entry was in the pair. A walker or diagnostic read issued in the
+  // last cycles of an entry's old block returns after the block start that
+  // reuses it, with a word of the old block that the new block overwrites
+  // before it reads it.
+  logic [EDAC_RD_LAT-1:0][ENTRIES-1:0] hot_issue_d;
+
+  ino_tmr_reg #(
+      .WIDTH      (EDAC_RD_LAT * ENTRIES),
+      .RESET_VALUE('0)
+  ) u_hot_issue_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    ({hot_issue_d[EDAC_RD_LAT-2:0], first_hot_r | second_hot_r}),
+      .o_q    (hot_issue_d)
+  );
+
+  assign pair_read = (first_hot_r | second_hot_r) & hot_issue_d[EDAC_RD_LAT-1];
 
   always_comb begin
     scat_rd_entry = i_scat_rd_sel ? pair_r.second : pair_r.first;

@@ -661,6 +661,7 @@ async def test_segment_copy_upsets(dut):
     ring = dut.u_ring
     table = ring.u_table
     registers = [table.u_dead_reg, table.u_mode_reg, table.u_snap_reg, table.u_alloc_reg,
+                 table.u_hot_issue_reg,
                  ring.u_read_seg_reg, ring.u_win_base_reg]
     if b.segments > 1:
         registers += [table.g_count[e].g_extra.u_count_reg for e in range(b.entries)]
@@ -730,3 +731,40 @@ async def test_walker_after_mode_change(dut):
         await bench.check_table()
     outside = [ev for ev in bench.events if ev["word"] >= b.ring_words]
     assert not outside, f"walker reads outside region 0: {outside[:4]}"
+
+
+@cocotb.test()
+async def test_walker_double_in_freed_entry(dut):
+    """A walker double in an entry that the block start frees leaves the new block alone."""
+    bench = RingBench(dut)
+    await bench.start()
+    b = bench.build
+    for segmented in (False, True):
+        for blk in range(b.window + 2):
+            await bench.run_block(restart=(blk == 0), segmented=segmented)
+        rows, held = await bench.check_table()
+        k = bench.line // b.block_lines
+        leaving = held[k - b.window - 1]
+
+        # the walker reads its current word in the line start cycle
+        await FallingEdge(dut.i_clk)
+        word = walker_addr(dut, leaving)
+        bench.upset(leaving, word)
+        bench.events.clear()
+        await bench.line_start()
+        await ClockCycles(dut.i_clk, 4)
+        found = [ev for ev in bench.events if ev["dbl"]]
+        assert [(ev["entry"], ev["word"], ev["sweep"]) for ev in found] == \
+            [(leaving, word, 1)], found
+        rows = await bench.table()
+        pair = [e for e, r in enumerate(rows) if r["state"] == STATE_ACCUM]
+        assert leaving in pair, f"entry {leaving} not taken by the new pair {pair}"
+        mode = "segmented" if segmented else "global"
+        for e in pair:
+            assert rows[e]["dead"] == 0, \
+                f"{mode} mode: new pair entry {e} dead {rows[e]['dead']:#x} after a stale word"
+        await bench.scatter_line(k, 0)
+        bench.line += 1
+        for _ in range(b.block_lines - 1):
+            await bench.run_line()
+        await bench.check_table()

@@ -403,7 +403,7 @@ async def test_bad_word_counted_once(dut):
 # Upsets in the ring's triplicated registers
 # ----------------------------------------------------------------------------
 RING_TMR = ("u_window_reg", "u_scat_rd_reg", "u_snap_reg", "u_pair_reg", "u_pair_hot_reg",
-            "u_epoch_reg")
+            "u_hot_issue_reg", "u_epoch_reg")
 
 
 @cocotb.test()
