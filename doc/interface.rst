@@ -294,7 +294,7 @@ Offset       Access Content
 ============ ====== ===============================================================
 0x000+4e     RO     entry e: [31:30] state (0 free, 1 accumulating, 2 complete, 3 dead), [29:26] epoch, [15:0] block number
 0x040+4e     RO     entry e: pixel count of segment 0
-0x100        WO     DIAG_SEL: [3:0] entry, [27:16] word; starts a read
+0x100        WO     DIAG_SEL: [3:0] entry, [28:16] word; starts a read
 0x104        RO     DIAG_STATUS: [0] done, [1] uncorrectable
 0x108        RO     word bits 31:0, then 0x10C to 0x11C for bits 63:32 to 191:160
 0x180+4e     RO     entry e: [7:0] dead flag of each segment's region

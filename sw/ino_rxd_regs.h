@@ -207,7 +207,7 @@
 #define INO_DIAG_BLOCK_SHIFT           0u
 #define INO_DIAG_SEL_ENTRY_MASK        0x0000000Fu
 #define INO_DIAG_SEL_ENTRY_SHIFT       0u
-#define INO_DIAG_SEL_WORD_MASK         0x0FFF0000u
+#define INO_DIAG_SEL_WORD_MASK         0x1FFF0000u
 #define INO_DIAG_SEL_WORD_SHIFT        16u
 #define INO_DIAG_DONE                  (1u << 0)
 #define INO_DIAG_UNCORR                (1u << 1)
