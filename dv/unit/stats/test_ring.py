@@ -661,6 +661,7 @@ async def test_segment_copy_upsets(dut):
     ring = dut.u_ring
     table = ring.u_table
     registers = [table.u_dead_reg, table.u_mode_reg, table.u_snap_reg, table.u_alloc_reg,
+                 table.u_hot_issue_reg,
                  ring.u_read_seg_reg, ring.u_win_base_reg]
     if b.segments > 1:
         registers += [table.g_count[e].g_extra.u_count_reg for e in range(b.entries)]
@@ -678,3 +679,92 @@ async def test_segment_copy_upsets(dut):
     assert not [ev for ev in bench.events if ev["dbl"]]
     dut._log.info("%d flips over %d bits of the copies", upsets.flips, len(upsets.targets))
     assert upsets.flips >= len(upsets.targets), "some register bits never flipped"
+
+
+# ----------------------------------------------------------------------------
+# Walker reads around a mode change and a block start
+# ----------------------------------------------------------------------------
+def walker_addr(dut, entry):
+    return int(dut.u_ring.g_entry[entry].u_entry_ram.g_walker.u_walker.addr_r.value)
+
+
+@cocotb.test()
+async def test_walker_after_mode_change(dut):
+    """After a change to the global mode the walker reads nothing past region 0."""
+    bench = RingBench(dut)
+    await bench.start()
+    b = bench.build
+    if b.segments == 1:
+        dut._log.info("one segment: the walker has no other region to leave")
+        return
+    await segmented_start(bench, b.window + 1)
+
+    # wait for a walker of a complete entry beyond region 0
+    beyond = []
+    for _ in range(bench.sweep_cycles()):
+        await FallingEdge(dut.i_clk)
+        swept = int(dut.u_ring.sweep_en.value)
+        beyond = [e for e in range(b.entries)
+                  if swept >> e & 1 and walker_addr(dut, e) >= b.ring_words]
+        if beyond:
+            break
+    assert beyond, "no walker beyond region 0"
+
+    # the restart line stops every walker, and the regions past region 0
+    # then hold bad words that the global mode never writes
+    k, n = await bench.line_start(restart=True, segmented=False)
+    for e in range(b.entries):
+        for word in range(b.ring_words, b.entry_words):
+            bench.upset(e, word)
+    bench.events.clear()
+
+    await bench.scatter_line(k, n)
+    if n == b.block_lines - 1:
+        await bench.block_end(k)
+    bench.line += 1
+    for _ in range(b.block_lines - 1):
+        await bench.run_line()
+    for _ in range(2 * b.entries):
+        k, results = await bench.run_block(windows=[0])
+        bench.check_window(results[0], k, 0)
+        await ClockCycles(dut.i_clk, 2 * (2 * b.ring_words + b.bands))
+        await bench.check_table()
+    outside = [ev for ev in bench.events if ev["word"] >= b.ring_words]
+    assert not outside, f"walker reads outside region 0: {outside[:4]}"
+
+
+@cocotb.test()
+async def test_walker_double_in_freed_entry(dut):
+    """A walker double in an entry that the block start frees leaves the new block alone."""
+    bench = RingBench(dut)
+    await bench.start()
+    b = bench.build
+    for segmented in (False, True):
+        for blk in range(b.window + 2):
+            await bench.run_block(restart=(blk == 0), segmented=segmented)
+        rows, held = await bench.check_table()
+        k = bench.line // b.block_lines
+        leaving = held[k - b.window - 1]
+
+        # the walker reads its current word in the line start cycle
+        await FallingEdge(dut.i_clk)
+        word = walker_addr(dut, leaving)
+        bench.upset(leaving, word)
+        bench.events.clear()
+        await bench.line_start()
+        await ClockCycles(dut.i_clk, 4)
+        found = [ev for ev in bench.events if ev["dbl"]]
+        assert [(ev["entry"], ev["word"], ev["sweep"]) for ev in found] == \
+            [(leaving, word, 1)], found
+        rows = await bench.table()
+        pair = [e for e, r in enumerate(rows) if r["state"] == STATE_ACCUM]
+        assert leaving in pair, f"entry {leaving} not taken by the new pair {pair}"
+        mode = "segmented" if segmented else "global"
+        for e in pair:
+            assert rows[e]["dead"] == 0, \
+                f"{mode} mode: new pair entry {e} dead {rows[e]['dead']:#x} after a stale word"
+        await bench.scatter_line(k, 0)
+        bench.line += 1
+        for _ in range(b.block_lines - 1):
+            await bench.run_line()
+        await bench.check_table()
