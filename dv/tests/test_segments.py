@@ -444,9 +444,10 @@ async def test_segment_run_slots(dut):
 # ============================================================================
 # Backgrounds that differ across the swath
 # ============================================================================
-MATERIALS = (None, (3500, 1e4, 300.0), (1200, 1e2, 80.0), (2600, 1e5, 200.0),
+MATERIALS = (None, (3500, 1e4, 300.0), (1200, 1e2, 80.0), (2600, 3e5, 200.0),
              (800, 1e3, 60.0))
 MATERIAL_LOAD_SHIFT = 16
+MATERIAL_COND_REACH = 5e4
 
 
 def material_scene(build, rows, seed=7):
@@ -502,11 +503,23 @@ async def test_materials_by_segment(dut):
     threshold = FLAG_D / 65536.0
     accuracy, compared, disagree = segment_accuracy(env, segmented, threshold)
     assert sorted(accuracy) == list(range(b.segments))
-    checked = [row for row in accuracy.values() if row[0] <= COND_LIMIT]
-    assert checked and max(row[0] for row in checked) >= COND_LIMIT / 10
-    worst = max(row[1] for row in checked)
-    assert worst <= SCORE_TARGET, f"score error {worst:.3g} above 2^-10"
+    conds = [accuracy[g][0] for g in range(b.segments)]
+    errors = [accuracy[g][1] for g in range(b.segments)]
+    beyond = [(g, f"{c:.3g}") for g, c in enumerate(conds) if not c <= COND_LIMIT]
+    assert not beyond, f"segments {beyond} above the loaded condition limit of {COND_LIMIT:.0e}"
+    assert any(c >= MATERIAL_COND_REACH for c in conds), \
+        f"loaded condition numbers {[f'{c:.3g}' for c in conds]}, none from 5e4 to 1e5"
+    worst = max(errors)
+    assert worst <= SCORE_TARGET, \
+        f"score error {worst:.3g} (2^{np.log2(worst):.2f}) above 2^-10, per segment {errors}"
     assert compared and not disagree, f"{len(disagree)} of {compared} flags differ"
+
+    # Every planted target flagged in the segmented mode
+    missed = [(row, p, res.scores[p] / 65536.0) for row, p in scene.targets
+              for res in segmented if res.line == row and not res.flagged[p]]
+    scored = {res.line for res in segmented}
+    assert all(row in scored for row, _ in scene.targets), (scene.targets, sorted(scored))
+    assert not missed, f"{len(missed)} of {len(scene.targets)} targets not flagged: {missed}"
 
     # Global pass over the same rows, after the change of mode
     await env.set_ctrl(True, False, segmented=False)
@@ -521,13 +534,12 @@ async def test_materials_by_segment(dut):
 
     segmented_flags = background_flags(segmented, scene, fill)
     global_flags = background_flags(global_lines, scene, fill)
-    targets = [(row, p) for row, p in scene.targets]
-    found = [sum(bool(res.flagged[p]) for res in segmented if res.line % rows == row)
-             for row, p in targets]
-    dut._log.info("background flags: segmented %d, global %d, global alone %d; "
-                  "targets flagged in the segmented mode %d of %d",
-                  len(segmented_flags), len(global_flags),
-                  len(global_flags - segmented_flags), sum(found), len(targets))
+    dut._log.info("segmented mode: worst score error 2^%.2f, loaded condition numbers %.3g "
+                  "to %.3g, %d flags compared, %d background pixels and %d of %d targets "
+                  "flagged; global mode: %d background pixels flagged, %d of them only there",
+                  np.log2(worst), min(conds), max(conds), compared, len(segmented_flags),
+                  len(scene.targets) - len(missed), len(scene.targets), len(global_flags),
+                  len(global_flags - segmented_flags))
     assert global_flags - segmented_flags, "the global mode flags no extra background"
 
 
