@@ -1042,7 +1042,10 @@ Region g of an entry starts at word g x RING_WORDS. The block number, epoch
 and state stay per entry, while the pixel count and a dead flag are kept per
 entry and segment in triplicated registers. An entry is dead when the
 regions of every active segment are dead. In the global mode the count of
-segment 0 is the entry count of section 5.5 and the other counts stay 0.
+segment 0 is the entry count of section 5.5, and the other counts of an
+entry taken in the global mode stay 0. An entry that has not been taken
+since a change to the global mode keeps the counts and dead flags of its
+other regions, which are never used, until it is taken again.
 
 The valid, pending, stale, source, window mask, exponent and upload mode of
 a bank half are kept per bank and segment, and each segment has its own
