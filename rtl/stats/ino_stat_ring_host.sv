@@ -101,6 +101,8 @@ module ino_stat_ring_host
   logic host_diag_write;
   assign host_diag_write = i_host_req.req && i_host_req.we && i_host_req.addr == ADDR_DIAG_SEL;
 
+  // A new select drops a read still in flight, whose data would otherwise
+  // be taken from the new entry's RAM and shown as done.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       diag_entry_r <= '0;
@@ -124,6 +126,7 @@ module ino_stat_ring_host
         diag_busy_r  <= 1'b1;
         diag_done_r  <= 1'b0;
         diag_err_r   <= 1'b0;
+        diag_pipe_r  <= '0;
       end
     end
   end

@@ -649,6 +649,40 @@ async def test_diag_window(dut):
             assert err == 0
 
 
+@cocotb.test()
+async def test_diag_select_in_flight(dut):
+    """A select written while a diagnostic read is in flight shows only its own word."""
+    bench = RingBench(dut)
+    await bench.start()
+    b = bench.build
+    await segmented_start(bench, b.window + 1)
+    rows, held = await bench.check_table()
+    first, second = list(held.values())[:2]
+    last = b.entry_words - 1
+    _, want = await bench.diag_read(second, last)
+    _, other = await bench.diag_read(second, 0)
+    assert other != want, "pick words that differ"
+    await bench.diag_read(first, 1)
+
+    # second select right behind the first, done watched every cycle
+    host = dut.u_ring.u_host
+    err, _ = await bench.host(ADDR_DIAG_SEL, 1, (1 << 16) | first)
+    assert err == 0
+    err, _ = await bench.host(ADDR_DIAG_SEL, 1, (last << 16) | second)
+    assert err == 0
+    seen = 0
+    for _ in range(24):
+        await ReadOnly()
+        if int(host.diag_done_r.value):
+            got = int(host.diag_data_r.value)
+            assert got == want, f"done with {got:#x}, expected word {last} of entry {second}"
+            seen += 1
+        await RisingEdge(dut.i_clk)
+    assert seen, "second diagnostic read never done"
+    err, value = await bench.diag_read(second, last)
+    assert value == want
+
+
 # ----------------------------------------------------------------------------
 # Upsets in the triplicated registers of the segments
 # ----------------------------------------------------------------------------
