@@ -40,6 +40,17 @@ Changes since release 1.0.
   section 7, states. It could differ from the model only where a mu band's read cycle
   equals the last W word address (DET_BANDS 8 with two words per band,
   DET_BANDS 16 with three).
+* The factorization engine passes its bank write flags in step 5 alone, so
+  that an upset of the output unit's plain flags between runs can no
+  longer open an inactive half and drop its pending result.
+* After a change to the global mode, a ring walker left past region 0
+  wraps without a read, so that it never reads a region that the global
+  mode does not use.
+* An uncorrectable word found by a walker or diagnostic read issued before
+  an entry joined the accumulating pair no longer kills the new block.
+* A DIAG_SEL write drops a diagnostic read still in flight, whose done
+  flag would otherwise come with a word of the new entry's RAM that was
+  not read.
 
 ### Specification
 * Section 11 of the Inowroclaw-RXD Specification, Segmented Statistics,
@@ -50,6 +61,10 @@ Changes since release 1.0.
   passes the whole data word without its byte strobes.
 * The design review record gains the findings of the segmented plan, S1 to
   S5, each with its covering tests.
+* Section 7 of the Inowroclaw-RXD Specification names the plain block
+  counts, window count and register port state and what an upset there
+  does. Section 11 states the mode a host half keeps and the counts of the
+  unused regions after a change to the global mode.
 
 ### Verification
 * The model follows the segmented mode. New top-level tests of a scene of
