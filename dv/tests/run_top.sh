@@ -68,7 +68,7 @@ runs=(
   "lanes7     test_top,test_walker   28   16   8  7  2  2  256  2  test_(host_end_to_end|window_statistics|walker_sweep_period)$"
   "ring_f16   test_top               32    8   8  4  2  2   16  2  test_full_output_ring"
   "factor_a   test_factor_top        16   16   8  4  2  2  256  2  test_(onboard_window_fill|pivot_failure_midstream|uniform_from_start|ring_error_at_swap|ring_error_restart_then_abort|double_bit_work_ram)$"
-  "factor_b   test_factor_top        16   16   8  4  2  2  256  2  test_(bandmap_change_onboard|background_change|host_mode_toggle|pending_bank_not_written|single_bit_work_ram|reset_mid_run|factor_targets|factor_target_beyond_range)$"
+  "factor_b   test_factor_top        16   16   8  4  2  2  256  2  test_(bandmap_change_onboard|background_change|host_mode_toggle|pending_bank_not_written|single_bit_work_ram|reset_mid_run|factor_targets|factor_target_beyond_range|factor_target_near_limit)$"
   "outcomes   test_outcomes          16   16   8  4  2  2  256  2  test_outcome_\w+$"
   "once       test_outcomes          16   16   8  4  2  2  256  2  test_report_once_\w+$"
   "factor_odd test_factor_top        20   13  12  3  3  3  256  3  test_(onboard_window_fill|ring_error_at_swap|pivot_failure_midstream|factor_targets)$"

@@ -873,3 +873,18 @@ async def test_factor_target_beyond_range(dut):
     assert max(cond for _, _, cond, _, _ in rows) > COND_LIMIT
     assert worst <= SCORE_TARGET, f"score error {worst:.3g} above 2^-10"
     assert not disagree, f"{len(disagree)} of {flags} flags differ from float64"
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_factor_target_near_limit(dut):
+    """a scene of condition number 1e6 loaded to just under 1e5, worst of 2,500 seeds at D 8"""
+    b = env_mod.build_from_env(dut)
+    scene = target_scene(b, 2, 1e6, seed=412)
+    shifts = [target_load_shift(b, scene, run, COND_LIMIT) for run in range(2)]
+    env = await target_runs(dut, scene, shifts)
+    rows, flags, disagree = target_figures(env, [COND_LIMIT, COND_LIMIT])
+    worst = max(row[3] for row in rows)
+    assert len(rows) == 2, f"{len(rows)} scored runs"
+    assert all(cond <= COND_LIMIT for _, _, cond, _, _ in rows)
+    assert worst <= SCORE_TARGET, f"score error {worst:.3g} above 2^-10"
+    assert not disagree, f"{len(disagree)} of {flags} flags differ from float64"
