@@ -259,7 +259,7 @@ on-board statistics.
 | Lane utilization, default build | 78.1 % (138,752 busy of 177,667 cycles) | near 77 % | `make test` |
 | Line period, default build | LINE_MIN 140,401 cycles, REC_BASE 1,646, SLOT_CYCLES 542 | LINE_MIN below 150,000 | `make test` |
 | Factorization run, D = 64 | 108,797 cycles, 115,271 with a repeated collect pass | within FACTOR_CYCLES = 124,757 | `make test` |
-| Score error against float64, on-board W, loaded condition numbers up to 1e5 | worst 2^-11.41 (D = 8), 2^-10.99 (D = 12), 2^-12.58 (D = 36), 2^-12.55 (D = 64) at the top level, 2^-14.3 in the factorization testbench | within 2^-10 | `make test` |
+| Score error against float64, on-board W, loaded condition numbers up to 1e5 | missed (known issue 3): 2^-8.17 at 9.57e4 (D = 8) in `test_factor_target_near_limit`, a kept failing test; within the target in the scenes of `test_factor_targets`, worst 2^-11.41 (D = 8), 2^-10.99 (D = 12), 2^-12.58 (D = 36), 2^-12.55 (D = 64), and 2^-14.3 in the factorization testbench | within 2^-10 | `make test` |
 | Score error against float64, host-loaded W, condition numbers up to 1e5 | worst 2^-14.1 (small build), 2^-14.4 (default build) | within 2^-10 | `make test` |
 | Flags against float64, pixels more than 1 % from the threshold | 587 compared at D = 8, 12, 36 and 64, no disagreement | all agree | `make test` |
 | Default datapath with on-board statistics (BLOCK_LINES 2, WINDOW_BLOCKS 2) | window fill, three runs and two swaps in 9 lines at LINE_MIN, every record and summary bit-exact and at its cycle, tready high, 3,057 flags against float64 with no disagreement, 888 s on the Verilator model | as specified | `make test-long` |
@@ -366,12 +366,17 @@ Each item is a missing feature, a missed target or a known weakness.
    engine hold only two sites of the fixed list, so their third rows (M96,
    M99) come from the second list of `mutants/draw.py` (negated condition,
    dropped inversion).
-3. `test_factor_target_beyond_range` fails its 2^-10 check at a loaded
-   condition number of 1.49e5 (D = 8), beyond the target's range, with
-   2^-9.53. W keeps nine bits of headroom over its largest diagonal entry, so
-   the smallest columns of W carry fewer bits. Inside the range the worst is
-   2^-10.99 (D = 12), at a loaded condition number of only 99, less than one
-   bit from the target.
+3. The score error of on-board W misses its 2^-10 target inside the range
+   of loaded condition numbers up to 1e5. `test_factor_target_near_limit`
+   fails with 2^-8.17 at a loaded condition number of 9.57e4 (D = 8), every
+   record bit-exact against the model, so the loss is in the number formats
+   of the factorization and not in the RTL. Scoring the bank's W in float64
+   gives the same error, so the loss is in W. With the model, 325 of 2,500
+   random D = 8 scenes and 16 of 400 D = 12 windows at or below 1e5 exceed
+   2^-10 (worst 2^-8.97 at 8.6e4 for D = 12). `test_factor_target_beyond_range`
+   fails with 2^-9.53 at 1.49e5, beyond the range. The scenes of
+   `test_factor_targets` and of the segmented tests stay within the target.
+   Both failing tests are kept and listed in `dv/tests/known_issues.txt`.
 4. Two cover points, `err_rowacc_lost` and `err_fifo_lost`, cannot be hit,
    because those RAMs have no write-back. Three points are hit once only
    (`err_ring_lost`, `err_mask_lost`, `err_mubank_dbl`).
