@@ -1326,14 +1326,17 @@ async def test_upload_by_segment(dut):
 # Walker and diagnostic window
 # ============================================================================
 class RingWalkers:
-    """highest walker address of every ring entry RAM, sampled every cycle"""
+    """walker reads of every ring entry RAM, sampled every cycle: the highest
+    address, and each swept word's wait for its next read against a period"""
 
     def __init__(self, env):
         self.env = env
         top, paths = ring_rams(env)
-        wrappers = [p.rpartition(".")[0] for p in paths]
-        self.go = [getattr(self.resolve(top, w), "walk_go") for w in wrappers]
-        self.addr = [getattr(self.resolve(top, w), "walk_addr") for w in wrappers]
+        self.wrappers = [p.rpartition(".")[0] for p in paths]
+        handles = [self.resolve(top, w) for w in self.wrappers]
+        self.go = [h.walk_go for h in handles]
+        self.addr = [h.walk_addr for h in handles]
+        self.enable = [h.i_sweep_en for h in handles]
         self.highest = -1
         self.reads = 0
         self.running = False
@@ -1349,22 +1352,87 @@ class RingWalkers:
                 handle = getattr(handle, part)
         return handle
 
-    async def _run(self):
-        while self.running:
-            await FallingEdge(self.env.dut.clk)
-            for go, addr in zip(self.go, self.addr):
-                if int(go.value):
-                    self.reads += 1
-                    self.highest = max(self.highest, int(addr.value))
+    # Sweep windows, opened while the entry is swept
+    def open(self, ram, cycle):
+        self.since[ram] = cycle
+        self.last[ram] = [cycle - 1] * self.words
 
-    def start(self):
-        self.running = True
+    def close(self, ram, cycle):
+        for addr, last in enumerate(self.last[ram]):
+            self.note(ram, addr, last, cycle)
+        if cycle - self.since[ram] >= self.period:
+            self.checked += 1
+        self.since[ram] = None
+
+    def note(self, ram, addr, last, cycle):
+        if cycle - last > self.period:
+            self.misses.append((self.wrappers[ram], addr, last + 1, cycle - 1))
+
+    def sample(self, ram, cycle):
+        enabled = int(self.enable[ram].value)
+        if enabled and self.since[ram] is None:
+            self.open(ram, cycle)
+        elif not enabled and self.since[ram] is not None:
+            self.close(ram, cycle)
+        if not int(self.go[ram].value):
+            return
+        addr = int(self.addr[ram].value)
+        self.reads += 1
+        self.highest = max(self.highest, addr)
+        if self.since[ram] is None:
+            self.unswept += 1
+            return
+        if addr >= self.words:
+            self.strays.append((self.wrappers[ram], addr, cycle))
+            return
+        last = self.last[ram][addr]
+        if last >= self.since[ram]:
+            self.worst = max(self.worst, cycle - last)
+        self.note(ram, addr, last, cycle)
+        self.last[ram][addr] = cycle
+
+    async def _run(self):
+        while True:
+            await FallingEdge(self.env.dut.clk)
+            if not self.running:
+                break
+            for ram in range(len(self.go)):
+                self.sample(ram, self.env.cycle)
+
+    def start(self, words, period):
+        self.words = words
+        self.period = period
+        self.since = [None] * len(self.go)
+        self.last = [None] * len(self.go)
         self.highest = -1
         self.reads = 0
+        self.worst = 0
+        self.checked = 0
+        self.unswept = 0
+        self.misses = []
+        self.strays = []
+        self.running = True
         cocotb.start_soon(self._run())
 
     def stop(self):
         self.running = False
+        for ram, since in enumerate(self.since):
+            if since is not None:
+                self.close(ram, self.env.cycle)
+
+    def problems(self, label):
+        """reads past the swept words, and words left unread past the period"""
+        found = []
+        for wrapper, addr, first, last in self.misses[:4]:
+            found.append(f"{label}: expected {wrapper} word {addr} read by its walker within "
+                         f"{self.period} cycles; seen: no walker read from cycle {first} "
+                         f"to {last}")
+        for wrapper, addr, cycle in self.strays[:4]:
+            found.append(f"{label}: {wrapper} walker read of word {addr} at cycle {cycle}, "
+                         f"outside words 0 to {self.words - 1} of a swept entry")
+        if not self.checked:
+            found.append(f"{label}: no entry swept for a full period of {self.period} cycles")
+        return found
 
 
 async def check_no_ring_errors(env):
@@ -1384,26 +1452,42 @@ async def test_walker_global_mode(dut):
     walkers = RingWalkers(env)
 
     # Global mode: region 0 only, never-written regions never read
-    walkers.start()
+    problems = []
+    walkers.start(b.ring_words, 2 * b.ring_words + b.det_bands)
     await send_rows(env, scene, range(2, 2 + lines))
     await env.cycles(b.line_min)
     walkers.stop()
     sweeps = walkers.reads // b.ring_words
-    dut._log.info("global mode: %d walker reads (%d sweeps of region 0), highest word %d",
-                  walkers.reads, sweeps, walkers.highest)
+    dut._log.info("global mode: %d walker reads (%d sweeps of region 0), highest word %d, "
+                  "longest wait %d of %d cycles, %d reads while not swept", walkers.reads,
+                  sweeps, walkers.highest, walkers.worst, walkers.period, walkers.unswept)
     assert sweeps >= 100 and walkers.highest == b.ring_words - 1
+    problems += walkers.problems("global mode")
     await check_no_ring_errors(env)
     await finish_seg(env, window=False)
 
-    # Segmented mode: every region once the entries are complete again
+    # Segmented mode: every region once the entries are complete again, and
+    # the full-sweep period over the lines up to the first run
     await env.set_ctrl(True, False, segmented=True)
-    await send_rows(env, scene, range(2 + lines, 2 + lines + 2 * bl))
-    walkers.start()
-    await env.cycles(b.line_min)
+    first = 2 + lines
+    await send_rows(env, scene, range(first, first + 2 * bl))
+    extra = max(1, wb * bl + 1 - 2 * bl)
+    walkers.start(b.entry_words, (b.segments + 1) * b.ring_words + b.det_bands)
+    watched = env.cycle
+    await send_rows(env, scene, range(first + 2 * bl, first + 2 * bl + extra))
+    await after_runs(env)
     walkers.stop()
-    dut._log.info("segmented mode: %d walker reads, highest word %d", walkers.reads,
-                  walkers.highest)
+    runs = [r for r in env.model.runs if watched <= r.start < env.cycle]
+    dut._log.info("segmented mode: %d walker reads, highest word %d, longest wait %d of %d "
+                  "cycles, %d reads while not swept, runs watched %s", walkers.reads,
+                  walkers.highest, walkers.worst, walkers.period, walkers.unswept,
+                  [(r.block, r.segment) for r in runs])
+    assert runs, "no run started while the walkers were watched"
     assert walkers.highest == b.entry_words - 1
+    problems += walkers.problems("segmented mode")
+    for text in problems[:16]:
+        dut._log.error(text)
+    assert not problems, f"{len(problems)} walker problems"
     await check_no_ring_errors(env)
     await finish_seg(env)
 
