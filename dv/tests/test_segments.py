@@ -1421,7 +1421,8 @@ class RingWalkers:
                 self.close(ram, self.env.cycle)
 
     def problems(self, label):
-        """reads past the swept words, and words left unread past the period"""
+        """reads of entries not swept or past the swept words, and words left
+        unread past the period"""
         found = []
         for wrapper, addr, first, last in self.misses[:4]:
             found.append(f"{label}: expected {wrapper} word {addr} read by its walker within "
@@ -1430,6 +1431,9 @@ class RingWalkers:
         for wrapper, addr, cycle in self.strays[:4]:
             found.append(f"{label}: {wrapper} walker read of word {addr} at cycle {cycle}, "
                          f"outside words 0 to {self.words - 1} of a swept entry")
+        if self.unswept:
+            found.append(f"{label}: {self.unswept} walker reads of entries whose sweep was "
+                         f"not enabled")
         if not self.checked:
             found.append(f"{label}: no entry swept for a full period of {self.period} cycles")
         return found
