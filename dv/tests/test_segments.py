@@ -1451,7 +1451,9 @@ async def test_walker_global_mode(dut):
     probe = env_mod.build_from_env(dut)
     bl, wb = probe.block_lines, probe.window_blocks
     lines = bl * (wb + 2)
-    env, scene = await seg_up(dut, 2 * lines, segmented=False)
+    extra = max(1, wb * bl + 1 - 2 * bl)
+    rows = max(2 * lines, 2 + lines + 3 * bl + extra + 1)
+    env, scene = await seg_up(dut, rows, segmented=False)
     b = env.build
     walkers = RingWalkers(env)
 
@@ -1475,7 +1477,6 @@ async def test_walker_global_mode(dut):
     await env.set_ctrl(True, False, segmented=True)
     first = 2 + lines
     await send_rows(env, scene, range(first, first + 2 * bl))
-    extra = max(1, wb * bl + 1 - 2 * bl)
     walkers.start(b.entry_words, (b.segments + 1) * b.ring_words + b.det_bands)
     watched = env.cycle
     await send_rows(env, scene, range(first + 2 * bl, first + 2 * bl + extra))
@@ -1489,6 +1490,22 @@ async def test_walker_global_mode(dut):
     assert runs, "no run started while the walkers were watched"
     assert walkers.highest == b.entry_words - 1
     problems += walkers.problems("segmented mode")
+    await check_no_ring_errors(env)
+    await finish_seg(env)
+
+    # Global mode again: a walker left past region 0 wraps without a read
+    await env.set_ctrl(True, False, segmented=False)
+    first += 2 * bl + extra
+    await send_rows(env, scene, range(first, first + bl))
+    walkers.start(b.ring_words, 2 * b.ring_words + b.det_bands)
+    await send_rows(env, scene, range(first + bl, first + bl + 1))
+    await env.cycles(b.line_min)
+    walkers.stop()
+    dut._log.info("global mode again: %d walker reads, highest word %d, longest wait %d of "
+                  "%d cycles, %d reads while not swept", walkers.reads, walkers.highest,
+                  walkers.worst, walkers.period, walkers.unswept)
+    assert walkers.highest == b.ring_words - 1
+    problems += walkers.problems("global mode again")
     for text in problems[:16]:
         dut._log.error(text)
     assert not problems, f"{len(problems)} walker problems"
