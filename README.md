@@ -270,7 +270,7 @@ on-board statistics.
 | Scene of five materials across the swath, 1,024 pixels in 5 segments | segmented mode: worst score error 2^-10.85 against a float64 RX per segment at loaded condition numbers 94 to 7.79e4, 2,039 flags compared with no disagreement, 38 background pixels flagged and all 10 targets; global mode on the same lines: 202 background pixels flagged, 187 of them only in the global mode | within 2^-10, flags agree | `make test` |
 | Per-segment outcomes | a pivot failure in one segment marks it stale while the others swap; a low count restarts one segment alone, which scores again from line 24 while the others score from line 12; a low count whose restart lands on the first line of a block, beside the swaps of the other segments, restarts that segment alone, which runs again at block 7; a double-bit upset in the work RAM during the run of segment 2 aborts that run alone, with FACT_STATUS.SEGMENT 2, and the segment keeps its stale half until its next good run; double-bit upsets in one region of a complete entry and of the accumulating entry, and in one segment's W and mu RAMs, act on that segment only | as specified | `make test` |
 | Mode changes and uploads | global to segmented and back in mid-stream and during a run with host banks present, a change written during a run taking effect at the next line with the run's half invalidated, a restart and a band-map commit in the segmented mode, uploads of several segments, a segment change during an open upload refused with SLVERR | as specified | `make test` |
-| Walker in the global mode, SEGMENTS 4 | 115,332 ring walker reads, about 10,500 sweeps of region 0, no read past word RING_WORDS - 1 and no ring error; in the segmented mode every word of every region read | never-written regions untouched | `make test` |
+| Walker in the global mode, SEGMENTS 4 | over 16 lines in the global mode no read past region 0, no ring error and no word waiting longer than the full-sweep period of 30 cycles (longest 19); in the segmented mode every word of every region read within 63 cycles (longest 57); back in the global mode region 0 alone again (longest 11); no walker read of an entry whose sweep is off | never-written regions untouched | `make test` |
 | Single-bit upsets in every memory kind, the work RAM included | no output bit or cycle changed | invisible | `make test` |
 | Double-bit upsets in every memory kind | handled as the error table states | as specified | `make test` |
 | Upsets in one copy of the triplicated steering registers of the tables, ring, scatter accumulator, coefficient banks, transposer and row accumulator | no misdirected or lost write in the unit testbenches, every bit of every copy flipped | invisible | `make test` |
