@@ -170,7 +170,7 @@ def invert(lq, r, g, det_bands):
     gmin = min(g)
     wq = [0] * tri_entries(det_bands)
     for j in range(det_bands):
-        wq[tri_index(j, j)] = r[j] >> (WQ_DIAG_SH + g[j] - gmin)
+        wq[tri_index(j, j)] = r[j] >> WQ_DIAG_SH
     for i in range(1, det_bands):
         for j in range(i):
             qv = -sum(lq[tri_index(i, k)] * wq[tri_index(k, j)] for k in range(j, i))
@@ -222,9 +222,11 @@ def factorize(n, s, s_packed, det_bands, load_shift, min_count):
                             am=am, lq=lq, r=r, g=g, wq=wq, frac=frac, fail_col=row)
 
     # Output
-    wq_max = max(abs(v) for v in wq)
+    cols = [j for i in range(det_bands) for j in range(i + 1)]
+    # ceiling, so that every shifted n x Wq stays within n x M
+    wq_max = max((abs(v) + (1 << (g[j] - gmin)) - 1) >> (g[j] - gmin) for v, j in zip(wq, cols))
     sh = max(0, bitlen(n * wq_max) - (WM_W - 1))
-    wm = [(n * v) >> sh for v in wq]
+    wm = [(n * v) >> (sh + g[j] - gmin) for v, j in zip(wq, cols)]
     ew = sh - e // 2 - frac
     if not fits_signed(ew, WE_W):
         raise ValueError(f"bank exponent {ew} out of range")
