@@ -686,6 +686,7 @@ module ino_factor_engine
       .i_n           (n_r),
       .i_e           (e_r),
       .i_gmin        (gmin_r),
+      .i_g           (g_array),
       .i_max         (max_r),
       .o_fact_wr     (out_fact_wr),
       .o_fact_w_addr (out_fact_w_addr),

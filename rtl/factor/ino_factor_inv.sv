@@ -63,41 +63,41 @@ module ino_factor_inv
   logic       [WORK_AW-1:0]              row_wbase;
   logic       [        1:0][ WORK_W-1:0] ctx_root;
   logic                                  diag_valid;
-  logic       [ WORK_W-1:0]              diag_value;
+  logic       [   WORK_W:0]              diag_scaled;
 
   ino_factor_inv_slots #(
       .DET_BANDS(DET_BANDS)
   ) u_slots (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_start     (i_start),
-      .i_abort     (i_abort),
-      .i_fail      (fail_now),
-      .o_run       (run),
-      .o_end       (run_end),
-      .o_flush     (flush),
-      .o_done      (o_done),
-      .o_fail      (o_fail),
-      .o_ram_req   (o_ram_req),
-      .o_ram_we    (o_ram_we),
-      .o_ram_addr  (o_ram_addr),
-      .o_ram_wdata (o_ram_wdata),
-      .i_ram_rdata (i_ram_rdata),
-      .o_cache_ridx(o_cache_ridx),
-      .o_tok       (tok_data),
-      .i_hold_valid(hold_valid),
-      .i_hold_value(hold_value),
-      .i_hold_addr (hold_addr),
-      .o_hold_take (hold_take),
-      .i_g         (i_g),
-      .i_gmin      (i_gmin),
-      .o_row_start (row_start),
-      .o_row_odd   (row_odd),
-      .o_row_shift (row_shift),
-      .o_row_wbase (row_wbase),
-      .o_ctx_root  (ctx_root),
-      .o_diag_valid(diag_valid),
-      .o_diag_value(diag_value)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (i_start),
+      .i_abort      (i_abort),
+      .i_fail       (fail_now),
+      .o_run        (run),
+      .o_end        (run_end),
+      .o_flush      (flush),
+      .o_done       (o_done),
+      .o_fail       (o_fail),
+      .o_ram_req    (o_ram_req),
+      .o_ram_we     (o_ram_we),
+      .o_ram_addr   (o_ram_addr),
+      .o_ram_wdata  (o_ram_wdata),
+      .i_ram_rdata  (i_ram_rdata),
+      .o_cache_ridx (o_cache_ridx),
+      .o_tok        (tok_data),
+      .i_hold_valid (hold_valid),
+      .i_hold_value (hold_value),
+      .i_hold_addr  (hold_addr),
+      .o_hold_take  (hold_take),
+      .i_g          (i_g),
+      .i_gmin       (i_gmin),
+      .o_row_start  (row_start),
+      .o_row_odd    (row_odd),
+      .o_row_shift  (row_shift),
+      .o_row_wbase  (row_wbase),
+      .o_ctx_root   (ctx_root),
+      .o_diag_valid (diag_valid),
+      .o_diag_scaled(diag_scaled)
   );
 
   // ==========================================================================
@@ -180,27 +180,29 @@ module ino_factor_inv
   ino_factor_inv_prod #(
       .DET_BANDS(DET_BANDS)
   ) u_prod (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_start     (i_start),
-      .i_flush     (flush),
-      .i_tok       (mtok_in),
-      .i_mul_p     (i_mul_p),
-      .i_row_start (row_start),
-      .i_row_odd   (row_odd),
-      .i_row_shift (row_shift),
-      .i_row_wbase (row_wbase),
-      .o_bank_valid(bank_valid),
-      .o_bank      (bank),
-      .i_bank_take (bank_take),
-      .o_hold_valid(hold_valid),
-      .o_hold_value(hold_value),
-      .o_hold_addr (hold_addr),
-      .i_hold_take (hold_take),
-      .o_fail      (fail_now),
-      .i_diag_valid(diag_valid),
-      .i_diag_value(diag_value),
-      .o_max       (o_max)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (i_start),
+      .i_flush      (flush),
+      .i_tok        (mtok_in),
+      .i_mul_p      (i_mul_p),
+      .i_row_start  (row_start),
+      .i_row_odd    (row_odd),
+      .i_row_shift  (row_shift),
+      .i_row_wbase  (row_wbase),
+      .i_g          (i_g),
+      .i_gmin       (i_gmin),
+      .o_bank_valid (bank_valid),
+      .o_bank       (bank),
+      .i_bank_take  (bank_take),
+      .o_hold_valid (hold_valid),
+      .o_hold_value (hold_value),
+      .o_hold_addr  (hold_addr),
+      .i_hold_take  (hold_take),
+      .o_fail       (fail_now),
+      .i_diag_valid (diag_valid),
+      .i_diag_scaled(diag_scaled),
+      .o_max        (o_max)
   );
 
   // Read data validity follows the fixed schedule

@@ -10,32 +10,35 @@ module ino_factor_inv_prod
     localparam int WORK_AW   = $clog2(work_words(DET_BANDS)),
     localparam int EXP_W     = G_W
 ) (
-    input  logic                                      i_clk,
-    input  logic                                      i_rst_n,
-    input  logic                                      i_start,
-    input  logic                                      i_flush,
+    input  logic                                            i_clk,
+    input  logic                                            i_rst_n,
+    input  logic                                            i_start,
+    input  logic                                            i_flush,
     // shared multiplier
-    input  inv_mul_token_t                            i_tok,
-    input  logic signed    [FPROD_W-1:0]              i_mul_p,
+    input  inv_mul_token_t                                  i_tok,
+    input  logic signed    [      FPROD_W-1:0]              i_mul_p,
     // row context
-    input  logic                                      i_row_start,
-    input  logic                                      i_row_odd,
-    input  logic           [  EXP_W-1:0]              i_row_shift,
-    input  logic           [WORK_AW-1:0]              i_row_wbase,
+    input  logic                                            i_row_start,
+    input  logic                                            i_row_odd,
+    input  logic           [        EXP_W-1:0]              i_row_shift,
+    input  logic           [      WORK_AW-1:0]              i_row_wbase,
+    // column exponents
+    input  logic           [MAX_DET_BANDS-1:0][    G_W-1:0] i_g,
+    input  logic signed    [          G_W-1:0]              i_gmin,
     // Qm banks
-    output logic           [        3:0]              o_bank_valid,
-    output inv_qm_t        [        3:0]              o_bank,
-    input  logic           [        3:0]              i_bank_take,
+    output logic           [              3:0]              o_bank_valid,
+    output inv_qm_t        [              3:0]              o_bank,
+    input  logic           [              3:0]              i_bank_take,
     // held Wq
-    output logic           [        1:0]              o_hold_valid,
-    output logic           [        1:0][ WORK_W-1:0] o_hold_value,
-    output logic           [        1:0][WORK_AW-1:0] o_hold_addr,
-    input  logic           [        1:0]              i_hold_take,
+    output logic           [              1:0]              o_hold_valid,
+    output logic           [              1:0][ WORK_W-1:0] o_hold_value,
+    output logic           [              1:0][WORK_AW-1:0] o_hold_addr,
+    input  logic           [              1:0]              i_hold_take,
     // range check and largest value
-    output logic                                      o_fail,
-    input  logic                                      i_diag_valid,
-    input  logic           [ WORK_W-1:0]              i_diag_value,
-    output logic           [ WORK_W-1:0]              o_max
+    output logic                                            o_fail,
+    input  logic                                            i_diag_valid,
+    input  logic           [         WORK_W:0]              i_diag_scaled,
+    output logic           [       WORK_W-1:0]              o_max
 );
 
   // ==========================================================================
@@ -225,9 +228,7 @@ module ino_factor_inv_prod
   logic                           range_bad;
   logic                           range_bad_r;
   logic [WORK_W-1:0]              cand_r;
-  logic [WORK_W-1:0]              mag_r;
-  logic [WORK_W-1:0]              off_max_r;
-  logic [WORK_W-1:0]              diag_max_r;
+  logic [ EXP_W-1:0]              col_shift_r;
   logic [       1:0]              hold_set;
   logic [       1:0]              hold_valid_r;
   logic [       1:0][ WORK_W-1:0] hold_value_r;
@@ -264,9 +265,7 @@ module ino_factor_inv_prod
     if (mtok_r[ST_HOLD].scale) begin
       range_bad_r <= range_bad;
       cand_r      <= wq;
-    end
-    if (mtok_r[ST_MAG].scale) begin
-      mag_r <= cand_r[WORK_W-1] ? -cand_r : cand_r;
+      col_shift_r <= EXP_W'(i_g[mtok_r[ST_HOLD].col]) - EXP_W'(i_gmin);
     end
   end
 
@@ -275,27 +274,53 @@ module ino_factor_inv_prod
   assign o_hold_addr  = hold_addr_r;
 
   // ==========================================================================
-  // Largest |Wq|
+  // Largest ceil(|Wq_ij| / 2^(g_j - gmin))
   // ==========================================================================
+  // Every value is kept as a floor and a round-up bit. Compared as one
+  // number, the larger pair always has the larger sum, so the increment
+  // waits until after the last compare. A negative Wq gives ~(Wq >>> k) + 1.
+  logic signed [WORK_W-1:0] col_floor;
+  logic                     col_round;
+  logic        [  WORK_W:0] mag_r;
+  logic        [  WORK_W:0] off_max_r;
+  logic        [  WORK_W:0] diag_max_r;
+  logic        [  WORK_W:0] max_r;
+
+  always_comb begin
+    col_floor = $signed(cand_r) >>> col_shift_r;
+    col_round = cand_r[WORK_W-1] || |(cand_r & ~({WORK_W{1'b1}} << col_shift_r));
+    if (cand_r[WORK_W-1]) begin
+      col_floor = ~col_floor;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (mtok_r[ST_MAG].scale) begin
+      mag_r <= {col_floor, col_round};
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       off_max_r  <= '0;
       diag_max_r <= '0;
-      o_max      <= '0;
+      max_r      <= '0;
     end else if (i_start) begin
       off_max_r  <= '0;
       diag_max_r <= '0;
-      o_max      <= '0;
+      max_r      <= '0;
     end else begin
       if (mtok_r[ST_MAX].scale && mag_r > off_max_r) begin
         off_max_r <= mag_r;
       end
-      if (i_diag_valid && i_diag_value > diag_max_r) begin
-        diag_max_r <= i_diag_value;
+      if (i_diag_valid && i_diag_scaled > diag_max_r) begin
+        diag_max_r <= i_diag_scaled;
       end
-      o_max <= (off_max_r > diag_max_r) ? off_max_r : diag_max_r;
+      max_r <= (off_max_r > diag_max_r) ? off_max_r : diag_max_r;
     end
   end
+
+  assign o_max = max_r[WORK_W:1] + WORK_W'(max_r[0]);
 
   // ==========================================================================
   // Assertions

@@ -45,7 +45,7 @@ module ino_factor_inv_slots
     output logic        [              1:0][ WORK_W-1:0] o_ctx_root,
     // diagonal
     output logic                                         o_diag_valid,
-    output logic        [       WORK_W-1:0]              o_diag_value
+    output logic        [         WORK_W:0]              o_diag_scaled
 );
 
   // ==========================================================================
@@ -454,13 +454,17 @@ module ino_factor_inv_slots
   assign o_tok = tok_r[ST_DATA];
 
   // ==========================================================================
-  // Diagonal: Wq_ii = R_i >> (9 + g_i - gmin)
+  // Diagonal: Wq_ii = R_i >> 9, and Wq_ii / 2^(g_i - gmin) for the maximum
   // ==========================================================================
-  logic root_load;
-  logic root_odd;
-  logic root_s3_r;
-  logic root_s3_odd_r;
-  logic root_s4_r;
+  logic              root_load;
+  logic              root_odd;
+  logic              root_s3_r;
+  logic              root_s3_odd_r;
+  logic              root_s4_r;
+  logic [WORK_W-1:0] root;
+  logic [WORK_W-1:0] diag_drop_mask;
+  logic [WORK_W-1:0] diag_floor_r;
+  logic              diag_round_r;
 
   assign root_load = tok_r[ST_DATA].kind == TOK_ROOT;
   assign root_odd  = tok_r[ST_DATA].row_odd;
@@ -475,19 +479,26 @@ module ino_factor_inv_slots
     end
   end
 
+  // The maximum takes the scaled diagonal as a floor and a round-up bit,
+  // the bits of R_i >> 9 that the column shift drops
+  assign root           = ctx_root_r[root_s3_odd_r];
+  assign diag_drop_mask = ~({WORK_W{1'b1}} << diag_shift_r) & ({WORK_W{1'b1}} << WQ_DIAG_SH);
+
   always_ff @(posedge i_clk) begin
     if (root_load) begin
       ctx_root_r[root_odd] <= i_ram_rdata;
     end
     root_s3_odd_r <= root_odd;
     if (root_s3_r) begin
-      diag_value_r <= ctx_root_r[root_s3_odd_r] >> diag_shift_r;
+      diag_value_r <= root >> WQ_DIAG_SH;
+      diag_floor_r <= root >> diag_shift_r;
+      diag_round_r <= |(root & diag_drop_mask);
     end
   end
 
-  assign o_ctx_root   = ctx_root_r;
-  assign o_diag_valid = root_s4_r;
-  assign o_diag_value = diag_value_r;
+  assign o_ctx_root    = ctx_root_r;
+  assign o_diag_valid  = root_s4_r;
+  assign o_diag_scaled = {diag_floor_r, diag_round_r};
 
   // ==========================================================================
   // Assertions

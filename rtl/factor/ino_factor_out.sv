@@ -11,41 +11,42 @@ module ino_factor_out
     localparam int WORK_AW   = $clog2(work_words(DET_BANDS)),
     localparam int W_AW      = $clog2(w_words(DET_BANDS))
 ) (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic                       i_start,
-    input  logic                       i_abort,
-    output logic                       o_done,
+    input  logic                                     i_clk,
+    input  logic                                     i_rst_n,
+    input  logic                                     i_start,
+    input  logic                                     i_abort,
+    output logic                                     o_done,
     // shared multiplier
-    output logic signed [  FMUL_W-1:0] o_mul_a,
-    output logic signed [  FMUL_W-1:0] o_mul_b,
-    input  logic signed [ FPROD_W-1:0] i_mul_p,
+    output logic signed [       FMUL_W-1:0]          o_mul_a,
+    output logic signed [       FMUL_W-1:0]          o_mul_b,
+    input  logic signed [      FPROD_W-1:0]          i_mul_p,
     // work RAM
-    output logic                       o_ram_req,
-    output logic                       o_ram_we,
-    output logic        [ WORK_AW-1:0] o_ram_addr,
-    output logic        [  WORK_W-1:0] o_ram_wdata,
-    input  logic                       i_ram_rvalid,
-    input  logic        [  WORK_W-1:0] i_ram_rdata,
+    output logic                                     o_ram_req,
+    output logic                                     o_ram_we,
+    output logic        [      WORK_AW-1:0]          o_ram_addr,
+    output logic        [       WORK_W-1:0]          o_ram_wdata,
+    input  logic                                     i_ram_rvalid,
+    input  logic        [       WORK_W-1:0]          i_ram_rdata,
     // row cache
-    output logic                       o_cache_we,
-    output logic        [         5:0] o_cache_widx,
-    output logic        [  WORK_W-1:0] o_cache_wdata,
-    output logic        [         5:0] o_cache_ridx,
-    input  logic        [  WORK_W-1:0] i_cache_rdata,
+    output logic                                     o_cache_we,
+    output logic        [              5:0]          o_cache_widx,
+    output logic        [       WORK_W-1:0]          o_cache_wdata,
+    output logic        [              5:0]          o_cache_ridx,
+    input  logic        [       WORK_W-1:0]          i_cache_rdata,
     // run values
-    input  logic        [        31:0] i_n,
-    input  logic signed [  FEXP_W-1:0] i_e,
-    input  logic signed [     G_W-1:0] i_gmin,
-    input  logic        [  WORK_W-1:0] i_max,
+    input  logic        [             31:0]          i_n,
+    input  logic signed [       FEXP_W-1:0]          i_e,
+    input  logic signed [          G_W-1:0]          i_gmin,
+    input  logic        [MAX_DET_BANDS-1:0][G_W-1:0] i_g,
+    input  logic        [       WORK_W-1:0]          i_max,
     // coefficient bank
-    output logic                       o_fact_wr,
-    output logic        [    W_AW-1:0] o_fact_w_addr,
-    output logic        [W_WORD_W-1:0] o_fact_w_data,
-    output logic                       o_fact_mu_wr,
-    output logic        [         5:0] o_fact_mu_addr,
-    output logic        [    MU_W-1:0] o_fact_mu_data,
-    output logic signed [    WE_W-1:0] o_exp
+    output logic                                     o_fact_wr,
+    output logic        [         W_AW-1:0]          o_fact_w_addr,
+    output logic        [     W_WORD_W-1:0]          o_fact_w_data,
+    output logic                                     o_fact_mu_wr,
+    output logic        [              5:0]          o_fact_mu_addr,
+    output logic        [         MU_W-1:0]          o_fact_mu_data,
+    output logic signed [         WE_W-1:0]          o_exp
 );
 
   // ==========================================================================
@@ -59,6 +60,8 @@ module ino_factor_out
   localparam int GROUPS = SCALE_W / 8;
   localparam int LEN_W = $clog2(SCALE_W + 1);
   localparam int SH_W = 6;
+  localparam int COL_SH_W = G_W;
+  localparam int TOTAL_SH_W = 7;
   localparam int KEEP_W = WM_W + 7;
 
   // Pipeline stages, counted from the RAM slot
@@ -83,13 +86,14 @@ module ino_factor_out
     logic       mean;   // mu read
     logic [1:0] entry;  // entry of the bank word
     logic       last;   // last entry of the bank word
-    logic [5:0] col;    // band of mu
+    logic [5:0] col;    // column of Wq, band of mu
   } token_t;
 
   typedef struct packed {
-    logic       valid;
-    logic [1:0] entry;
-    logic       last;
+    logic                  valid;
+    logic [1:0]            entry;
+    logic                  last;
+    logic [TOTAL_SH_W-1:0] shift;  // g_j - gmin, then sh + g_j - gmin
   } mul_token_t;
 
   // ==========================================================================
@@ -98,6 +102,8 @@ module ino_factor_out
   logic                 run_r;
   logic   [COUNT_W-1:0] count_r;
   logic   [ READ_W-1:0] read_r;
+  logic   [        5:0] read_row_r;
+  logic   [        5:0] read_col_r;
   logic                 start;
   logic                 issue;
   logic                 flush;
@@ -117,27 +123,39 @@ module ino_factor_out
       gen_tok.mean  = int'(read_r) >= T;
       gen_tok.entry = read_r[1:0];
       gen_tok.last  = read_r[1:0] == 2'd3 || int'(read_r) == T - 1;
-      gen_tok.col   = 6'(read_r - READ_W'(T));
+      gen_tok.col   = gen_tok.word ? read_col_r : 6'(read_r - READ_W'(T));
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      run_r   <= 1'b0;
-      count_r <= '0;
-      read_r  <= '0;
+      run_r      <= 1'b0;
+      count_r    <= '0;
+      read_r     <= '0;
+      read_row_r <= '0;
+      read_col_r <= '0;
     end else if (start) begin
-      run_r   <= 1'b1;
-      count_r <= COUNT_W'(1);
-      read_r  <= '0;
+      run_r      <= 1'b1;
+      count_r    <= COUNT_W'(1);
+      read_r     <= '0;
+      read_row_r <= '0;
+      read_col_r <= '0;
     end else if (flush) begin
-      run_r   <= 1'b0;
-      count_r <= '0;
-      read_r  <= '0;
+      run_r      <= 1'b0;
+      count_r    <= '0;
+      read_r     <= '0;
+      read_row_r <= '0;
+      read_col_r <= '0;
     end else if (run_r) begin
       count_r <= count_r + 1'b1;
       if (issue) begin
         read_r <= read_r + 1'b1;
+        if (read_col_r == read_row_r) begin
+          read_row_r <= read_row_r + 1'b1;
+          read_col_r <= '0;
+        end else begin
+          read_col_r <= read_col_r + 1'b1;
+        end
       end
     end
   end
@@ -174,8 +192,9 @@ module ino_factor_out
   // ==========================================================================
   // Operands: n x M at the start, then n x Wq
   // ==========================================================================
-  token_t     tok_data;
-  mul_token_t mtok_r   [ST_MUL:ST_FINE];
+  token_t                tok_data;
+  mul_token_t            mtok_r   [ST_MUL:ST_FINE];
+  logic       [SH_W-1:0] sh_r;
 
   assign tok_data = tok_r[ST_DATA];
 
@@ -205,6 +224,7 @@ module ino_factor_out
         mtok_r[ST_MUL].valid <= 1'b1;
         mtok_r[ST_MUL].entry <= tok_data.entry;
         mtok_r[ST_MUL].last  <= tok_data.last;
+        mtok_r[ST_MUL].shift <= TOTAL_SH_W'(COL_SH_W'(i_g[tok_data.col]) - COL_SH_W'(i_gmin));
       end else if (!flush && tok_data.mean) begin
         o_fact_mu_wr   <= 1'b1;
         o_fact_mu_addr <= tok_data.col;
@@ -212,6 +232,9 @@ module ino_factor_out
       end
       for (int s = ST_MUL + 1; s <= ST_FINE; s++) begin
         mtok_r[s] <= flush ? '0 : mtok_r[s-1];
+      end
+      if (!flush) begin
+        mtok_r[ST_COARSE].shift <= mtok_r[ST_COARSE-1].shift + TOTAL_SH_W'(sh_r);
       end
     end
   end
@@ -229,7 +252,6 @@ module ino_factor_out
   logic        [GROUPS-1:0]      group_any_r;
   logic        [GROUPS-1:0][3:0] group_len_r;
   logic        [ LEN_W-1:0]      length;
-  logic        [  SH_W-1:0]      sh_r;
   logic signed [  WE_W-1:0]      exp_calc;
 
   function automatic logic [3:0] byte_length(input logic [7:0] value);
@@ -287,7 +309,7 @@ module ino_factor_out
   end
 
   // ==========================================================================
-  // wm = (n x Wq) >> sh, coarse then fine, and bank words
+  // wm = (n x Wq) >> (sh + g_j - gmin), coarse then fine, and bank words
   // ==========================================================================
   logic signed [ KEEP_W-1:0]           coarse_r;
   logic signed [ KEEP_W-1:0]           fine;
@@ -298,10 +320,10 @@ module ino_factor_out
   logic signed [FPROD_W-1:0]           coarse_full;
 
   always_comb begin
-    coarse_full                        = product_r >>> {sh_r[SH_W-1:3], 3'b000};
-    fine                               = coarse_r >>> sh_r[2:0];
-    mantissa                           = fine[WM_W-1:0];
-    packed_word                        = pack_r;
+    coarse_full = product_r >>> {mtok_r[ST_COARSE].shift[TOTAL_SH_W-1:3], 3'b000};
+    fine = coarse_r >>> mtok_r[ST_FINE].shift[2:0];
+    mantissa = fine[WM_W-1:0];
+    packed_word = pack_r;
     packed_word[mtok_r[ST_FINE].entry] = mantissa;
   end
 
@@ -351,7 +373,7 @@ module ino_factor_out
     $error("ino_factor_out: DET_BANDS outside 8 to 64 or not a multiple of 4");
   end
 
-  if (FIRST_COARSE <= SC_SHIFT) begin : g_shift_late
+  if (FIRST_COARSE <= SC_SHIFT + 1) begin : g_shift_late
     $error("ino_factor_out: first product arrives before the output shift");
   end
 

@@ -23,7 +23,7 @@ package ino_factor_pkg;
   localparam int R_FRAC      = 30;  // fraction bits of R
   localparam int PROD_SHIFT  = 34;  // Lq = (Nm x R) >> 34, Wq = (Qm x R) >> 34
   localparam int NM_BIAS     = 11;  // Nm = N >> (g + 11)
-  localparam int WQ_DIAG_SH  = 9;   // Wq_jj = R_j >> (9 + g_j - gmin)
+  localparam int WQ_DIAG_SH  = 9;   // Wq_jj = R_j >> 9
   localparam int F_BIAS      = 21;  // F = gmin + 21
 
   // ==========================================================================
