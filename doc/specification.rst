@@ -880,15 +880,16 @@ and R = Y_2. For every pivot mantissa, 2\ :sup:`30` <= R < 2\ :sup:`31`.
 10.7 Inversion
 --------------
 
-W = L\ :sup:`-1` is kept as Wq_ij, a 32-bit signed value with F fraction bits,
-where F = gmin + 21 and gmin is the smallest g_j. The diagonal is
+W = L\ :sup:`-1` is kept as Wq_ij, a 32-bit signed value. Column j has its
+own fraction F_j = g_j + 21, so an entry keeps the precision of its column's
+pivot whatever the other columns hold. The diagonal is
 
-    Wq_jj = R_j >> (9 + g_j - gmin)
+    Wq_jj = R_j >> 9
 
 so every diagonal entry is below 2\ :sup:`22`. An entry of W can exceed the
-largest diagonal entry by up to the square root of the condition number, so
-the format leaves nine bits of headroom, enough for a loaded condition number
-of 1e5. Rows are computed in order
+largest diagonal entry of its column by up to the square root of the condition
+number, so the format leaves nine bits of headroom, enough for a loaded
+condition number of 2.6e5. Rows are computed in order
 i = 1 to D - 1, and within a row in order j = 0 to i - 1:
 
     Qv_ij = - sum over k = j to i - 1 of Lq_ik x Wq_kj, exact,
@@ -901,11 +902,16 @@ Lq, the check applies to the exact value of (Qm_ij x R_i) >> 34.
 10.8 Output
 -----------
 
-With the largest magnitude M = max over all entries of \|Wq_ij\| and
-V_ij = n x Wq_ij, the output shift is sh = max(0, bitlen(n x M) - 23). The
-bank receives
+The bank holds one exponent, so every column is brought to the fraction
+F = gmin + 21 of the column with the smallest g. The largest magnitude on that
+scale is
 
-    wm_ij = V_ij >> sh,   ew = sh - e/2 - F
+    M = max over all entries of ceil(\|Wq_ij\| / 2\ :sup:`g_j - gmin`)
+
+The ceiling keeps every mantissa within 24 bits. With V_ij = n x Wq_ij, the
+output shift is sh = max(0, bitlen(n x M) - 23). The bank receives
+
+    wm_ij = V_ij >> (sh + g_j - gmin),   ew = sh - e/2 - F
 
 as 24-bit signed mantissas and the bank exponent, and mu_j. The bank's window
 field is the window mask of the pass that produced the result, in which bit
