@@ -51,6 +51,14 @@ Changes since release 1.0.
 * A DIAG_SEL write drops a diagnostic read still in flight, whose done
   flag would otherwise come with a word of the new entry's RAM that was
   not read.
+* Each column of the on-board W keeps its own fraction. The diagonal of
+  the inversion is R_j >> 9 for every column, and the output unit shifts
+  each column by its own g_j - gmin on top of the common shift, with the
+  largest magnitude taken on that scale and rounded up. A column with a
+  large pivot exponent no longer loses g_j - gmin bits of its diagonal,
+  which carried into the whole column and put the score error above 2^-10
+  near a loaded condition number of 1e5. The run's cycle counts are
+  unchanged.
 
 ### Specification
 * Section 11 of the Inowroclaw-RXD Specification, Segmented Statistics,
@@ -61,6 +69,9 @@ Changes since release 1.0.
   passes the whole data word without its byte strobes.
 * The design review record gains the findings of the segmented plan, S1 to
   S5, each with its covering tests.
+* Sections 10.7 and 10.8 of the Inowroclaw-RXD Specification give the
+  per-column fraction of W, the diagonal R_j >> 9 and the per-column output
+  shift.
 * Section 7 of the Inowroclaw-RXD Specification names the plain block
   counts, window count and register port state and what an upset there
   does. Section 11 states the mode a host half keeps and the counts of the

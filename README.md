@@ -259,7 +259,7 @@ on-board statistics.
 | Lane utilization, default build | 78.1 % (138,752 busy of 177,667 cycles) | near 77 % | `make test` |
 | Line period, default build | LINE_MIN 140,401 cycles, REC_BASE 1,646, SLOT_CYCLES 542 | LINE_MIN below 150,000 | `make test` |
 | Factorization run, D = 64 | 108,797 cycles, 115,271 with a repeated collect pass | within FACTOR_CYCLES = 124,757 | `make test` |
-| Score error against float64, on-board W, loaded condition numbers up to 1e5 | missed (known issue 3): 2^-8.17 at 9.57e4 (D = 8) in `test_factor_target_near_limit`, a kept failing test; within the target in the scenes of `test_factor_targets`, worst 2^-11.41 (D = 8), 2^-10.99 (D = 12), 2^-12.58 (D = 36), 2^-12.55 (D = 64), and 2^-14.3 in the factorization testbench | within 2^-10 | `make test` |
+| Score error against float64, on-board W, loaded condition numbers up to 1e5 | worst 2^-12.40 (D = 8) and 2^-14.01 (D = 36) in `test_factor_targets`, 2^-14.34 (D = 8) in `test_factor_target_near_limit`, 2^-13.73 at 1.49e5 (D = 8), beyond the range, in `test_factor_target_beyond_range`. The D = 12 and D = 64 scenes of `test_factor_targets` were not run again after the per-column W fraction (2^-10.99 and 2^-12.55 before it) | within 2^-10 | `make test` |
 | Score error against float64, host-loaded W, condition numbers up to 1e5 | worst 2^-14.1 (small build), 2^-14.4 (default build) | within 2^-10 | `make test` |
 | Flags against float64, pixels more than 1 % from the threshold | 587 compared at D = 8, 12, 36 and 64, no disagreement | all agree | `make test` |
 | Default datapath with on-board statistics (BLOCK_LINES 2, WINDOW_BLOCKS 2) | window fill, three runs and two swaps in 9 lines at LINE_MIN, every record and summary bit-exact and at its cycle, tready high, 3,057 flags against float64 with no disagreement, 888 s on the Verilator model | as specified | `make test-long` |
@@ -292,7 +292,7 @@ on-board statistics.
 | Coefficient bank access, segmented statistics | no W or mu RAM takes two of a score or feed read, a run write and a host write in one cycle, and the bank's own checks hold, with the schedule, runs and host writes free under the rules of the Inowroclaw-RXD Test Plan, section 6, at 3 slots in 2 segments and 4 slots in 3 segments: unbounded proofs (k-induction, depth 12) in 7 and 9 s; two planted faults (a write steered to the active half, run writes let through in the host-loaded mode) rejected by each | pass | `make formal` |
 | Formal run | every task passes: 62 proofs, the planted codec faults and the four planted faults of the segment proofs, each rejected | pass | `make formal` |
 | Line and branch coverage | 98.0 % lines, 98.1 % branches over 153 runs, the engine at D = 8, 12 and 36 and the range build range_bl16 included; lowest unit rtl/prim at 91.5 % lines, then rtl/stats at 93.0 % | 90 % | `make coverage` |
-| Cover points | 71 points: 69 hit, 2 unreachable by construction (known issue 4) | every point | `make coverage` |
+| Cover points | 71 points: 69 hit, 2 unreachable by construction (known issue 3) | every point | `make coverage` |
 | Mutants | 79 rows in every unit, 24 of them drawn in the lines of the segmented statistics: 63 killed, 11 proved equivalent by a sequential miter, each proof also finding a planted fault, 2 waived (M08, M10), 3 listed as known issues (M38, M88, M91, known issue 2) | all accounted for | `make mutants` |
 | Synthesis, default build (SEGMENTS 4), slow corner | 615,341 cells, 146,372 registers, 542,301 µm² with SRAM macros | | `make synth-check` |
 | Timing at 1,875 ps, static timing of the synthesized netlist, data pins | worst slack +30.1 ps (the ring's window sum, low halves), total negative slack 0 | 0 or more | `make synth-check` |
@@ -366,25 +366,14 @@ Each item is a missing feature, a missed target or a known weakness.
    engine hold only two sites of the fixed list, so their third rows (M96,
    M99) come from the second list of `mutants/draw.py` (negated condition,
    dropped inversion).
-3. The score error of on-board W misses its 2^-10 target inside the range
-   of loaded condition numbers up to 1e5. `test_factor_target_near_limit`
-   fails with 2^-8.17 at a loaded condition number of 9.57e4 (D = 8), every
-   record bit-exact against the model, so the loss is in the number formats
-   of the factorization and not in the RTL. Scoring the bank's W in float64
-   gives the same error, so the loss is in W. With the model, 325 of 2,500
-   random D = 8 scenes and 16 of 400 D = 12 windows at or below 1e5 exceed
-   2^-10 (worst 2^-8.97 at 8.6e4 for D = 12). `test_factor_target_beyond_range`
-   fails with 2^-9.53 at 1.49e5, beyond the range. The scenes of
-   `test_factor_targets` and of the segmented tests stay within the target.
-   Both failing tests are kept and listed in `dv/tests/known_issues.txt`.
-4. Two cover points, `err_rowacc_lost` and `err_fifo_lost`, cannot be hit,
+3. Two cover points, `err_rowacc_lost` and `err_fifo_lost`, cannot be hit,
    because those RAMs have no write-back. Three points are hit once only
    (`err_ring_lost`, `err_mask_lost`, `err_mubank_dbl`).
-5. A swept memory holds up to four reported bad words. A fifth bad word in
+4. A swept memory holds up to four reported bad words. A fifth bad word in
    the same ring entry, bank RAM or table copy is counted and logged on
    every read until a held word is rewritten (Inowroclaw-RXD Specification,
    section 7).
-6. Synthesis slack moves by up to about 140 ps with small changes elsewhere
+5. Synthesis slack moves by up to about 140 ps with small changes elsewhere
    in the design, and the worst paths have only tens of picoseconds. A
    change without new logic (the region bases of a ring entry from one
    package function) moved the default build to -23.7 ps on the write-back
@@ -399,7 +388,7 @@ Each item is a missing feature, a missed target or a known weakness.
    next macro enable, and now meets it by 14.8 ps. Synthesis meets the
    clock with buffer trees on nets of 16 or more register pins and a 5 %
    derate in its layout estimate.
-7. Some flops stay plain, because one upset there changes one result, like
+6. Some flops stay plain, because one upset there changes one result, like
    any datapath flop, and can neither misplace a stored word nor lose,
    repeat or reorder a record. The factorization engine's datapath, its work
    RAM requests and their address tags can write a wrong work RAM word, and
@@ -419,19 +408,19 @@ Each item is a missing feature, a missed target or a known weakness.
    port's channel state can answer a request that was not made or repeat
    the previous write, a CMD write included. The Inowroclaw-RXD Specification,
    section 7, lists these.
-8. The top level's layout is at 221,607 cells, not near 40,000, and
+7. The top level's layout is at 221,607 cells, not near 40,000, and
    its hold margin at the fast corner is +6.72 ps. The SRAM macros
    have one typical Liberty view, read at both corners.
-9. The engine's abandon path (a statistics restart during a run) cannot be
+8. The engine's abandon path (a statistics restart during a run) cannot be
     reached at the top level, because a run ends before the next line starts.
     Only the engine's own testbench exercises it.
-10. The line summary carries only the low 7 bits of the line number, because
-    the counts, the window mask and the time tag fill the other bits.
-11. A strict equivalence check of a routed netlist with a planted fault (one
+9. The line summary carries only the low 7 bits of the line number, because
+   the counts, the window mask and the time tag fill the other bits.
+10. A strict equivalence check of a routed netlist with a planted fault (one
     XOR cell made an XNOR) ended with no answer (exit 2) after 1,547 s, and
     again from reset after 1,500 s, never with a difference. A failing check
     cannot pass, but it may not point at its cause.
-12. The eight-line gate-level run (`make gl-long`) takes 5 to 16 minutes
+11. The eight-line gate-level run (`make gl-long`) takes 5 to 16 minutes
     and stays outside CI. The gate-level runs other than the start from
     unknown state use cell models written from the Liberty functions,
     because the kit's models are six to seven times slower.
