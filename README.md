@@ -259,7 +259,7 @@ on-board statistics.
 | Lane utilization, default build | 78.1 % (138,752 busy of 177,667 cycles) | near 77 % | `make test` |
 | Line period, default build | LINE_MIN 140,401 cycles, REC_BASE 1,646, SLOT_CYCLES 542 | LINE_MIN below 150,000 | `make test` |
 | Factorization run, D = 64 | 108,797 cycles, 115,271 with a repeated collect pass | within FACTOR_CYCLES = 124,757 | `make test` |
-| Score error against float64, on-board W, loaded condition numbers up to 1e5 | worst 2^-12.40 (D = 8) and 2^-14.01 (D = 36) in `test_factor_targets`, 2^-14.34 (D = 8) in `test_factor_target_near_limit`, 2^-13.73 at 1.49e5 (D = 8), beyond the range, in `test_factor_target_beyond_range`. The D = 12 and D = 64 scenes of `test_factor_targets` were not run again after the per-column W fraction (2^-10.99 and 2^-12.55 before it) | within 2^-10 | `make test` |
+| Score error against float64, on-board W, loaded condition numbers up to 1e5 | worst 2^-12.40 (D = 8), 2^-10.99 (D = 12, at a loaded condition number of 98.6) and 2^-14.01 (D = 36) in `test_factor_targets`, 2^-14.34 (D = 8) in `test_factor_target_near_limit`, 2^-13.73 at 1.49e5 (D = 8), beyond the range, in `test_factor_target_beyond_range`. The D = 64 scene of `test_factor_targets` was not run again after the per-column W fraction (2^-12.55 before it) | within 2^-10 | `make test` |
 | Score error against float64, host-loaded W, condition numbers up to 1e5 | worst 2^-14.1 (small build), 2^-14.4 (default build) | within 2^-10 | `make test` |
 | Flags against float64, pixels more than 1 % from the threshold | 587 compared at D = 8, 12, 36 and 64, no disagreement | all agree | `make test` |
 | Default datapath with on-board statistics (BLOCK_LINES 2, WINDOW_BLOCKS 2) | window fill, three runs and two swaps in 9 lines at LINE_MIN, every record and summary bit-exact and at its cycle, tready high, 3,057 flags against float64 with no disagreement, 888 s on the Verilator model | as specified | `make test-long` |
