@@ -294,9 +294,9 @@ on-board statistics.
 | Line and branch coverage | 98.0 % lines, 98.1 % branches over 153 runs, the engine at D = 8, 12 and 36 and the range build range_bl16 included; lowest unit rtl/prim at 91.5 % lines, then rtl/stats at 93.0 % | 90 % | `make coverage` |
 | Cover points | 71 points: 69 hit, 2 unreachable by construction (known issue 3) | every point | `make coverage` |
 | Mutants | 79 rows in every unit, 24 of them drawn in the lines of the segmented statistics: 63 killed, 11 proved equivalent by a sequential miter, each proof also finding a planted fault, 2 waived (M08, M10), 3 listed as known issues (M38, M88, M91, known issue 2) | all accounted for | `make mutants` |
-| Synthesis, default build (SEGMENTS 4), slow corner | 615,341 cells, 146,372 registers, 542,301 µm² with SRAM macros | | `make synth-check` |
-| Timing at 1,875 ps, static timing of the synthesized netlist, data pins | worst slack +30.1 ps (the ring's window sum, low halves), total negative slack 0 | 0 or more | `make synth-check` |
-| Triplicated registers kept by synthesis | 5,464 bits in each of three copies: ring 2,063, coefficient banks 808, writer 702, sequencer 642, ingest 430, register file 257, scatter accumulator 230, factorization engine 178, transposer 148, record former 6 | every copy | `make synth-check` |
+| Synthesis, default build (SEGMENTS 4), slow corner | 615,388 cells, 146,550 registers, 542,516 µm² with SRAM macros | | `make synth-check` |
+| Timing at 1,875 ps, static timing of the synthesized netlist, data pins | worst slack +2.0 ps (the ring's window sum, low halves), total negative slack 0 | 0 or more | `make synth-check` |
+| Triplicated registers kept by synthesis | 5,490 bits in each of three copies: ring 2,083, coefficient banks 808, writer 702, sequencer 642, ingest 430, register file 263, scatter accumulator 230, factorization engine 178, transposer 148, record former 6 | every copy | `make synth-check` |
 | Equivalence, synthesized default build with SEGMENTS 4 (606,220 cells with macros) | proved in the strict form, from any power-up state with x in the RTL free, in 247 s beside a CI run | exit 0 | `make eq` |
 | Equivalence, routed netlists | both proved in the strict form, top level (SEGMENTS 2) in 94 s, engine in 21 s, beside a CI run | exit 0 | `make eq-pnr` |
 | Gate level, synthesized small build with SEGMENTS 2 (246,654 cells) | from unknown state with the kit's cell models, every control output known from the second reset cycle on; `test_long_line` with cell models written from the Liberty functions, every record at its cycle and in memory | pass | `make gl` |
@@ -311,18 +311,18 @@ score engine.
 
 | Unit | Slack (ps) | Cells | Area (µm²) |
 |---|---|---|---|
-| score engine (lanes included) | +105.1 | 235,957 | 35,190.2 |
-| scatter accumulator (lanes included) | +145.9 | 62,231 | 9,514.9 |
-| ingest | +161.6 | 31,490 | 7,249.9 |
-| transposer | +400.2 | 7,085 | 161,999.6 |
-| statistics ring | +30.1 | 90,074 | 260,044.6 |
-| coefficient banks | +85.0 | 106,489 | 42,959.0 |
-| record former | +167.1 | 3,548 | 423.7 |
-| event writer | +191.6 | 16,383 | 5,339.0 |
-| error log | +219.1 | 11,742 | 1,571.6 |
-| register file | +128.5 | 7,947 | 1,014.6 |
-| sequencer | +253.7 | 7,949 | 1,045.3 |
-| factorization engine | +157.6 | 45,261 | 16,682.1 |
+| score engine (lanes included) | +105.1 | 234,810 | 35,187.0 |
+| scatter accumulator (lanes included) | +194.0 | 61,993 | 9,505.2 |
+| ingest | +179.4 | 31,480 | 7,248.8 |
+| transposer | +398.4 | 7,202 | 162,006.8 |
+| statistics ring | +2.0 | 90,447 | 260,089.0 |
+| coefficient banks | +186.0 | 106,642 | 42,978.4 |
+| record former | +251.7 | 3,556 | 422.5 |
+| event writer | +189.1 | 16,421 | 5,341.5 |
+| error log | +197.4 | 11,374 | 1,560.8 |
+| register file | +145.0 | 7,955 | 1,016.8 |
+| sequencer | +233.1 | 7,944 | 1,043.8 |
+| factorization engine | +143.3 | 46,381 | 16,835.2 |
 
 ## Known issues
 
@@ -381,7 +381,10 @@ Each item is a missing feature, a missed target or a known weakness.
    read term, and with that term left out to -20.0 ps on the ripple carry
    of the ring's window sum. The window sum now picks the upper bits of each
    high half by the carry of its lower bits, and the worst path is the
-   ring's window sum in its low halves (+30.1 ps). The synthesis of the
+   ring's window sum in its low halves. It was at +30.1 ps, and is at
+   +2.0 ps on this version, after changes that leave that path as it was
+   (the ring table's pair errors and the factorization's output step). The
+   synthesis of the
    reduced layout build missed the clock by 32.7 ps before layout with the
    segments, on the ring entry RAM's path from a voted macro select through
    the read multiplexer, the SECDED decode and the walker's wait into the
