@@ -220,22 +220,23 @@ reduced build keeps every datapath width (25 x 25 lane multipliers, the
 36 x 36 engine multiplier, 48-bit sums, the 72-bit form) and places SRAM
 macros. No legal build comes near 40,000 cells, because memories under the
 macro limit stay in flops. The figures below were measured by `make pnr`
-on this version, whose reduced build has SEGMENTS 2, in 8 minutes on three
-cores at the lowest priority beside a CI run, and `make eq-pnr` proves both
-routed netlists equal to the RTL in the strict form (top level in 94 s,
-engine in 21 s).
+on this version, whose reduced build has SEGMENTS 2, in 6 minutes on three
+cores beside a CI run, and `make eq-pnr` proves both routed netlists equal
+to the RTL in the strict form (top level in 62 s, engine in 12 s). The
+engine's own synthesis before layout misses the clock by 11.7 ps on the
+form's scale path (known issue 5), and its layout meets it.
 
 | Figure | Top level (32 / 12 / 12 / 1 / 2 / 2, SEGMENTS 2) | Factorization engine (D = 64) |
 |---|---|---|
-| Cells after synthesis | 208,356 | 44,803 |
-| Cells after layout | 221,607 | 49,811 |
+| Cells after synthesis | 209,572 | 45,948 |
+| Cells after layout | 223,416 | 52,361 |
 | SRAM macros | 59 | 3 |
-| Setup worst slack and TNS, slow corner | +252.09 ps, 0 | +383.09 ps, 0 |
-| Setup worst slack and TNS, fast corner | +901.10 ps, 0 | +797.58 ps, 0 |
-| Hold worst slack and TNS, slow corner | +30.61 ps, 0 | +41.06 ps, 0 |
-| Hold worst slack and TNS, fast corner | +6.72 ps, 0 | +8.11 ps, 0 |
-| Core area, utilization | 94,160.0 µm², 42.2 % | 41,797.3 µm², 41.6 % |
-| Unrouted nets | 0 of 227,898 | 0 of 51,416 |
+| Setup worst slack and TNS, slow corner | +153.09 ps, 0 | +199.10 ps, 0 |
+| Setup worst slack and TNS, fast corner | +866.80 ps, 0 | +856.54 ps, 0 |
+| Hold worst slack and TNS, slow corner | +36.41 ps, 0 | +43.13 ps, 0 |
+| Hold worst slack and TNS, fast corner | +6.38 ps, 0 | +8.28 ps, 0 |
+| Core area, utilization | 94,491.7 µm², 42.2 % | 42,151.4 µm², 42.0 % |
+| Unrouted nets | 0 of 229,708 | 0 of 53,975 |
 | Router DRC violations | 0 | 0 |
 
 The build of the top level is PIXELS / IN_BANDS / DET_BANDS / LANES /
@@ -297,8 +298,8 @@ on-board statistics.
 | Synthesis, default build (SEGMENTS 4), slow corner | 615,388 cells, 146,550 registers, 542,516 µm² with SRAM macros | | `make synth-check` |
 | Timing at 1,875 ps, static timing of the synthesized netlist, data pins | worst slack +2.0 ps (the ring's window sum, low halves), total negative slack 0 | 0 or more | `make synth-check` |
 | Triplicated registers kept by synthesis | 5,490 bits in each of three copies: ring 2,083, coefficient banks 808, writer 702, sequencer 642, ingest 430, register file 263, scatter accumulator 230, factorization engine 178, transposer 148, record former 6 | every copy | `make synth-check` |
-| Equivalence, synthesized default build with SEGMENTS 4 (606,220 cells with macros) | proved in the strict form, from any power-up state with x in the RTL free, in 247 s beside a CI run | exit 0 | `make eq` |
-| Equivalence, routed netlists | both proved in the strict form, top level (SEGMENTS 2) in 94 s, engine in 21 s, beside a CI run | exit 0 | `make eq-pnr` |
+| Equivalence, synthesized default build with SEGMENTS 4 (606,022 cell and macro instances in the written netlist) | proved in the strict form, from any power-up state with x in the RTL free, in 196 s beside a CI run | exit 0 | `make eq` |
+| Equivalence, routed netlists | both proved in the strict form, top level (SEGMENTS 2) in 62 s, engine in 12 s, beside a CI run | exit 0 | `make eq-pnr` |
 | Gate level, synthesized small build with SEGMENTS 2 (246,654 cells) | from unknown state with the kit's cell models, every control output known from the second reset cycle on; `test_long_line` with cell models written from the Liberty functions, every record at its cycle and in memory | pass | `make gl` |
 | Gate level, eight lines, release 1.0 (258,392 cells) | `test_host_end_to_end` passes with every record at its cycle, 928 s of simulation with other work on the machine; not run on this version | pass | `make gl-long` |
 | CI time, clean clone, empty HOME, 8 cores | 97 min in a rehearsal of this version with layouts, equivalence checks, a second mutant run and long simulations on the machine (checks, tests and coverage 73 min, then the mutants 24 min); release 1.0 took 61 min in CI | near 30 min | `.ci/run` |
@@ -388,7 +389,11 @@ Each item is a missing feature, a missed target or a known weakness.
    reduced layout build missed the clock by 32.7 ps before layout with the
    segments, on the ring entry RAM's path from a voted macro select through
    the read multiplexer, the SECDED decode and the walker's wait into the
-   next macro enable, and now meets it by 14.8 ps. Synthesis meets the
+   next macro enable, and now meets it by 13.4 ps. The synthesis of the
+   factorization engine alone for its layout misses the clock by 11.7 ps
+   on the form's scale path (a load from the half register), which the
+   per-column W fraction did not touch, and the engine's layout meets the
+   clock by 199.10 ps. Synthesis meets the
    clock with buffer trees on nets of 16 or more register pins and a 5 %
    derate in its layout estimate.
 6. Some flops stay plain, because one upset there changes one result, like
@@ -411,8 +416,8 @@ Each item is a missing feature, a missed target or a known weakness.
    port's channel state can answer a request that was not made or repeat
    the previous write, a CMD write included. The Inowroclaw-RXD Specification,
    section 7, lists these.
-7. The top level's layout is at 221,607 cells, not near 40,000, and
-   its hold margin at the fast corner is +6.72 ps. The SRAM macros
+7. The top level's layout is at 223,416 cells, not near 40,000, and
+   its hold margin at the fast corner is +6.38 ps. The SRAM macros
    have one typical Liberty view, read at both corners.
 8. The engine's abandon path (a statistics restart during a run) cannot be
     reached at the top level, because a run ends before the next line starts.
