@@ -36,7 +36,7 @@ KNOWN = ROOT / "mutants" / "known_issues.tsv"
 WORK = ROOT / "build" / "mutants"
 RESULTS = WORK / "results"
 SECONDS = ROOT / "mutants" / "seconds.txt"
-COPY_ITEMS = ["rtl", "dv", "tools", "mutants", "lint", "syn", "formal", "Makefile"]
+COPY_ITEMS = ["rtl", "dv", "sw", "tools", "mutants", "lint", "syn", "formal", "Makefile"]
 
 
 def load(path):
