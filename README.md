@@ -260,7 +260,7 @@ on-board statistics.
 | Lane utilization, default build | 78.1 % (138,752 busy of 177,667 cycles) | near 77 % | `make test` |
 | Line period, default build | LINE_MIN 140,401 cycles, REC_BASE 1,646, SLOT_CYCLES 542 | LINE_MIN below 150,000 | `make test` |
 | Factorization run, D = 64 | 108,797 cycles, 115,271 with a repeated collect pass | within FACTOR_CYCLES = 124,757 | `make test` |
-| Score error against float64, on-board W, loaded condition numbers up to 1e5 | worst 2^-12.40 (D = 8), 2^-10.99 (D = 12, at a loaded condition number of 98.6) and 2^-14.01 (D = 36) in `test_factor_targets`, 2^-14.34 (D = 8) in `test_factor_target_near_limit`, 2^-13.73 at 1.49e5 (D = 8), beyond the range, in `test_factor_target_beyond_range`. The D = 64 scene of `test_factor_targets` was not run again after the per-column W fraction (2^-12.55 before it) | within 2^-10 | `make test` |
+| Score error against float64, on-board W, loaded condition numbers up to 1e5 | worst 2^-12.40 (D = 8), 2^-10.99 (D = 12, at a loaded condition number of 98.6), 2^-14.01 (D = 36) and 2^-14.75 (D = 64) in `test_factor_targets`, 2^-14.34 (D = 8, up to 9.57e4) in `test_factor_target_near_limit`, and 2^-13.73 at 1.49e5 (D = 8), beyond the range, in `test_factor_target_beyond_range` | within 2^-10 | `make test` |
 | Score error against float64, host-loaded W, condition numbers up to 1e5 | worst 2^-14.1 (small build), 2^-14.4 (default build) | within 2^-10 | `make test` |
 | Flags against float64, pixels more than 1 % from the threshold | 587 compared at D = 8, 12, 36 and 64, no disagreement | all agree | `make test` |
 | Default datapath with on-board statistics (BLOCK_LINES 2, WINDOW_BLOCKS 2) | window fill, three runs and two swaps in 9 lines at LINE_MIN, every record and summary bit-exact and at its cycle, tready high, 3,057 flags against float64 with no disagreement, 888 s on the Verilator model, measured before the per-column W fraction of the inversion and not run since | as specified | `make test-long` |
@@ -268,7 +268,7 @@ on-board statistics.
 | Global mode on builds with SEGMENTS 2 to 4 | every top-level test of the release passes unchanged with CTRL.SEGMENTED clear, on builds with SEGMENTS 2, 3 and 4 | as before | `make test` |
 | Segmented window fill, SEGMENTS 1, 2, 3 and 8 | on-board statistics through a window fill and the swaps of every segment, every record and summary bit-exact and at its cycle, on builds with 16 slots in 1 segment, 16 in 2, 7 in 3 and 8 in 8 (the builds with 8 slots in 4 segments and with 1,024 in 5, RUNS_PER_LINE 3, fill their windows in the tests below); every run start read back at its cycle from FACT_STARTS in run slots 0 to 2 of its line (seg_runs) and on seg_bl4 | as specified | `make test` |
 | Default datapath, segmented mode (SEGMENTS 4, BLOCK_LINES 4, WINDOW_BLOCKS 2) | window fill over 12 lines at LINE_MIN, the runs of segments 0 to 3 in lines 8 to 11 and their swaps, line 12 scored with each segment's on-board W: 25 records, summaries included, bit-exact and at their cycles, every ring word of every region as the model holds it, tready high, worst score error 2^-15.34 over the four segments at loaded condition numbers up to 2.47e3, 1,018 flags against float64 with no disagreement, measured before the per-column W fraction of the inversion and not run since | as specified | `make test-segment-window` |
-| Scene of five materials across the swath, 1,024 pixels in 5 segments | segmented mode: worst score error 2^-10.85 against a float64 RX per segment at loaded condition numbers 94 to 7.79e4, 2,039 flags compared with no disagreement, 38 background pixels flagged and all 10 targets; global mode on the same lines: 202 background pixels flagged, 187 of them only in the global mode | within 2^-10, flags agree | `make test` |
+| Scene of five materials across the swath, 1,024 pixels in 5 segments | segmented mode: worst score error 2^-13.46 against a float64 RX per segment at loaded condition numbers 94 to 7.79e4, 2,039 flags compared with no disagreement, 38 background pixels flagged and all 10 targets; global mode on the same lines: 202 background pixels flagged, 187 of them only in the global mode | within 2^-10, flags agree | `make test` |
 | Per-segment outcomes | a pivot failure in one segment marks it stale while the others swap; a low count restarts one segment alone, which scores again from line 24 while the others score from line 12; a low count whose restart lands on the first line of a block, beside the swaps of the other segments, restarts that segment alone, which runs again at block 7; a double-bit upset in the work RAM during the run of segment 2 aborts that run alone, with FACT_STATUS.SEGMENT 2, and the segment keeps its stale half until its next good run; double-bit upsets in one region of a complete entry and of the accumulating entry, and in one segment's W and mu RAMs, act on that segment only | as specified | `make test` |
 | Mode changes and uploads | global to segmented and back in mid-stream and during a run with host banks present, a change written during a run taking effect at the next line with the run's half invalidated, a restart and a band-map commit in the segmented mode, uploads of several segments, a segment change during an open upload refused with SLVERR | as specified | `make test` |
 | Walker in the global mode, SEGMENTS 4 | over 16 lines in the global mode no read past region 0, no ring error and no word waiting longer than the full-sweep period of 30 cycles (longest 19); in the segmented mode every word of every region read within 63 cycles (longest 57); back in the global mode region 0 alone again (longest 11); no walker read of an entry whose sweep is off | never-written regions untouched | `make test` |
@@ -278,7 +278,7 @@ on-board statistics.
 | Upsets in one copy of the record FIFO's triplicated registers | 1,187 flips at random cycles, each of the 102 copy bits 11 or 12 times, with the RAM full at 125 of them and the FIFO empty at 539: every port equal in every cycle to the run without upsets, 1,936 records with 532 dropped; the same bit flipped in all three copies of each of the 10 registers changes the record stream | invisible | `make test` |
 | Upsets in one copy of the event writer's triplicated registers | 6,881 flips over 1,872 copy bits in 36,000 cycles of traffic, with W and AW stalls, B responses due, the ring full, the FIFO full and wrapped bursts: every port equal in every cycle, 11,104 records with 4,531 dropped; a flip in all three copies of each of the 25 registers changes a port | invisible | `make test` |
 | Upsets in one copy of the SECDED RAM wrappers' triplicated read and write-back registers | every copy bit flipped twice, at a random cycle and while its register is in use, under owner and walker traffic with single-bit RAM upsets, in every wrapper configuration: outputs and RAM writes equal in every cycle, RAM content right; a flip in all three copies of each bit is seen | invisible | `make test` |
-| Upsets in one copy of every triplicated register of the design, top level (build tmr) | 103 registers found at run time, 2,202 bits a copy, 6,719 upsets hitting every copy bit over 12 lines with on-board statistics and host traffic: every record, summary and register read as the model predicts, at its cycle; a flip in all three copies of a threshold is seen | invisible | `make test` |
+| Upsets in one copy of every triplicated register of the design, top level (build tmr) | 209 registers found at run time, 2,805 bits a copy, 6,746 upsets over 12 lines with on-board statistics and host traffic, hitting every register and 2,784 of its 2,805 bits in some copy: every record, summary and register read as the model predicts, at its cycle; a flip in all three copies of a threshold is seen | invisible | `make test` |
 | Constrained-random soak, three builds (SEGMENTS 2, 3 and 4), seeds 1 to 3 | 18 stretches between resets, each starting in the global or the segmented mode at random, 169 of 289 lines in the segmented mode, 26 mode changes both ways among upsets, commits, restarts, uploads by segment and resets, two segment restarts (one on the first line of a block), 3,122 records as the model predicts on the tap and in memory, every bit of every record and summary compared, 155 double-bit upsets, every segment register read as the model predicts | every record as predicted | `make test` |
 | Table commits | a commit takes effect at a first beat 3 cycles (mask) or DET_BANDS + 5 cycles (band map) after the CMD write and one line later at one cycle less, at D = 8 and 12 | as specified | `make test` |
 | Run outcomes | every counter and FACT_STATUS as the Inowroclaw-RXD Interface Specification, section 4.6, states for good, low count, pivot, range, abort, three discard causes and stop | as specified | `make test` |
@@ -291,18 +291,18 @@ on-board statistics.
 | SECDED RAM wrapper, TMR register, sequencer latency | one access per cycle, write-back cancelled by an owner write, corrected read, also with one bit of one copy of a read or write-back register flipped in any cycle, a bad word reported exactly when it is not held, single upset never seen, fixed start latency at the small, default, odd, min and max builds: unbounded proofs | pass | `make formal` |
 | Scatter chains and ring entry access, segmented statistics | every segment's chain ends the block in the final entry of the pair, and no ring entry RAM sees two accesses in one cycle, with the sequencer's schedule and the mode, restarts and segment restarts free, at 3 slots in 2 segments and 4 slots in 3 segments: unbounded proofs (k-induction, depth 12), each also rejecting a planted fault | pass | `make formal` |
 | Coefficient bank access, segmented statistics | no W or mu RAM takes two of a score or feed read, a run write and a host write in one cycle, and the bank's own checks hold, with the schedule, runs and host writes free under the rules of the Inowroclaw-RXD Test Plan, section 6, at 3 slots in 2 segments and 4 slots in 3 segments: unbounded proofs (k-induction, depth 12) in 7 and 9 s; two planted faults (a write steered to the active half, run writes let through in the host-loaded mode) rejected by each | pass | `make formal` |
-| Formal run | every task passes: 62 proofs, the planted codec faults and the four planted faults of the segment proofs, each rejected | pass | `make formal` |
-| Line and branch coverage | 98.0 % lines, 98.1 % branches over 153 runs, the engine at D = 8, 12 and 36 and the range build range_bl16 included; lowest unit rtl/prim at 91.5 % lines, then rtl/stats at 93.0 % | 90 % | `make coverage` |
-| Cover points | 71 points: 69 hit, 2 unreachable by construction (known issue 3) | every point | `make coverage` |
-| Mutants | 79 rows in every unit, 24 of them drawn in the lines of the segmented statistics: 63 killed, 11 proved equivalent by a sequential miter, each proof also finding a planted fault, 2 waived (M08, M10), 3 listed as known issues (M38, M88, M91, known issue 2) | all accounted for | `make mutants` |
+| Formal run | every task passes: 56 proofs (42 solver tasks and 14 BDD widths), 8 cover tasks, the five planted codec faults and the eight planted faults of the segment proofs, each rejected | pass | `make formal` |
+| Line and branch coverage | 98.6 % lines, 98.7 % branches over 121 runs, the engine at D = 8, 12 and 36 and the range build range_bl16 included; lowest unit rtl/prim at 91.5 % lines, then rtl/seq at 96.4 % | 90 % | `make coverage` |
+| Cover points | 83 points: 81 hit, among them every point of the per-segment outcomes and mode changes, and 2 unreachable by construction (known issue 3) | every point | `make coverage` |
+| Mutants | 84 rows in every unit, 27 of them drawn in the lines of the segmented statistics: 69 killed, 13 proved equivalent by a sequential miter, each proof also finding a planted fault, 2 waived (M08, M10) | all accounted for | `make mutants` |
 | Synthesis, default build (SEGMENTS 4), slow corner | 615,388 cells, 146,550 registers, 542,516 µm² with SRAM macros | | `make synth-check` |
 | Timing at 1,875 ps, static timing of the synthesized netlist, data pins | worst slack +2.0 ps (the ring's window sum, low halves), total negative slack 0 | 0 or more | `make synth-check` |
 | Triplicated registers kept by synthesis | 5,490 bits in each of three copies: ring 2,083, coefficient banks 808, writer 702, sequencer 642, ingest 430, register file 263, scatter accumulator 230, factorization engine 178, transposer 148, record former 6 | every copy | `make synth-check` |
 | Equivalence, synthesized default build with SEGMENTS 4 (606,022 cell and macro instances in the written netlist) | proved in the strict form, from any power-up state with x in the RTL free, in 196 s beside a CI run | exit 0 | `make eq` |
 | Equivalence, routed netlists | both proved in the strict form, top level (SEGMENTS 2) in 62 s, engine in 12 s, beside a CI run | exit 0 | `make eq-pnr` |
-| Gate level, synthesized small build with SEGMENTS 2 (246,654 cells) | from unknown state with the kit's cell models, every control output known from the second reset cycle on; `test_long_line` with cell models written from the Liberty functions, every record at its cycle and in memory | pass | `make gl` |
+| Gate level, synthesized small build with SEGMENTS 2 (248,011 cells) | from unknown state with the kit's cell models, every control output known from the second reset cycle on; `test_long_line` with cell models written from the Liberty functions, every record at its cycle and in memory | pass | `make gl` |
 | Gate level, eight lines, release 1.0 (258,392 cells) | `test_host_end_to_end` passes with every record at its cycle, 928 s of simulation with other work on the machine; not run on this version | pass | `make gl-long` |
-| CI time, clean clone, empty HOME, 8 cores | 97 min in a rehearsal of this version with layouts, equivalence checks, a second mutant run and long simulations on the machine (checks, tests and coverage 73 min, then the mutants 24 min); release 1.0 took 61 min in CI | near 30 min | `.ci/run` |
+| CI time, clean clone, empty HOME, 8 cores | 45 min (2,714 s) in a rehearsal of this version's code, every part on one set of job slots; 58.5 min for the version before the last fixes with a layout and two equivalence checks beside it | near 30 min | `.ci/run` |
 
 The worst setup slack, cells and area of each unit from the same synthesis
 run are listed below (static timing of the synthesized netlist, data pins
@@ -329,24 +329,17 @@ score engine.
 
 Each item is a missing feature, a missed target or a known weakness.
 
-1. CI is not near half an hour, and not yet within the hour. Release 1.0
-   passed CI in 61 minutes (3,668 s) on 8 cores. A rehearsal of this
-   version in a clean clone took 97 minutes (73 for the checks, tests and
-   coverage, then 24 for the mutants) on a machine also running layouts,
-   equivalence checks, a second mutant run and long simulations. CI now runs
-   every part on one set of job slots, no top-level test twice and only the
-   unit bench builds that add a coverage point, which removes 3,150 CPU
-   seconds of simulator runs, 3,150 of coverage runs and the wait of the
-   mutants for the slowest check. From the CPU seconds of that rehearsal and
-   of the runs that changed since, it should take about 72 minutes on 8 idle
-   cores for 34,500 CPU seconds (coverage 10,600, mutants 8,800, top-level
-   tests 6,650, unit tests 3,000, proofs 2,700, the default build's test
-   1,450), against about 95 minutes for the same work in two phases. The
-   packing is within a minute of the CPU sum over 8 cores, so only less work
-   can bring it down. The top-level coverage runs have not been checked for
-   points of their own (`make coverage-unique` after a full run). The simulators' own cost per cycle sets the floor: about
-   0.25 ms of CPU a cycle for the smallest top-level build on the simulator
-   and about 1 ms under Verilator with coverage.
+1. CI is within the hour but not near half an hour. A rehearsal of this
+   version's code in a clean clone took 45 minutes (2,714 s) on 8 cores,
+   with nothing else running but two low-priority long simulations at its
+   end. CI runs every part on one set of job slots, no top-level test twice
+   and only the unit bench builds that add a coverage point. The packing is
+   within a minute of the CPU sum over 8 cores, so only less work can bring
+   it down further. The top-level coverage runs have not been checked for
+   points of their own (`make coverage-unique` after a full run). The
+   simulators' own cost per cycle sets the floor: about 0.25 ms of CPU a
+   cycle for the smallest top-level build on the simulator and about 1 ms
+   under Verilator with coverage.
 2. The mutant proofs use a sequential miter of the original and mutated unit
    proved by abc's `dprove`, each with a planted fault that the same proof
    must find, and not eqy. eqy's SAT strategy was seen to pass a planted
