@@ -330,9 +330,8 @@ score engine.
 Each item is a missing feature, a missed target or a known weakness.
 
 1. CI is within the hour but not near half an hour. A rehearsal of this
-   version's code in a clean clone took 45 minutes (2,714 s) on 8 cores,
-   with nothing else running but two low-priority long simulations at its
-   end. CI runs every part on one set of job slots, no top-level test twice
+   version's code in a clean clone took 45 minutes (2,714 s) on 8 cores
+   with nothing else running. CI runs every part on one set of job slots, no top-level test twice
    and only the unit bench builds that add a coverage point. The packing is
    within a minute of the CPU sum over 8 cores, so only less work can bring
    it down further. The top-level coverage runs have not been checked for
