@@ -294,7 +294,7 @@ on-board statistics.
 | Formal run | every task passes: 56 proofs (42 solver tasks and 14 BDD widths), 8 cover tasks, the five planted codec faults and the eight planted faults of the segment proofs, each rejected | pass | `make formal` |
 | Line and branch coverage | 98.6 % lines, 98.7 % branches over 121 runs, the engine at D = 8, 12 and 36 and the range build range_bl16 included; lowest unit rtl/prim at 91.5 % lines, then rtl/seq at 96.4 % | 90 % | `make coverage` |
 | Cover points | 83 points: 81 hit, among them every point of the per-segment outcomes and mode changes, and 2 unreachable by construction (known issue 3) | every point | `make coverage` |
-| Mutants | 84 rows in every unit, 27 of them drawn in the lines of the segmented statistics: 69 killed, 13 proved equivalent by a sequential miter, each proof also finding a planted fault, 2 waived (M08, M10) | all accounted for | `make mutants` |
+| Mutants | 84 rows in every unit, 27 of them drawn in the lines of the segmented statistics: 68 killed, 14 proved equivalent by a sequential miter, each proof also finding a planted fault, 2 waived (M08, M10) | all accounted for | `make mutants` |
 | Synthesis, default build (SEGMENTS 4), slow corner | 615,388 cells, 146,550 registers, 542,516 µm² with SRAM macros | | `make synth-check` |
 | Timing at 1,875 ps, static timing of the synthesized netlist, data pins | worst slack +2.0 ps (the ring's window sum, low halves), total negative slack 0 | 0 or more | `make synth-check` |
 | Triplicated registers kept by synthesis | 5,490 bits in each of three copies: ring 2,083, coefficient banks 808, writer 702, sequencer 642, ingest 430, register file 263, scatter accumulator 230, factorization engine 178, transposer 148, record former 6 | every copy | `make synth-check` |
