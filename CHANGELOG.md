@@ -97,6 +97,8 @@ Changes since release 1.0.
 * Cover points of the per-segment outcomes, segment restarts, mode changes,
   lone swaps, uploads and selects, hit in new coverage runs of the seg_bl4
   build.
+* Mutant copies take the C header, which the register unit tests read.
+  Without it every register row was counted as killed by a missing file.
 * Three mutant rows in the new lines of each of the nine units that the
   segmented statistics changed (M72 to M100), drawn only from the lines
   changed since release 1.0. M72, M78, M79, M88 and M91 are proved
