@@ -204,9 +204,9 @@ Targets outside CI:
 | `make eq` | equivalence of the synthesized default build with the RTL, after `make synth` | about 8 min on 3 threads |
 | `make eq-pnr` | equivalence of both routed netlists with the RTL, after `make pnr` | 2 to 7 min |
 | `make gl-long` | synthesized small build through `test_host_end_to_end` (eight lines) | synthesis, then 5 to 16 min |
-| `make test-long` | default datapath, BLOCK_LINES 2 and WINDOW_BLOCKS 2, through a window fill, on a Verilator model (`make test-long-sim` on the simulator) | 15 min on one core (75 min on the simulator) |
+| `make test-long` | default datapath, BLOCK_LINES 2 and WINDOW_BLOCKS 2, through a window fill, on a Verilator model (`make test-long-sim` on the simulator) | 11 min on one core (75 min on the simulator) |
 | `make test-default-window` | default build through its first window fill and swap (73 lines), on a Verilator model (`make test-default-window-sim` on the simulator) | 115 min on one core with other work on the machine |
-| `make test-segment-window` | default datapath with SEGMENTS 4, BLOCK_LINES 4 and WINDOW_BLOCKS 2 through a segmented window fill (13 lines), on a Verilator model | compile, then 17 min on one core with other work on the machine |
+| `make test-segment-window` | default datapath with SEGMENTS 4, BLOCK_LINES 4 and WINDOW_BLOCKS 2 through a segmented window fill (13 lines), on a Verilator model | 18 min on one core, compile included, beside another long run |
 | `make coverage-long` | coverage with the engine at D = 64 | not measured |
 | `make -C formal secded-every-width` | SECDED single and double flips with free data, BDD proofs at every data width from 4 to 256 bits | 22 min on three jobs |
 
@@ -263,11 +263,11 @@ on-board statistics.
 | Score error against float64, on-board W, loaded condition numbers up to 1e5 | worst 2^-12.40 (D = 8), 2^-10.99 (D = 12, at a loaded condition number of 98.6), 2^-14.01 (D = 36) and 2^-14.75 (D = 64) in `test_factor_targets`, 2^-14.34 (D = 8, up to 9.57e4) in `test_factor_target_near_limit`, and 2^-13.73 at 1.49e5 (D = 8), beyond the range, in `test_factor_target_beyond_range` | within 2^-10 | `make test` |
 | Score error against float64, host-loaded W, condition numbers up to 1e5 | worst 2^-14.1 (small build), 2^-14.4 (default build) | within 2^-10 | `make test` |
 | Flags against float64, pixels more than 1 % from the threshold | 587 compared at D = 8, 12, 36 and 64, no disagreement | all agree | `make test` |
-| Default datapath with on-board statistics (BLOCK_LINES 2, WINDOW_BLOCKS 2) | window fill, three runs and two swaps in 9 lines at LINE_MIN, every record and summary bit-exact and at its cycle, tready high, 3,057 flags against float64 with no disagreement, 888 s on the Verilator model, measured before the per-column W fraction of the inversion and not run since | as specified | `make test-long` |
+| Default datapath with on-board statistics (BLOCK_LINES 2, WINDOW_BLOCKS 2) | window fill, three runs and two swaps in 9 lines at LINE_MIN, every record and summary bit-exact and at its cycle, tready high, 3,057 flags against float64 with no disagreement, worst score error 2^-15.16 at loaded condition numbers up to 1.51e3, 651 s on the Verilator model | as specified | `make test-long` |
 | Default build with on-board statistics (BLOCK_LINES 8, WINDOW_BLOCKS 8) | window fill over 72 lines at LINE_MIN, runs at blocks 8 and 9 and their swaps, one line scored with on-board W: 82 records, summaries included, bit-exact and at their cycles, tready high, 1,023 flags against float64 with no disagreement, worst score error 2^-13.95 at a loaded condition number up to 1.21e3, 115 min on the Verilator model with other work on the machine, measured before the per-column W fraction of the inversion and not run since | as specified | `make test-default-window` |
 | Global mode on builds with SEGMENTS 2 to 4 | every top-level test of the release passes unchanged with CTRL.SEGMENTED clear, on builds with SEGMENTS 2, 3 and 4 | as before | `make test` |
 | Segmented window fill, SEGMENTS 1, 2, 3 and 8 | on-board statistics through a window fill and the swaps of every segment, every record and summary bit-exact and at its cycle, on builds with 16 slots in 1 segment, 16 in 2, 7 in 3 and 8 in 8 (the builds with 8 slots in 4 segments and with 1,024 in 5, RUNS_PER_LINE 3, fill their windows in the tests below); every run start read back at its cycle from FACT_STARTS in run slots 0 to 2 of its line (seg_runs) and on seg_bl4 | as specified | `make test` |
-| Default datapath, segmented mode (SEGMENTS 4, BLOCK_LINES 4, WINDOW_BLOCKS 2) | window fill over 12 lines at LINE_MIN, the runs of segments 0 to 3 in lines 8 to 11 and their swaps, line 12 scored with each segment's on-board W: 25 records, summaries included, bit-exact and at their cycles, every ring word of every region as the model holds it, tready high, worst score error 2^-15.34 over the four segments at loaded condition numbers up to 2.47e3, 1,018 flags against float64 with no disagreement, measured before the per-column W fraction of the inversion and not run since | as specified | `make test-segment-window` |
+| Default datapath, segmented mode (SEGMENTS 4, BLOCK_LINES 4, WINDOW_BLOCKS 2) | window fill over 12 lines at LINE_MIN, the runs of segments 0 to 3 in lines 8 to 11 and their swaps, line 12 scored with each segment's on-board W: 25 records, summaries included, bit-exact and at their cycles, every ring word of every region as the model holds it, tready high, worst score error 2^-15.49 over the four segments at loaded condition numbers up to 2.47e3, 1,018 flags against float64 with no disagreement, 18 min on the Verilator model, compile included | as specified | `make test-segment-window` |
 | Scene of five materials across the swath, 1,024 pixels in 5 segments | segmented mode: worst score error 2^-13.46 against a float64 RX per segment at loaded condition numbers 94 to 7.79e4, 2,039 flags compared with no disagreement, 38 background pixels flagged and all 10 targets; global mode on the same lines: 202 background pixels flagged, 187 of them only in the global mode | within 2^-10, flags agree | `make test` |
 | Per-segment outcomes | a pivot failure in one segment marks it stale while the others swap; a low count restarts one segment alone, which scores again from line 24 while the others score from line 12; a low count whose restart lands on the first line of a block, beside the swaps of the other segments, restarts that segment alone, which runs again at block 7; a double-bit upset in the work RAM during the run of segment 2 aborts that run alone, with FACT_STATUS.SEGMENT 2, and the segment keeps its stale half until its next good run; double-bit upsets in one region of a complete entry and of the accumulating entry, and in one segment's W and mu RAMs, act on that segment only | as specified | `make test` |
 | Mode changes and uploads | global to segmented and back in mid-stream and during a run with host banks present, a change written during a run taking effect at the next line with the run's half invalidated, a restart and a band-map commit in the segmented mode, uploads of several segments, a segment change during an open upload refused with SLVERR | as specified | `make test` |
