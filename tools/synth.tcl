@@ -126,6 +126,7 @@ report_worst_slack -max         > $out/timing.rpt
 report_tns -max                 >> $out/timing.rpt
 report_checks -path_count 20    >> $out/timing.rpt
 report_checks -path_count 100000 -slack_max 0 -format end > $out/failing.rpt
+report_checks -path_count 100000 -slack_max 90 -format end > $out/margin.rpt
 report_estimate -path_count 4   > $out/estimate.rpt
 
 # ============================================================================
