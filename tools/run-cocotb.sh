@@ -45,7 +45,8 @@ export COCOTB_RESULTS_FILE="$results"
 export COCOTB_RANDOM_SEED="$seed"
 export PYGPI_PYTHON_BIN="$(command -v python3)"
 export GPI_USERS="$(cocotb-config --libpython);$(python3 -m cocotb_tools.config --pygpi-entry-point)"
-export PYTHONPATH="${pypath}${PYTHONPATH:+:$PYTHONPATH}"
+# dv/unit holds the classes that the unit benches share
+export PYTHONPATH="${pypath:+$pypath:}$root/dv/unit${PYTHONPATH:+:$PYTHONPATH}"
 [[ -n "$filter" ]] && export COCOTB_TEST_FILTER="$filter"
 
 cache=()
