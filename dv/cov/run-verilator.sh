@@ -111,7 +111,8 @@ for entry in "${entries[@]}"; do
   [[ "$entry" == /* ]] || entry="$PWD/$entry"
   abs_path="${abs_path:+$abs_path:}$entry"
 done
-export PYTHONPATH="${abs_path}${PYTHONPATH:+:$PYTHONPATH}"
+# dv/unit holds the classes that the unit benches share
+export PYTHONPATH="${abs_path:+$abs_path:}$root/dv/unit${PYTHONPATH:+:$PYTHONPATH}"
 [[ -n "$filter" ]] && export COCOTB_TEST_FILTER="$filter"
 
 plusargs=(+verilator+seed+"$seed")

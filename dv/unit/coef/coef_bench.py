@@ -315,31 +315,3 @@ async def setup(dut, seed=1):
     bench = CoefBench(dut)
     await bench.start()
     return bench, random.Random(seed)
-
-
-# ============================================================================
-# Upsets in the write steering copies
-# ============================================================================
-class CopyUpsets:
-    """Flips one bit of one copy every second cycle, every bit of every copy in turn."""
-
-    def __init__(self, dut, rng, registers):
-        self.dut = dut
-        self.targets = []
-        for tmr in registers:
-            width = len(tmr.o_q)
-            for copy in range(3):
-                storage = getattr(tmr, f"u_copy_{copy}").q_r
-                for bit in range(width):
-                    self.targets.append((storage, bit))
-        rng.shuffle(self.targets)
-        self.flips = 0
-        self.running = True
-
-    async def run(self):
-        while self.running:
-            await FallingEdge(self.dut.i_clk)
-            await FallingEdge(self.dut.i_clk)
-            storage, bit = self.targets[self.flips % len(self.targets)]
-            storage.value = int(storage.value) ^ (1 << bit)
-            self.flips += 1

@@ -5,8 +5,9 @@
 import cocotb
 from cocotb.triggers import FallingEdge
 
-from coef_bench import HOST_REQ_FIELDS, SCHED_FIELDS, SEQ_CTX_FIELDS, CopyUpsets, evt_fields, pack, setup
+from coef_bench import HOST_REQ_FIELDS, SCHED_FIELDS, SEQ_CTX_FIELDS, evt_fields, pack, setup
 from coef_model import WIN_EXP, WIN_MU, WIN_W
+from tmr_upsets import CopyUpsets
 
 # ============================================================================
 # Tests

@@ -5,8 +5,9 @@
 import cocotb
 from cocotb.triggers import FallingEdge
 
-from coef_bench import CopyUpsets, evt_fields, evt_port, setup
+from coef_bench import evt_fields, evt_port, setup
 from coef_model import WIN_EXP, WIN_MU, WIN_W
+from tmr_upsets import CopyUpsets
 
 MEM_WBANK = 3
 MEM_MUBANK = 4

@@ -9,6 +9,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
 import ingest_ref as ref
+from tmr_upsets import CopyUpsets
 
 # Packed layouts of the package structs
 HOST_REQ_BIT = 49
@@ -569,38 +570,6 @@ TABLES = ("u_bandmap", "u_mask")
 TABLE_TMR = ("u_active", "u_ctl_reg", "u_port_reg", "u_own_tag_reg", "u_copy_reg", "u_host_reg")
 
 
-class CopyUpsets:
-    """Flips one bit of one copy every second cycle, every bit of every copy in turn.
-
-    A copy is refreshed one cycle after its upset, and the TMR register's own
-    assertions check that, so no register is hit in two cycles in a row.
-    """
-
-    def __init__(self, dut, rng, registers=None):
-        self.dut = dut
-        self.targets = []
-        if registers is None:
-            registers = [getattr(getattr(dut, table), name)
-                         for table in TABLES for name in TABLE_TMR]
-        for tmr in registers:
-            width = len(tmr.o_q)
-            for copy in range(3):
-                storage = getattr(tmr, f"u_copy_{copy}").q_r
-                for bit in range(width):
-                    self.targets.append((storage, bit))
-        rng.shuffle(self.targets)
-        self.flips = 0
-        self.running = True
-
-    async def run(self):
-        while self.running:
-            await FallingEdge(self.dut.i_clk)
-            await FallingEdge(self.dut.i_clk)
-            storage, bit = self.targets[self.flips % len(self.targets)]
-            storage.value = int(storage.value) ^ (1 << bit)
-            self.flips += 1
-
-
 async def finish_upsets(env, upsets, rounds):
     """stop the upsets, then every line accepted and none dropped"""
     upsets.running = False
@@ -615,7 +584,8 @@ async def test_table_copy_upsets(dut):
     """One flipped copy of a table register each cycle misdirects no access."""
     env = Env(dut, seed=19)
     await env.start()
-    upsets = CopyUpsets(dut, env.rng)
+    tables = [getattr(getattr(dut, table), name) for table in TABLES for name in TABLE_TMR]
+    upsets = CopyUpsets(dut, env.rng, tables)
     cocotb.start_soon(upsets.run())
     await env.wait_ready()
     d = env.det_bands

@@ -7,6 +7,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 from stats_model import EXCL_LAT, LANE_BASE, WIN_W, unpack_word
+from tmr_upsets import CopyUpsets
 
 ADDR_DIAG_SEL = 0x100
 ADDR_DIAG_STATUS = 0x104
@@ -224,34 +225,3 @@ class AccessLog:
         end_sel = (per_block - 1) % 2
         ends = [sel for sel, _ in self.block_ends]
         assert ends == [end_sel] * blocks, f"block ends {ends}"
-
-
-# ----------------------------------------------------------------------------
-# Upsets in triplicated registers
-# ----------------------------------------------------------------------------
-class CopyUpsets:
-    """Flips one bit of one copy every second cycle, every bit of every copy in turn.
-
-    A copy is refreshed one cycle after its upset, and the TMR register's own
-    assertions check that, so no register is hit in two cycles in a row.
-    """
-
-    def __init__(self, dut, rng, registers):
-        self.dut = dut
-        self.targets = []
-        for tmr in registers:
-            width = len(tmr.o_q)
-            for copy in range(3):
-                storage = getattr(tmr, f"u_copy_{copy}").q_r
-                self.targets += [(storage, bit) for bit in range(width)]
-        rng.shuffle(self.targets)
-        self.flips = 0
-        self.running = True
-
-    async def run(self):
-        while self.running:
-            await FallingEdge(self.dut.i_clk)
-            await FallingEdge(self.dut.i_clk)
-            storage, bit = self.targets[self.flips % len(self.targets)]
-            storage.value = int(storage.value) ^ (1 << bit)
-            self.flips += 1

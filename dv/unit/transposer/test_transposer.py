@@ -6,9 +6,10 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import RisingEdge
 
 from sched_model import Build, FEED_OUT_LAT, INGEST_LAT, ACC_LAT
+from tmr_upsets import CopyUpsets
 
 TP_W = 76
 SAT_LSB = 64
@@ -353,31 +354,6 @@ async def feed_uncorrectable(dut):
 # ============================================================================
 # Upsets in the bank port copies
 # ============================================================================
-class CopyUpsets:
-    """Flips one bit of one copy every second cycle, every bit of every copy in turn."""
-
-    def __init__(self, dut, rng, registers):
-        self.dut = dut
-        self.targets = []
-        for tmr in registers:
-            width = len(tmr.o_q)
-            for copy in range(3):
-                storage = getattr(tmr, f"u_copy_{copy}").q_r
-                for bit in range(width):
-                    self.targets.append((storage, bit))
-        rng.shuffle(self.targets)
-        self.flips = 0
-        self.running = True
-
-    async def run(self):
-        while self.running:
-            await FallingEdge(self.dut.i_clk)
-            await FallingEdge(self.dut.i_clk)
-            storage, bit = self.targets[self.flips % len(self.targets)]
-            storage.value = int(storage.value) ^ (1 << bit)
-            self.flips += 1
-
-
 @cocotb.test()
 async def feed_port_copy_upsets(dut):
     """One flipped copy of a bank port register every second cycle changes no feed beat."""

@@ -4,13 +4,14 @@
 
 import itertools
 import random
-from collections import Counter
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.handle import HierarchyArrayObject, HierarchyObject
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 from cocotbext.axi import AxiRamWrite, AxiWriteBus
+
+from tmr_upsets import CopyUpsets
 
 REC_BYTES = 16
 PAGE_BYTES = 4096
@@ -353,6 +354,7 @@ async def test_size_zero_idle(dut):
 # ============================================================================
 FIFO_TMR = ("u_lo_valid_reg", "u_wr_ptr_reg", "u_rd_ptr_reg", "u_ram_words_reg", "u_ram_flags_reg",
             "u_read_reg", "u_out_wr_reg", "u_out_rd_reg", "u_out_count_reg", "u_out_bad_reg")
+UPSET_GAP = (2, 9)
 REPLAY_BASE = 0x6000
 REPLAY_RING = 48
 TRAFFIC_CYCLES = 5000
@@ -570,47 +572,6 @@ def fifo_fill(fifo):
     return ("near empty",) if held <= 2 else ("between",)
 
 
-class CopyUpsets:
-    """Flips one bit of one copy at a time at random cycles, every bit of every copy in turn.
-
-    A copy is refreshed one cycle after its upset, and the TMR register's own
-    assertions check that, so flips are at least two cycles apart. The labels
-    that classify gives at each flip are counted, to show the conditions that
-    the flips land in (the FIFO's fill, or stalls, wraps and a full ring).
-    """
-
-    def __init__(self, dut, rng, root, names, classify):
-        self.dut = dut
-        self.rng = rng
-        self.root = root
-        self.classify = classify
-        self.targets = []
-        for name in names:
-            width = len(resolve(root, name).o_q)
-            for copy in range(3):
-                for bit in range(width):
-                    self.targets.append((name, copy, bit))
-        rng.shuffle(self.targets)
-        self.flips = Counter()
-        self.fill = Counter()
-
-    async def run(self, cycles):
-        clk = self.dut.clk
-        cycle = 0
-        while True:
-            gap = self.rng.randint(2, 9)
-            cycle += gap
-            if cycle >= cycles:
-                break
-            await ClockCycles(clk, gap, rising=False)
-            target = self.targets[sum(self.flips.values()) % len(self.targets)]
-            name, copy, bit = target
-            self.fill.update(self.classify(self.root))
-            storage = copy_storage(self.root, name, copy)
-            storage.value = int(storage.value) ^ (1 << bit)
-            self.flips[target] += 1
-
-
 class TripleUpset:
     """Flips one bit in all three copies of a register once, in the first cycle from
     a given one where the pick finds a bit whose flip must show."""
@@ -671,18 +632,19 @@ async def test_fifo_copy_upsets(dut):
     kept = iter(records)
     assert all(record in kept for record in reference.received), "records out of push order"
 
-    upsets = CopyUpsets(dut, rng, dut.u_writer.u_fifo, FIFO_TMR, fifo_fill)
+    fifo = dut.u_writer.u_fifo
+    upsets = CopyUpsets(dut, rng, [resolve(fifo, name) for name in FIFO_TMR], clock=dut.clk,
+                        gap=UPSET_GAP, classify=lambda: fifo_fill(fifo))
     run = await bench.run(upsets)
-    flips = sum(upsets.flips.values())
     dut._log.info("%d records, %d dropped, %d flips over %d bits of the copies, each bit "
-                  "%d to %d times, fill at the flips %s", len(records), reference.drop_full, flips,
-                  len(upsets.targets), min(upsets.flips.values()), max(upsets.flips.values()),
-                  dict(upsets.fill))
+                  "%d to %d times, fill at the flips %s", len(records), reference.drop_full,
+                  upsets.flips, len(upsets.targets), min(upsets.hits.values()),
+                  max(upsets.hits.values()), dict(upsets.labels))
     assert not differences(reference, run), differences(reference, run)
-    assert len(upsets.flips) == len(upsets.targets), "some copy bits never flipped"
-    assert min(upsets.flips.values()) >= 5
-    assert all(upsets.fill[state] >= 20 for state in ("ram full", "empty", "near empty",
-                                                       "between")), dict(upsets.fill)
+    assert len(upsets.hits) == len(upsets.targets), "some copy bits never flipped"
+    assert min(upsets.hits.values()) >= 5
+    assert all(upsets.labels[state] >= 20 for state in ("ram full", "empty", "near empty",
+                                                         "between")), dict(upsets.labels)
 
 
 @cocotb.test()
@@ -878,17 +840,17 @@ async def test_writer_copy_upsets(dut):
     kept = iter(records)
     assert all(record in kept for record in reference.received), "records out of push order"
 
-    upsets = CopyUpsets(dut, rng, writer, WRITER_TMR, writer_conditions)
+    upsets = CopyUpsets(dut, rng, [resolve(writer, name) for name in WRITER_TMR], clock=dut.clk,
+                        gap=UPSET_GAP, classify=lambda: writer_conditions(writer))
     run = await bench.run(upsets)
-    flips = sum(upsets.flips.values())
     dut._log.info("%d records, %d dropped, %d flips over %d bits of the copies, each bit "
                   "%d to %d times, conditions at the flips %s", len(records), reference.drop_full,
-                  flips, len(upsets.targets), min(upsets.flips.values()),
-                  max(upsets.flips.values()), dict(upsets.fill))
+                  upsets.flips, len(upsets.targets), min(upsets.hits.values()),
+                  max(upsets.hits.values()), dict(upsets.labels))
     assert not differences(reference, run), differences(reference, run)
-    assert len(upsets.flips) == len(upsets.targets), "some copy bits never flipped"
-    assert min(upsets.flips.values()) >= WRITER_FLIPS_LEAST
-    assert all(upsets.fill[label] >= 20 for label in WRITER_CONDITIONS), dict(upsets.fill)
+    assert len(upsets.hits) == len(upsets.targets), "some copy bits never flipped"
+    assert min(upsets.hits.values()) >= WRITER_FLIPS_LEAST
+    assert all(upsets.labels[label] >= 20 for label in WRITER_CONDITIONS), dict(upsets.labels)
 
 
 @cocotb.test()
