@@ -160,9 +160,12 @@ undriven or multiply driven net and on any warning), `test` (model
 self-checks, unit regressions and top-level regressions), `formal`,
 `synth-check` (synthesis and static timing of the default build), `gl`
 (gate-level runs of the synthesized small build), the coverage runs and
-`mutants`. `.ci/run` installs the Python packages and runs it. Tools and
-their commands are kept in `tools/`, whose README gives their versions and
-which tool runs each step.
+`mutants`. `.ci/run` installs the pinned Python packages into a virtual
+environment in `build/` (`build/venv-3.13` for Python 3.13), made from the
+first `python3` in PATH, and runs it with that environment first in PATH.
+Given make goals, as in `.ci/run test-model`, it runs those instead. Tools
+and their commands are kept in `tools/`, whose README gives their versions
+and which tool runs each step.
 
 Everything runs in one make on NPROC job slots (8 by default on 8 cores).
 Each top-level test, coverage run, engine job, proof and mutant row is a
