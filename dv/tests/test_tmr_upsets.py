@@ -15,7 +15,8 @@ from ram_paths import MEM_ID
 from rxd_env import (EXCL_D, FLAG_D, RxdEnv, compare_records, fit_host_coefficients,
                      make_scene, small_bandmap)
 from test_factor_top import check_bank_windows
-from tmr_paths import COPIES, PARAMETERS, TmrUpsets, copy_states, discover, elaborate
+from tmr_paths import (COPIES, PARAMETERS, TmrUpsets, bit_ranges, copy_states, discover,
+                       elaborate)
 
 TIMEOUT_MS = 40
 
@@ -27,6 +28,9 @@ UPSET_SPACING = (2, 16)
 
 # Cycles between two sweeps of the static registers
 SWEEP_SPACING = (1, 40)
+
+# Registers named in a failure message, at most
+NAMED_MOST = 24
 
 # Rough floor on the instance count of any build. The inventory test checks
 # the exact set against the elaboration.
@@ -344,6 +348,13 @@ def unit_counts(paths, log=None):
     return {unit: f"{hits[unit]} upsets over {units[unit]}" for unit in sorted(units)}
 
 
+def named(table, show):
+    """the first NAMED_MOST entries of {path: items}, as text"""
+    text = "; ".join(f"{path} {show(items)}" for path, items in sorted(table.items())[:NAMED_MOST])
+    more = len(table) - NAMED_MOST
+    return text + (f"; and {more} more registers" if more > 0 else "")
+
+
 # ============================================================================
 # Inventory
 # ============================================================================
@@ -436,6 +447,10 @@ async def test_tmr_upsets(dut):
     # The run really swept the registers and the design
     assert not upsets.missed, f"upsets that did not land: {upsets.missed[:4]}"
     assert figures["instances hit"] == len(upsets.paths), figures
+    unflipped = upsets.unflipped()
+    assert not unflipped, \
+        (f"{sum(len(bits) for bits in unflipped.values())} register bits never flipped in any "
+         f"copy: {named(unflipped, lambda bits: 'bit ' + bit_ranges(bits))}")
     assert figures["upsets"] >= 20 * len(upsets.paths), figures
     assert [r.outcome for r in model.runs] == ["ok"] * (lines // bl - wb), \
         [(r.block, r.outcome) for r in model.runs]

@@ -6,6 +6,7 @@ import json
 import os
 import random
 import subprocess
+from collections import Counter, defaultdict
 
 from cocotb.handle import HierarchyArrayObject, HierarchyObject
 
@@ -123,65 +124,136 @@ def _instances(scope, path, found):
 # ============================================================================
 # Single-copy upsets
 # ============================================================================
+def bit_ranges(bits):
+    """sorted bit numbers as ranges, for example 0-3, 7"""
+    ranges = []
+    for bit in sorted(bits):
+        if ranges and bit == ranges[-1][1] + 1:
+            ranges[-1][1] = bit
+        else:
+            ranges.append([bit, bit])
+    return ", ".join(str(a) if a == b else f"{a}-{b}" for a, b in ranges)
+
+
 class TmrUpsets:
-    """one bit of one copy at a time, every bit of every copy once a pass
+    """one bit of one copy at a time, from a shuffled pass and directed picks
 
     A pass takes one random bit of every instance first, so that a short run
     still reaches every register, and then the other copy bits, each part in
-    a shuffled order. An instance is not hit again within GAP cycles of its
-    last upset, so two copies of one register are never upset together, and
-    a bit that waits for its instance is taken later in the pass.
+    a shuffled order. Every DIRECTED_EVERY-th upset takes instead a register
+    bit that no copy has had yet, so that every bit of every register is
+    flipped long before the pass ends. An instance is not hit again within
+    GAP cycles of its last upset, so two copies of one register are never
+    upset together, and a bit that waits for its instance is taken later.
     """
 
     GAP = 16
+    DIRECTED_EVERY = 3
 
     def __init__(self, dut, seed):
         self.top = getattr(dut, DUT)
         self.paths = sorted(discover(self.top))
         self.states = {p: copy_states(self.top, p) for p in self.paths}
         self.widths = {p: state_width(self.states[p][0]) for p in self.paths}
+        self.total_bits = sum(self.widths.values())
         self.rng = random.Random(seed)
         self.order = []
+        self.taken = set()
         self.passes = 0
         self.last = {}
         self.log = []
         self.unknown = 0
         self.missed = []
+        self.picks = Counter()
+
+        # Register bits never chosen in any copy, in a shuffled order
+        self.untried = [(p, bit) for p in self.paths for bit in range(self.widths[p])]
+        self.rng.shuffle(self.untried)
+        self.chosen = set()
+        self.flipped = set()
+        self.all_flipped = None
 
     @property
     def bits(self):
-        return sum(self.widths.values())
+        return self.total_bits
 
-    def _next(self, cycle):
+    def _free(self, path, cycle):
+        return cycle - self.last.get(path, -self.GAP) >= self.GAP
+
+    def _refill(self):
+        first = [(path, self.rng.randrange(len(COPIES)), self.rng.randrange(self.widths[path]))
+                 for path in self.paths]
+        rest = sorted({(path, copy, bit) for path in self.paths
+                       for copy in range(len(COPIES))
+                       for bit in range(self.widths[path])} - set(first))
+        self.rng.shuffle(first)
+        self.rng.shuffle(rest)
+        self.order = first + rest
+        self.taken = set()
+        self.passes += 1
+
+    def _copy_of(self, path, bit):
+        """a copy of the bit that this pass has not taken yet, if any"""
+        copies = [c for c in range(len(COPIES)) if (path, c, bit) not in self.taken]
+        return self.rng.choice(copies or range(len(COPIES)))
+
+    def _from_pass(self, cycle):
         if not self.order:
-            first = [(path, self.rng.randrange(len(COPIES)), self.rng.randrange(self.widths[path]))
-                     for path in self.paths]
-            rest = sorted({(path, copy, bit) for path in self.paths
-                           for copy in range(len(COPIES))
-                           for bit in range(self.widths[path])} - set(first))
-            self.rng.shuffle(first)
-            self.rng.shuffle(rest)
-            self.order = first + rest
-            self.passes += 1
-        for k, (path, _, _) in enumerate(self.order):
-            if cycle - self.last.get(path, -self.GAP) >= self.GAP:
-                return self.order.pop(k)
+            self._refill()
+        k = 0
+        while k < len(self.order):
+            entry = self.order[k]
+            if entry in self.taken:
+                del self.order[k]
+            elif self._free(entry[0], cycle):
+                del self.order[k]
+                return entry
+            else:
+                k += 1
         return None
+
+    def _directed(self, cycle):
+        k = 0
+        while k < len(self.untried):
+            path, bit = self.untried[k]
+            if (path, bit) in self.chosen:
+                del self.untried[k]
+            elif self._free(path, cycle):
+                del self.untried[k]
+                return path, self._copy_of(path, bit), bit
+            else:
+                k += 1
+        return None
+
+    def _choose(self, cycle):
+        if self.untried and len(self.log) % self.DIRECTED_EVERY == self.DIRECTED_EVERY - 1:
+            chosen = self._directed(cycle)
+            if chosen is not None:
+                return chosen, "directed"
+        return self._from_pass(cycle), "pass"
 
     def inject(self, cycle):
         """flip one bit of one copy; returns (path, copy, bit, value) or None"""
-        chosen = self._next(cycle)
+        chosen, kind = self._choose(cycle)
         if chosen is None:
             return None
         path, copy, bit = chosen
         handle = self.states[path][copy]
         value = handle.value
         if not value.is_resolvable:
+            # Taken again later, once the copy holds a known value
             self.unknown += 1
+            if kind == "pass":
+                self.order.append(chosen)
+            elif kind == "directed":
+                self.untried.append((path, bit))
             return None
         flipped = int(value) ^ (1 << bit)
         handle.value = flipped
         self.last[path] = cycle
+        self.taken.add(chosen)
+        self.chosen.add((path, bit))
+        self.picks[kind] += 1
         self.log.append((cycle, path, copy, bit))
         return path, copy, bit, flipped
 
@@ -191,14 +263,28 @@ class TmrUpsets:
         value = self.states[path][copy].value
         if not value.is_resolvable or int(value) != flipped:
             self.missed.append(upset)
+            return
+        self.flipped.add((path, bit))
+        if self.all_flipped is None and len(self.flipped) == self.bits:
+            self.all_flipped = (len(self.log), self.log[-1][0])
+
+    def unflipped(self):
+        """{path: bits} of the register bits never flipped in any copy"""
+        left = defaultdict(list)
+        for path in self.paths:
+            for bit in range(self.widths[path]):
+                if (path, bit) not in self.flipped:
+                    left[path].append(bit)
+        return dict(left)
 
     def figures(self):
         instances = {path for _, path, _, _ in self.log}
-        bits = {(path, bit) for _, path, _, bit in self.log}
         copy_bits = {(path, copy, bit) for _, path, copy, bit in self.log}
         return {"instances": len(self.paths), "bits per copy": self.bits,
                 "upsets": len(self.log), "passes begun": self.passes,
                 "instances hit": len(instances),
-                "register bits hit": len(bits), "copy bits hit": len(copy_bits),
+                "register bits hit": len(self.flipped), "copy bits hit": len(copy_bits),
+                "every register bit by upset, cycle": self.all_flipped,
+                "picks": dict(self.picks), "unknown values": self.unknown,
                 "per copy": [sum(1 for entry in self.log if entry[2] == c)
                              for c in range(len(COPIES))]}
