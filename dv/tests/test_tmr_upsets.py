@@ -14,9 +14,10 @@ import rxd_model as rm
 from ram_paths import MEM_ID
 from rxd_env import (EXCL_D, FLAG_D, RxdEnv, compare_records, fit_host_coefficients,
                      make_scene, small_bandmap)
+from register_port import ORDERS, PHASES, RegisterPort
 from test_factor_top import check_bank_windows
-from tmr_paths import (COPIES, PARAMETERS, TmrUpsets, bit_ranges, copy_states, discover,
-                       elaborate)
+from tmr_paths import (COPIES, PARAMETERS, PORT_UNIT, TmrUpsets, bit_ranges, copy_states,
+                       discover, elaborate)
 
 TIMEOUT_MS = 40
 
@@ -120,11 +121,25 @@ class Registers:
                 address, expected = self.static()[name]
                 await self.check(name, address, expected, problems)
 
+    async def rewrite(self, refused):
+        """a write that changes nothing, so that writes also meet the lines"""
+        name, address, value, expected = (
+            ("ID", env_mod.REG_ID, 0, env_mod.RESP_SLVERR) if refused else
+            ("IRQ_ENABLE", env_mod.REG_IRQ_ENABLE, self.irq_enable, env_mod.RESP_OKAY))
+        async with self.lock:
+            response = await self.env.write(address, value, expect=None)
+        if response != expected:
+            self.problems.append(f"{name} write at cycle {self.env.cycle}: "
+                                 f"response {response}, expected {expected}")
+
     async def poll(self, rng):
-        """the static registers over and over, until stop"""
+        """the static registers over and over, with a write after each sweep, until stop"""
         self.polling = True
+        sweeps = 0
         while self.polling:
             await self.sweep()
+            await self.rewrite(refused=sweeps % 2)
+            sweeps += 1
             await self.env.cycles(rng.randint(*SWEEP_SPACING))
 
     async def stop(self, task):
@@ -323,12 +338,12 @@ async def window_problems(env, registers, read_words=True):
     return problems
 
 
-async def upset_loop(env, upsets, rng):
+async def upset_loop(env, upsets, rng, port):
     dut = env.dut
     while True:
         await env.cycles(rng.randint(*UPSET_SPACING))
         await FallingEdge(dut.clk)
-        upset = upsets.inject(env.cycle)
+        upset = upsets.inject(env.cycle, port.phases)
         if upset is not None:
             await ReadOnly()
             upsets.landed(upset)
@@ -402,10 +417,13 @@ async def test_tmr_upsets(dut):
                   len(upsets.paths), upsets.bits, unit_counts(upsets.paths))
     assert len(upsets.paths) >= TMR_LEAST, \
         f"{len(upsets.paths)} instances, expected at least {TMR_LEAST}"
+    assert upsets.port_paths, f"no triplicated register in {PORT_UNIT}"
 
-    # Upsets from the first register write to the last check
+    # Upsets from the first register write to the last check, with the
+    # register traffic in varied channel order
+    port = RegisterPort(env, random.Random(seed + 2))
     registers = Registers(env)
-    injector = cocotb.start_soon(upset_loop(env, upsets, rng))
+    injector = cocotb.start_soon(upset_loop(env, upsets, rng, port))
     scene = await configure(env, registers, lines, flag=FLAG_UPSETS)
     poller = cocotb.start_soon(registers.poll(random.Random(seed + 1)))
 
@@ -428,6 +446,7 @@ async def test_tmr_upsets(dut):
     figures = upsets.figures()
     dut._log.info("upsets: %s", figures)
     dut._log.info("upsets per unit: %s", unit_counts(upsets.paths, upsets.log))
+    dut._log.info("register port: %s, %s", port.figures(), upsets.port_figures())
     dut._log.info("%d register reads against the model, %d records, runs %s", registers.reads,
                   len(model.tap), [(r.block, r.outcome) for r in model.runs])
 
@@ -451,6 +470,12 @@ async def test_tmr_upsets(dut):
     assert not unflipped, \
         (f"{sum(len(bits) for bits in unflipped.values())} register bits never flipped in any "
          f"copy: {named(unflipped, lambda bits: 'bit ' + bit_ranges(bits))}")
+    gaps = upsets.phase_gaps(PHASES)
+    assert not gaps, \
+        (f"{len(gaps)} registers of {PORT_UNIT} never upset in a transfer phase: "
+         f"{named(gaps, lambda phases: '(' + ', '.join(phases) + ')')}")
+    assert all(port.orders[order] for order in ORDERS) and port.held["B"] and port.held["R"], \
+        port.figures()
     assert figures["upsets"] >= 20 * len(upsets.paths), figures
     assert [r.outcome for r in model.runs] == ["ok"] * (lines // bl - wb), \
         [(r.block, r.outcome) for r in model.runs]

@@ -16,6 +16,9 @@ TMR_MODULE = "ino_tmr_reg"
 COPIES = ("u_copy_0", "u_copy_1", "u_copy_2")
 COPY_STATE = "q_r"
 
+# Unit of the register port, whose instances are upset in every transfer phase
+PORT_UNIT = "u_regs"
+
 TB_TOP = "ino_rxd_tb"
 DUT = "u_dut"
 PARAMETERS = ("PIXELS", "IN_BANDS", "DET_BANDS", "LANES", "BLOCK_LINES",
@@ -142,9 +145,11 @@ class TmrUpsets:
     still reaches every register, and then the other copy bits, each part in
     a shuffled order. Every DIRECTED_EVERY-th upset takes instead a register
     bit that no copy has had yet, so that every bit of every register is
-    flipped long before the pass ends. An instance is not hit again within
-    GAP cycles of its last upset, so two copies of one register are never
-    upset together, and a bit that waits for its instance is taken later.
+    flipped long before the pass ends. While the register port is in the
+    middle of a transfer, an instance of its unit that has not been upset
+    in that phase goes first. An instance is not hit again within GAP cycles
+    of its last upset, so two copies of one register are never upset
+    together, and a bit that waits for its instance is taken later.
     """
 
     GAP = 16
@@ -155,6 +160,8 @@ class TmrUpsets:
         self.paths = sorted(discover(self.top))
         self.states = {p: copy_states(self.top, p) for p in self.paths}
         self.widths = {p: state_width(self.states[p][0]) for p in self.paths}
+        self.port_paths = [p for p in self.paths if p.split(".")[0] == PORT_UNIT]
+        self.port_set = set(self.port_paths)
         self.total_bits = sum(self.widths.values())
         self.rng = random.Random(seed)
         self.order = []
@@ -172,6 +179,12 @@ class TmrUpsets:
         self.chosen = set()
         self.flipped = set()
         self.all_flipped = None
+
+        # Register port instances by transfer phase
+        self.phase_hits = defaultdict(set)
+        self.phase_upsets = Counter()
+        self.phase_port_upsets = Counter()
+        self.pending = ()
 
     @property
     def bits(self):
@@ -225,16 +238,34 @@ class TmrUpsets:
                 k += 1
         return None
 
-    def _choose(self, cycle):
+    def _for_phase(self, cycle, phases):
+        for phase in phases:
+            waiting = [p for p in self.port_paths
+                       if p not in self.phase_hits[phase] and self._free(p, cycle)]
+            if waiting:
+                path = self.rng.choice(waiting)
+                fresh = [bit for bit in range(self.widths[path]) if (path, bit) not in self.chosen]
+                bit = self.rng.choice(fresh) if fresh else self.rng.randrange(self.widths[path])
+                return path, self._copy_of(path, bit), bit
+        return None
+
+    def _choose(self, cycle, phases):
+        if phases:
+            chosen = self._for_phase(cycle, phases)
+            if chosen is not None:
+                return chosen, "port"
         if self.untried and len(self.log) % self.DIRECTED_EVERY == self.DIRECTED_EVERY - 1:
             chosen = self._directed(cycle)
             if chosen is not None:
                 return chosen, "directed"
         return self._from_pass(cycle), "pass"
 
-    def inject(self, cycle):
-        """flip one bit of one copy; returns (path, copy, bit, value) or None"""
-        chosen, kind = self._choose(cycle)
+    def inject(self, cycle, phases=()):
+        """flip one bit of one copy; returns (path, copy, bit, value) or None
+
+        phases names the register port's transfers in flight.
+        """
+        chosen, kind = self._choose(cycle, phases)
         if chosen is None:
             return None
         path, copy, bit = chosen
@@ -255,6 +286,7 @@ class TmrUpsets:
         self.chosen.add((path, bit))
         self.picks[kind] += 1
         self.log.append((cycle, path, copy, bit))
+        self.pending = tuple(phases)
         return path, copy, bit, flipped
 
     def landed(self, upset):
@@ -265,6 +297,12 @@ class TmrUpsets:
             self.missed.append(upset)
             return
         self.flipped.add((path, bit))
+        port = path in self.port_set
+        for phase in self.pending:
+            self.phase_upsets[phase] += 1
+            if port:
+                self.phase_hits[phase].add(path)
+                self.phase_port_upsets[phase] += 1
         if self.all_flipped is None and len(self.flipped) == self.bits:
             self.all_flipped = (len(self.log), self.log[-1][0])
 
@@ -277,6 +315,12 @@ class TmrUpsets:
                     left[path].append(bit)
         return dict(left)
 
+    def phase_gaps(self, phases):
+        """{path: phases} of the register port instances never upset in a phase"""
+        gaps = {path: [phase for phase in phases if path not in self.phase_hits[phase]]
+                for path in self.port_paths}
+        return {path: missing for path, missing in gaps.items() if missing}
+
     def figures(self):
         instances = {path for _, path, _, _ in self.log}
         copy_bits = {(path, copy, bit) for _, path, copy, bit in self.log}
@@ -288,3 +332,9 @@ class TmrUpsets:
                 "picks": dict(self.picks), "unknown values": self.unknown,
                 "per copy": [sum(1 for entry in self.log if entry[2] == c)
                              for c in range(len(COPIES))]}
+
+    def port_figures(self):
+        return {"instances": len(self.port_paths), "upsets by phase": dict(self.phase_upsets),
+                "upsets of the port by phase": dict(self.phase_port_upsets),
+                "port instances by phase": {phase: len(paths)
+                                            for phase, paths in self.phase_hits.items()}}
