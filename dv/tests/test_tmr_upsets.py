@@ -24,8 +24,12 @@ TIMEOUT_MS = 40
 SEED_DEFAULT = 23
 RING_RECORDS = 512
 
-# Cycles between two upsets, drawn evenly
-UPSET_SPACING = (2, 16)
+# Upsets for each copy bit over the paced length of the run, so that every
+# copy bit has been flipped with about a quarter of the run to go. The
+# cycles between two upsets are drawn evenly from 1 to a bound set by the
+# copy bit count, and never more than UPSET_SPACING_MOST.
+UPSETS_PER_COPY_BIT = 4 / 3
+UPSET_SPACING_MOST = 16
 
 # Cycles between two sweeps of the static registers
 SWEEP_SPACING = (1, 40)
@@ -338,10 +342,16 @@ async def window_problems(env, registers, read_words=True):
     return problems
 
 
-async def upset_loop(env, upsets, rng, port):
+def upset_spacing(copy_bits, cycles):
+    """least and most cycles between two upsets"""
+    mean = cycles / (UPSETS_PER_COPY_BIT * copy_bits)
+    return 1, max(1, min(UPSET_SPACING_MOST, round(2 * mean - 1)))
+
+
+async def upset_loop(env, upsets, rng, port, spacing):
     dut = env.dut
     while True:
-        await env.cycles(rng.randint(*UPSET_SPACING))
+        await env.cycles(rng.randint(*spacing))
         await FallingEdge(dut.clk)
         upset = upsets.inject(env.cycle, port.phases)
         if upset is not None:
@@ -361,6 +371,11 @@ def unit_counts(paths, log=None):
         return dict(sorted(units.items()))
     hits = Counter(path.split(".")[0] for _, path, _, _ in log)
     return {unit: f"{hits[unit]} upsets over {units[unit]}" for unit in sorted(units)}
+
+
+def copy_ranges(copies):
+    """{copy: bits} as text, for example u_copy_0 bit 0-3, u_copy_2 bit 7"""
+    return ", ".join(f"{copy} bit {bit_ranges(bits)}" for copy, bits in copies.items())
 
 
 def named(table, show):
@@ -413,8 +428,11 @@ async def test_tmr_upsets(dut):
     dut._log.info("upset seed %d (rerun with TMR_SEED)", seed)
     rng = random.Random(seed)
     upsets = TmrUpsets(dut, seed)
-    dut._log.info("%d triplicated registers, %d bits a copy, per unit %s",
-                  len(upsets.paths), upsets.bits, unit_counts(upsets.paths))
+    spacing = upset_spacing(upsets.copy_bits, lines * probe.line_min)
+    dut._log.info("%d triplicated registers, %d bits a copy, %d copy bits, per unit %s",
+                  len(upsets.paths), upsets.bits, upsets.copy_bits, unit_counts(upsets.paths))
+    dut._log.info("%d to %d cycles between upsets over %d lines of %d cycles", *spacing,
+                  lines, probe.line_min)
     assert len(upsets.paths) >= TMR_LEAST, \
         f"{len(upsets.paths)} instances, expected at least {TMR_LEAST}"
     assert upsets.port_paths, f"no triplicated register in {PORT_UNIT}"
@@ -423,7 +441,7 @@ async def test_tmr_upsets(dut):
     # register traffic in varied channel order
     port = RegisterPort(env, random.Random(seed + 2))
     registers = Registers(env)
-    injector = cocotb.start_soon(upset_loop(env, upsets, rng, port))
+    injector = cocotb.start_soon(upset_loop(env, upsets, rng, port, spacing))
     scene = await configure(env, registers, lines, flag=FLAG_UPSETS)
     poller = cocotb.start_soon(registers.poll(random.Random(seed + 1)))
 
@@ -470,6 +488,10 @@ async def test_tmr_upsets(dut):
     assert not unflipped, \
         (f"{sum(len(bits) for bits in unflipped.values())} register bits never flipped in any "
          f"copy: {named(unflipped, lambda bits: 'bit ' + bit_ranges(bits))}")
+    unflipped = upsets.unflipped_copies()
+    assert not unflipped, \
+        (f"{sum(len(bits) for copies in unflipped.values() for bits in copies.values())} "
+         f"of {upsets.copy_bits} copy bits never flipped: {named(unflipped, copy_ranges)}")
     gaps = upsets.phase_gaps(PHASES)
     assert not gaps, \
         (f"{len(gaps)} registers of {PORT_UNIT} never upset in a transfer phase: "

@@ -7,6 +7,7 @@ import os
 import random
 import subprocess
 from collections import Counter, defaultdict
+from itertools import product
 
 from cocotb.handle import HierarchyArrayObject, HierarchyObject
 
@@ -143,13 +144,17 @@ class TmrUpsets:
 
     A pass takes one random bit of every instance first, so that a short run
     still reaches every register, and then the other copy bits, each part in
-    a shuffled order. Every DIRECTED_EVERY-th upset takes instead a register
-    bit that no copy has had yet, so that every bit of every register is
-    flipped long before the pass ends. While the register port is in the
-    middle of a transfer, an instance of its unit that has not been upset
-    in that phase goes first. An instance is not hit again within GAP cycles
-    of its last upset, so two copies of one register are never upset
-    together, and a bit that waits for its instance is taken later.
+    a shuffled order. Every DIRECTED_EVERY-th upset takes instead a copy bit
+    that has not been upset yet, from the free instance with the most such
+    bits left, and one copy of every bit of an instance is taken before the
+    other two. The widest registers are therefore worked off from the start
+    and do not crowd the end of the run, where each can take only one upset
+    in GAP cycles. Once the first pass is used up, every upset is directed
+    until no copy bit is left. While the register port is in the middle of a
+    transfer, an instance of its unit that has not been upset in that phase
+    goes first. An instance is not hit again within GAP cycles of its last
+    upset, so two copies of one register are never upset together, and a
+    bit that waits for its instance is taken later.
     """
 
     GAP = 16
@@ -173,12 +178,26 @@ class TmrUpsets:
         self.missed = []
         self.picks = Counter()
 
-        # Register bits never chosen in any copy, in a shuffled order
-        self.untried = [(p, bit) for p in self.paths for bit in range(self.widths[p])]
-        self.rng.shuffle(self.untried)
-        self.chosen = set()
+        # Copy bits never upset, by instance. Each list holds one copy of
+        # every bit and then the other two copies, both parts shuffled, and
+        # is taken from its end.
+        self.untried = {}
+        for path in self.paths:
+            first = [(self.rng.randrange(len(COPIES)), bit) for bit in range(self.widths[path])]
+            rest = [(copy, bit) for copy, bit in product(range(len(COPIES)),
+                                                         range(self.widths[path]))
+                    if copy != first[bit][0]]
+            self.rng.shuffle(first)
+            self.rng.shuffle(rest)
+            self.untried[path] = rest[::-1] + first[::-1]
+        self.left = {path: len(self.untried[path]) for path in self.paths}
+        self.hit = set()
+
+        # Landed upsets, by register bit and by copy bit
         self.flipped = set()
+        self.flipped_copies = set()
         self.all_flipped = None
+        self.all_copies_flipped = None
 
         # Register port instances by transfer phase
         self.phase_hits = defaultdict(set)
@@ -189,6 +208,10 @@ class TmrUpsets:
     @property
     def bits(self):
         return self.total_bits
+
+    @property
+    def copy_bits(self):
+        return len(COPIES) * self.total_bits
 
     def _free(self, path, cycle):
         return cycle - self.last.get(path, -self.GAP) >= self.GAP
@@ -205,11 +228,6 @@ class TmrUpsets:
         self.taken = set()
         self.passes += 1
 
-    def _copy_of(self, path, bit):
-        """a copy of the bit that this pass has not taken yet, if any"""
-        copies = [c for c in range(len(COPIES)) if (path, c, bit) not in self.taken]
-        return self.rng.choice(copies or range(len(COPIES)))
-
     def _from_pass(self, cycle):
         if not self.order:
             self._refill()
@@ -225,18 +243,25 @@ class TmrUpsets:
                 k += 1
         return None
 
-    def _directed(self, cycle):
-        k = 0
-        while k < len(self.untried):
-            path, bit = self.untried[k]
-            if (path, bit) in self.chosen:
-                del self.untried[k]
-            elif self._free(path, cycle):
-                del self.untried[k]
-                return path, self._copy_of(path, bit), bit
-            else:
-                k += 1
+    def _next_untried(self, path):
+        """the next copy bit of the instance that has not been upset, or None"""
+        waiting = self.untried[path]
+        while waiting:
+            copy, bit = waiting[-1]
+            if (path, copy, bit) not in self.hit:
+                return copy, bit
+            waiting.pop()
         return None
+
+    def _directed(self, cycle):
+        free = [p for p in self.paths if self.left[p] and self._free(p, cycle)]
+        if not free:
+            return None
+        most = max(self.left[p] for p in free)
+        path = self.rng.choice([p for p in free if self.left[p] == most])
+        copy, bit = self._next_untried(path)
+        self.untried[path].pop()
+        return path, copy, bit
 
     def _for_phase(self, cycle, phases):
         for phase in phases:
@@ -244,9 +269,13 @@ class TmrUpsets:
                        if p not in self.phase_hits[phase] and self._free(p, cycle)]
             if waiting:
                 path = self.rng.choice(waiting)
-                fresh = [bit for bit in range(self.widths[path]) if (path, bit) not in self.chosen]
-                bit = self.rng.choice(fresh) if fresh else self.rng.randrange(self.widths[path])
-                return path, self._copy_of(path, bit), bit
+                fresh = [(c, b) for c, b in self.untried[path] if (path, c, b) not in self.hit]
+                if fresh:
+                    copy, bit = self.rng.choice(fresh)
+                else:
+                    copy = self.rng.randrange(len(COPIES))
+                    bit = self.rng.randrange(self.widths[path])
+                return path, copy, bit
         return None
 
     def _choose(self, cycle, phases):
@@ -254,7 +283,9 @@ class TmrUpsets:
             chosen = self._for_phase(cycle, phases)
             if chosen is not None:
                 return chosen, "port"
-        if self.untried and len(self.log) % self.DIRECTED_EVERY == self.DIRECTED_EVERY - 1:
+        left = len(self.hit) < self.copy_bits
+        turn = len(self.log) % self.DIRECTED_EVERY == self.DIRECTED_EVERY - 1
+        if left and (turn or self.passes > 1):
             chosen = self._directed(cycle)
             if chosen is not None:
                 return chosen, "directed"
@@ -277,13 +308,15 @@ class TmrUpsets:
             if kind == "pass":
                 self.order.append(chosen)
             elif kind == "directed":
-                self.untried.append((path, bit))
+                self.untried[path].insert(0, (copy, bit))
             return None
         flipped = int(value) ^ (1 << bit)
         handle.value = flipped
         self.last[path] = cycle
         self.taken.add(chosen)
-        self.chosen.add((path, bit))
+        if chosen not in self.hit:
+            self.hit.add(chosen)
+            self.left[path] -= 1
         self.picks[kind] += 1
         self.log.append((cycle, path, copy, bit))
         self.pending = tuple(phases)
@@ -297,6 +330,7 @@ class TmrUpsets:
             self.missed.append(upset)
             return
         self.flipped.add((path, bit))
+        self.flipped_copies.add((path, copy, bit))
         port = path in self.port_set
         for phase in self.pending:
             self.phase_upsets[phase] += 1
@@ -305,6 +339,8 @@ class TmrUpsets:
                 self.phase_port_upsets[phase] += 1
         if self.all_flipped is None and len(self.flipped) == self.bits:
             self.all_flipped = (len(self.log), self.log[-1][0])
+        if self.all_copies_flipped is None and len(self.flipped_copies) == self.copy_bits:
+            self.all_copies_flipped = (len(self.log), self.log[-1][0])
 
     def unflipped(self):
         """{path: bits} of the register bits never flipped in any copy"""
@@ -315,6 +351,17 @@ class TmrUpsets:
                     left[path].append(bit)
         return dict(left)
 
+    def unflipped_copies(self):
+        """{path: {copy: bits}} of the copy bits never flipped"""
+        left = defaultdict(dict)
+        for path in self.paths:
+            for copy, name in enumerate(COPIES):
+                bits = [bit for bit in range(self.widths[path])
+                        if (path, copy, bit) not in self.flipped_copies]
+                if bits:
+                    left[path][name] = bits
+        return dict(left)
+
     def phase_gaps(self, phases):
         """{path: phases} of the register port instances never upset in a phase"""
         gaps = {path: [phase for phase in phases if path not in self.phase_hits[phase]]
@@ -323,12 +370,13 @@ class TmrUpsets:
 
     def figures(self):
         instances = {path for _, path, _, _ in self.log}
-        copy_bits = {(path, copy, bit) for _, path, copy, bit in self.log}
         return {"instances": len(self.paths), "bits per copy": self.bits,
-                "upsets": len(self.log), "passes begun": self.passes,
-                "instances hit": len(instances),
-                "register bits hit": len(self.flipped), "copy bits hit": len(copy_bits),
+                "copy bits": self.copy_bits, "upsets": len(self.log),
+                "passes begun": self.passes, "instances hit": len(instances),
+                "register bits hit": len(self.flipped),
+                "copy bits hit": len(self.flipped_copies),
                 "every register bit by upset, cycle": self.all_flipped,
+                "every copy bit by upset, cycle": self.all_copies_flipped,
                 "picks": dict(self.picks), "unknown values": self.unknown,
                 "per copy": [sum(1 for entry in self.log if entry[2] == c)
                              for c in range(len(COPIES))]}
