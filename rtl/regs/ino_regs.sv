@@ -338,13 +338,16 @@ module ino_regs
   // ==========================================================================
   // Reset release
   // ==========================================================================
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      alive_r <= 1'b0;
-    end else begin
-      alive_r <= 1'b1;
-    end
-  end
+  ino_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_alive (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (1'b1),
+      .o_q    (alive_r)
+  );
 
   // ==========================================================================
   // Assertions

@@ -71,7 +71,12 @@ module ino_regs_config
   // ==========================================================================
   wr_state_e                           wr_state_r;
   wr_state_e                           wr_state_nxt;
+  logic      [            STATE_W-1:0] wr_state_q;
+  logic                                aw_take;
+  logic                                w_take;
+  logic                                b_take;
   logic                                aw_have_r;
+  logic      [        WORD_ADDR_W-1:0] aw_word_q;
   logic      [        AXIL_ADDR_W-1:0] aw_addr_r;
   logic                                w_have_r;
   logic      [        AXIL_DATA_W-1:0] w_data_r;
@@ -133,37 +138,71 @@ module ino_regs_config
   // Write channel
   // ==========================================================================
   assign o_s_axil_awready = i_alive & ~aw_have_r & (wr_state_r == WR_IDLE);
-  assign o_s_axil_wready  = i_alive & ~w_have_r & (wr_state_r == WR_IDLE);
-  assign o_s_axil_bvalid  = (wr_state_r == WR_RESP);
-  assign o_s_axil_bresp   = bresp_r;
+  assign o_s_axil_wready = i_alive & ~w_have_r & (wr_state_r == WR_IDLE);
+  assign o_s_axil_bvalid = (wr_state_r == WR_RESP);
+  assign o_s_axil_bresp = bresp_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      aw_have_r <= 1'b0;
-      w_have_r  <= 1'b0;
-    end else begin
-      if (o_s_axil_awready && i_s_axil_awvalid) begin
-        aw_have_r <= 1'b1;
-      end else if (wr_state_r == WR_RESP && i_s_axil_bready) begin
-        aw_have_r <= 1'b0;
-      end
-      if (o_s_axil_wready && i_s_axil_wvalid) begin
-        w_have_r <= 1'b1;
-      end else if (wr_state_r == WR_RESP && i_s_axil_bready) begin
-        w_have_r <= 1'b0;
-      end
-    end
-  end
+  assign aw_take = o_s_axil_awready & i_s_axil_awvalid;
+  assign w_take = o_s_axil_wready & i_s_axil_wvalid;
+  assign b_take = (wr_state_r == WR_RESP) & i_s_axil_bready;
 
-  always_ff @(posedge i_clk) begin
-    if (o_s_axil_awready && i_s_axil_awvalid) begin
-      aw_addr_r <= {i_s_axil_awaddr[AXIL_ADDR_W-1:2], 2'b00};
-    end
-    if (o_s_axil_wready && i_s_axil_wvalid) begin
-      w_data_r <= i_s_axil_wdata;
-      w_strb_r <= i_s_axil_wstrb;
-    end
-  end
+  // Address and data taken, with their valid flags
+  ino_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_aw_have (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (aw_take | b_take),
+      .i_d    (aw_take),
+      .o_q    (aw_have_r)
+  );
+
+  ino_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_w_have (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (w_take | b_take),
+      .i_d    (w_take),
+      .o_q    (w_have_r)
+  );
+
+  ino_tmr_reg #(
+      .WIDTH      (WORD_ADDR_W),
+      .RESET_VALUE('0)
+  ) u_aw_addr (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (aw_take),
+      .i_d    (i_s_axil_awaddr[AXIL_ADDR_W-1:2]),
+      .o_q    (aw_word_q)
+  );
+
+  assign aw_addr_r = {aw_word_q, 2'b00};
+
+  ino_tmr_reg #(
+      .WIDTH      (AXIL_DATA_W),
+      .RESET_VALUE('0)
+  ) u_w_data (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (w_take),
+      .i_d    (i_s_axil_wdata),
+      .o_q    (w_data_r)
+  );
+
+  ino_tmr_reg #(
+      .WIDTH      (STRB_W),
+      .RESET_VALUE('0)
+  ) u_w_strb (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (w_take),
+      .i_d    (i_s_axil_wstrb),
+      .o_q    (w_strb_r)
+  );
 
   // Local writes happen in the single WR_DECODE cycle
   assign wr_local  = (wr_state_r == WR_DECODE) & wr_decode.local_reg;
@@ -186,17 +225,27 @@ module ino_regs_config
     endcase
   end
 
+  ino_tmr_reg #(
+      .WIDTH      (STATE_W),
+      .RESET_VALUE(WR_IDLE)
+  ) u_wr_state (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (wr_state_nxt),
+      .o_q    (wr_state_q)
+  );
+
+  assign wr_state_r = wr_state_e'(wr_state_q);
+
+  // The response code stays plain, because an upset changes one response
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wr_state_r <= WR_IDLE;
-      bresp_r    <= RESP_OKAY;
-    end else begin
-      wr_state_r <= wr_state_nxt;
-      if (wr_state_r == WR_DECODE && !wr_decode.window) begin
-        bresp_r <= wr_error ? RESP_SLVERR : RESP_OKAY;
-      end else if (wr_state_r == WR_WINDOW && i_win_done) begin
-        bresp_r <= i_win_err ? RESP_SLVERR : RESP_OKAY;
-      end
+      bresp_r <= RESP_OKAY;
+    end else if (wr_state_r == WR_DECODE && !wr_decode.window) begin
+      bresp_r <= wr_error ? RESP_SLVERR : RESP_OKAY;
+    end else if (wr_state_r == WR_WINDOW && i_win_done) begin
+      bresp_r <= i_win_err ? RESP_SLVERR : RESP_OKAY;
     end
   end
 

@@ -131,14 +131,18 @@ package ino_regs_pkg;
   // ==========================================================================
   // Channel states and decoded access
   // ==========================================================================
-  typedef enum logic [1:0] {
+  // Address of a 32-bit register word
+  localparam int WORD_ADDR_W = AXIL_ADDR_W - 2;
+  localparam int STATE_W     = 2;
+
+  typedef enum logic [STATE_W-1:0] {
     WR_IDLE,
     WR_DECODE,
     WR_WINDOW,
     WR_RESP
   } wr_state_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [STATE_W-1:0] {
     RD_IDLE,
     RD_DECODE,
     RD_WINDOW,

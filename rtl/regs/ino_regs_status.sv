@@ -129,6 +129,9 @@ module ino_regs_status
   // ==========================================================================
   rd_state_e                       rd_state_r;
   rd_state_e                       rd_state_nxt;
+  logic        [      STATE_W-1:0] rd_state_q;
+  logic                            ar_take;
+  logic        [  WORD_ADDR_W-1:0] ar_word_q;
   logic        [  AXIL_ADDR_W-1:0] ar_addr_r;
   logic        [  AXIL_DATA_W-1:0] rdata_r;
   logic        [              1:0] rresp_r;
@@ -423,11 +426,12 @@ module ino_regs_status
   assign o_s_axil_rdata   = rdata_r;
   assign o_s_axil_rresp   = rresp_r;
   assign rd_window        = (rd_state_r == RD_DECODE) & rd_decode.window;
+  assign ar_take          = o_s_axil_arready & i_s_axil_arvalid;
 
   always_comb begin
     rd_state_nxt = rd_state_r;
     unique case (rd_state_r)
-      RD_IDLE:   rd_state_nxt = (o_s_axil_arready && i_s_axil_arvalid) ? RD_DECODE : RD_IDLE;
+      RD_IDLE:   rd_state_nxt = ar_take ? RD_DECODE : RD_IDLE;
       RD_DECODE: begin
         if (!rd_decode.window) begin
           rd_state_nxt = RD_RESP;
@@ -441,26 +445,44 @@ module ino_regs_status
     endcase
   end
 
+  // Channel state and the address taken
+  ino_tmr_reg #(
+      .WIDTH      (STATE_W),
+      .RESET_VALUE(RD_IDLE)
+  ) u_rd_state (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (rd_state_nxt),
+      .o_q    (rd_state_q)
+  );
+
+  assign rd_state_r = rd_state_e'(rd_state_q);
+
+  ino_tmr_reg #(
+      .WIDTH      (WORD_ADDR_W),
+      .RESET_VALUE('0)
+  ) u_ar_addr (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (ar_take),
+      .i_d    (i_s_axil_araddr[AXIL_ADDR_W-1:2]),
+      .o_q    (ar_word_q)
+  );
+
+  assign ar_addr_r = {ar_word_q, 2'b00};
+
+  // The response stays plain, because an upset changes bits of one response
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rd_state_r <= RD_IDLE;
-      rresp_r    <= RESP_OKAY;
-      rdata_r    <= '0;
-    end else begin
-      rd_state_r <= rd_state_nxt;
-      if (rd_state_r == RD_DECODE && !rd_decode.window) begin
-        rdata_r <= (rd_decode.local_reg && local_rvalid) ? local_rdata : '0;
-        rresp_r <= ((rd_decode.local_reg && local_rvalid) || rd_decode.write_only) ? RESP_OKAY : RESP_SLVERR;
-      end else if (rd_state_r == RD_WINDOW && i_win_done) begin
-        rdata_r <= i_win_rdata;
-        rresp_r <= i_win_err ? RESP_SLVERR : RESP_OKAY;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (o_s_axil_arready && i_s_axil_arvalid) begin
-      ar_addr_r <= {i_s_axil_araddr[AXIL_ADDR_W-1:2], 2'b00};
+      rresp_r <= RESP_OKAY;
+      rdata_r <= '0;
+    end else if (rd_state_r == RD_DECODE && !rd_decode.window) begin
+      rdata_r <= (rd_decode.local_reg && local_rvalid) ? local_rdata : '0;
+      rresp_r <= ((rd_decode.local_reg && local_rvalid) || rd_decode.write_only) ? RESP_OKAY : RESP_SLVERR;
+    end else if (rd_state_r == RD_WINDOW && i_win_done) begin
+      rdata_r <= i_win_rdata;
+      rresp_r <= i_win_err ? RESP_SLVERR : RESP_OKAY;
     end
   end
 

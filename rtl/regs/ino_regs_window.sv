@@ -30,13 +30,17 @@ module ino_regs_window
   localparam int COUNT_W = $clog2(TIMEOUT);
 
   logic                   busy_r;
+  logic                   busy_nxt;
   logic                   req_r;
   logic [    WINDOWS-1:0] select_r;
+  logic [    WINDOWS-1:0] select_nxt;
   logic                   we_r;
   logic [AXIL_ADDR_W-1:0] addr_r;
   logic [AXIL_DATA_W-1:0] wdata_r;
   logic [    COUNT_W-1:0] count_r;
+  logic [    COUNT_W-1:0] count_nxt;
   logic                   done_r;
+  logic                   done_nxt;
   logic                   err_r;
   logic [AXIL_DATA_W-1:0] rdata_r;
 
@@ -68,39 +72,124 @@ module ino_regs_window
   // ==========================================================================
   // An acknowledge that comes after the timeout is ignored, because the
   // access has already ended with SLVERR.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      busy_r   <= 1'b0;
-      req_r    <= 1'b0;
-      select_r <= '0;
-      count_r  <= '0;
-      done_r   <= 1'b0;
-      err_r    <= 1'b0;
-    end else begin
-      req_r  <= i_start;
-      done_r <= 1'b0;
-      if (i_start) begin
-        busy_r   <= 1'b1;
-        select_r <= i_select;
-        count_r  <= '0;
-      end else if (busy_r && !req_r) begin
-        count_r <= count_r + 1'b1;
-        if (ack || expired) begin
-          busy_r   <= 1'b0;
-          select_r <= '0;
-          done_r   <= 1'b1;
-          err_r    <= ~ack | ack_err;
-        end
+  always_comb begin
+    busy_nxt   = busy_r;
+    select_nxt = select_r;
+    count_nxt  = count_r;
+    done_nxt   = 1'b0;
+    if (i_start) begin
+      busy_nxt   = 1'b1;
+      select_nxt = i_select;
+      count_nxt  = '0;
+    end else if (busy_r && !req_r) begin
+      count_nxt = count_r + 1'b1;
+      if (ack || expired) begin
+        busy_nxt   = 1'b0;
+        select_nxt = '0;
+        done_nxt   = 1'b1;
       end
     end
   end
 
+  ino_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_busy (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (busy_nxt),
+      .o_q    (busy_r)
+  );
+
+  ino_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_req (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (i_start),
+      .o_q    (req_r)
+  );
+
+  ino_tmr_reg #(
+      .WIDTH      (WINDOWS),
+      .RESET_VALUE('0)
+  ) u_select (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (select_nxt),
+      .o_q    (select_r)
+  );
+
+  ino_tmr_reg #(
+      .WIDTH      (COUNT_W),
+      .RESET_VALUE('0)
+  ) u_count (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (count_nxt),
+      .o_q    (count_r)
+  );
+
+  ino_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_done (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (done_nxt),
+      .o_q    (done_r)
+  );
+
+  // Request to the unit
+  ino_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_we (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (i_start),
+      .i_d    (i_we),
+      .o_q    (we_r)
+  );
+
+  ino_tmr_reg #(
+      .WIDTH      (AXIL_ADDR_W),
+      .RESET_VALUE('0)
+  ) u_addr (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (i_start),
+      .i_d    (i_addr),
+      .o_q    (addr_r)
+  );
+
+  ino_tmr_reg #(
+      .WIDTH      (AXIL_DATA_W),
+      .RESET_VALUE('0)
+  ) u_wdata (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (i_start),
+      .i_d    (i_wdata),
+      .o_q    (wdata_r)
+  );
+
+  // The result stays plain, because an upset changes one response
   always_ff @(posedge i_clk) begin
-    if (i_start) begin
-      we_r    <= i_we;
-      addr_r  <= i_addr;
-      wdata_r <= i_wdata;
+    if (!i_rst_n) begin
+      err_r <= 1'b0;
+    end else if (done_nxt) begin
+      err_r    <= ~ack | ack_err;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (busy_r && !req_r) begin
       rdata_r <= (ack && !ack_err) ? ack_rdata : '0;
     end
