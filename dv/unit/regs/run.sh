@@ -23,7 +23,7 @@ for b in "${builds[@]}"; do
     "BLOCK_LINES=$block WINDOW_BLOCKS=$window SEGMENTS=$segments"
   INO_ROOT="$root" "$root/tools/run-cocotb.sh" \
     -b "$build_root/p${pixels}_d${bands}_l${lanes}_s${segments}" \
-    -t tb_ino_regs -f "$here/tb.f" -m test_regs -p "$here" \
+    -t tb_ino_regs -f "$here/tb.f" -m test_regs,test_port_upsets -p "$here" \
     -G "PIXELS=$pixels" -G "IN_BANDS=$in_bands" -G "DET_BANDS=$bands" -G "LANES=$lanes" \
     -G "BLOCK_LINES=$block" -G "WINDOW_BLOCKS=$window" -G "SEGMENTS=$segments" \
     | grep -E "run-cocotb" || failed=1

@@ -127,7 +127,8 @@ module tb_ino_regs
     output logic                   upload_done,
     output logic                   writer_clear,
     output logic                   log_clear,
-    output logic                   irq
+    output logic                   irq,
+    input  logic                   checks_off
 );
 
   host_req_t bandmap_host_req;
@@ -267,5 +268,16 @@ module tb_ino_regs
   assign log_addr  = log_host_req.addr;
   assign log_wdata = log_host_req.wdata;
   assign log_host_rsp = '{ack: log_ack, err: log_err, rdata: log_rdata};
+
+  // Design assertions
+  // The upset control flips every copy of a register on purpose, so the
+  // register file's own assertions are held off until the reset after it.
+  always @(checks_off) begin
+    if (checks_off === 1'b1) begin
+      $assertoff(0, u_regs);
+    end else begin
+      $asserton(0, u_regs);
+    end
+  end
 
 endmodule

@@ -123,6 +123,7 @@ class Env:
             getattr(dut, f"s_axil_{channel}valid").value = 0
         dut.s_axil_arprot.value = 0
         dut.s_axil_awprot.value = 0
+        dut.checks_off.value = 0
         dut.s_axil_rready.value = 1
         dut.s_axil_bready.value = 1
         if self.master:
