@@ -129,8 +129,9 @@ merged into the registers of the register file, but a write to a unit window
 so the bytes that are not strobed are written as the master drives them.
 Host software must therefore write these windows as whole words. An access
 to a unit window that is not answered within 64 cycles ends with SLVERR.
-Counters are 32 bits wide and wrap. The configuration registers and the
-register of the CMD pulses are triplicated.
+Counters are 32 bits wide and wrap. The configuration registers, the
+register of the CMD pulses and the state of both channels are triplicated
+(Inowroclaw-RXD Specification, section 7).
 
 4.2 Register map
 ----------------

@@ -586,10 +586,10 @@ memories report every uncorrectable read.
 
 A flop upset is invisible to SECDED. The control registers whose upset
 could send a write to another word, drop one or repeat one are therefore
-triplicated and voted where they are used, in the memories listed below.
+triplicated and voted where they are used, in the units listed below.
 
 ===================== ==================================================================
-Memory                Triplicated registers
+Unit                  Triplicated registers
 ===================== ==================================================================
 Band map and mask     state, reset sweep address, copy selects, write enables and write
                       data selects, port registers, and the registers of the background
@@ -615,6 +615,11 @@ Memory ring           record valid flag, sizing state and wait flag, sampled RIN
                       pointer, HEAD, unassigned record count, AW, W and B indices, beat
                       and good beat counts, length, end pointer and good beats of each
                       burst in flight, error flag, written and dropped counts
+Register file         configuration registers, CMD pulse register, reset release flag,
+                      write and read channel states, address taken on each channel,
+                      write data and strobes, valid flags of the address and data taken,
+                      busy, request and done flags of a unit access, its unit select,
+                      timeout count, write flag, offset and write data
 ===================== ==================================================================
 
 In the RAM wrapper these registers decide whether a correction is written
@@ -623,8 +628,19 @@ one upset there can neither store a valid codeword at a wrong address nor
 an older word over a newer one. A macro tiling has one set of selects for
 every 32 bits of its output word, so that each vote drives a small net.
 
-The wrapper's other registers stay plain. The table lists the effect of one
-upset in each of them.
+In the register file the channel states decide when a request is taken and
+when it is answered, and the valid flags decide when a write starts. The
+address, data and strobes taken decide which register or unit word a write
+reaches and what it holds. One upset there could answer a request that was
+not made, join a write's data to the previous write's address, repeat the
+previous write (a CMD write included) or send a unit access to another unit
+or offset. The write data is triplicated with the address, because the bits
+of a CMD or CTRL write act as commands. The flags, unit select and timeout
+count of a unit access decide when the access ends and whose acknowledge it
+takes, so they are triplicated as well.
+
+The wrapper's other registers and the response registers of the register
+file stay plain. The table lists the effect of one upset in each of them.
 
 ============================== ============================================================
 Register                       Effect of one upset
@@ -646,6 +662,10 @@ Held bad-word table            one bad word is reported once more, or one addres
                                quiet until the owner rewrites it
 Last read word of a tiling     none, because the wrapper reads the RAM output only after a
                                read
+Register read data             the host reads one word with wrong bits, from a register or
+                               a unit window
+Register response code         one access is answered with a wrong code (OKAY in place of
+                               SLVERR, for example), and the access itself is unchanged
 ============================== ============================================================
 
 The commit check, the host read tags and the status flags of a table and
@@ -687,10 +707,9 @@ low count, which restarts the statistics in the global mode and the run's
 segment in the segmented mode, so that the swath or segment is scored
 without statistics until its window refills.
 
-The register port's channel state (the write and read states, the address
-and data taken, and their valid flags) stays plain. An upset there can give
-a response that was not asked for, join a write's data to the previous
-write's address, or repeat the previous write, a CMD write included.
+The read data and response codes of the register file are loaded for every
+response before it is given. An upset there therefore changes one response,
+and never takes, drops or repeats a transfer or a register write.
 
 8 Host-Loaded Mode
 ==================
