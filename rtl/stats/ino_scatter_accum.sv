@@ -315,9 +315,13 @@ module ino_scatter_accum
   end
 
   // ==========================================================================
-  // Block count
+  // Block count (TMR)
   // ==========================================================================
+  // Triplicated, because an upset would leave the block's count out of step
+  // with its sums in every run that reads the block.
   logic [LANE_CNT_W-1:0]              slot_count;
+  logic                               count_load;
+  logic [  SEGMENTS-1:0][COUNT_W-1:0] count_nxt;
   logic [  SEGMENTS-1:0][COUNT_W-1:0] count_r;
 
   always_comb begin
@@ -329,19 +333,28 @@ module ino_scatter_accum
 
   // The first slot of a block clears every count, so the segments that the
   // global mode leaves idle report 0.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      count_r <= '0;
-    end else if (counter_r.run && counter_r.word == '0) begin
-      for (int g = 0; g < SEGMENTS; g++) begin
-        if (counter_r.seg == SEGMENT_W'(g)) begin
-          count_r[g] <= (counter_r.fresh ? '0 : count_r[g]) + COUNT_W'(slot_count);
-        end else if (counter_r.fresh && counter_r.seg == '0) begin
-          count_r[g] <= '0;
-        end
+  always_comb begin
+    count_load = counter_r.run && counter_r.word == '0;
+    count_nxt  = count_r;
+    for (int g = 0; g < SEGMENTS; g++) begin
+      if (counter_r.seg == SEGMENT_W'(g)) begin
+        count_nxt[g] = (counter_r.fresh ? '0 : count_r[g]) + COUNT_W'(slot_count);
+      end else if (counter_r.fresh && counter_r.seg == '0) begin
+        count_nxt[g] = '0;
       end
     end
   end
+
+  ino_tmr_reg #(
+      .WIDTH      (SEGMENTS * COUNT_W),
+      .RESET_VALUE('0)
+  ) u_count_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (count_load),
+      .i_d    (count_nxt),
+      .o_q    (count_r)
+  );
 
   // ==========================================================================
   // Read-modify-write pipeline
