@@ -600,7 +600,8 @@ Scatter accumulator   block position of the line, segment fields of the next slo
                       (segment, first slot and parity flags), word counter (run flag,
                       segment, word and entry addresses, triangle position, entry
                       select, fresh and block end flags), the read-modify-write control
-                      of every word with its segment, block end report
+                      of every word with its segment, block end report, block count
+                      of every segment
 Row accumulator       valid flag, bin end flag, bank, RAM select and address of a beat,
                       with its transposer bank and address, from the read to the write
 Transposer            bank requests, write enables and addresses
@@ -679,9 +680,8 @@ flags to the bank in step 5 alone, so an upset there can change one W or mu
 word of the result being written, but it never opens an inactive half
 between runs.
 
-The scatter's block counts and the engine's window count and MIN_COUNT
-copy stay plain. An upset of a block count makes that block's count
-disagree with its sums in every run that reads it. An upset of the engine's
+The engine's window count and MIN_COUNT
+copy stay plain. An upset of the engine's
 window count or MIN_COUNT copy during a run can end the run with a false
 low count, which restarts the statistics in the global mode and the run's
 segment in the segmented mode, so that the swath or segment is scored
