@@ -222,25 +222,25 @@ $(foreach b,$(STATS_BUILDS),$(eval ENV_stats_$(b) = \
   LANES=$(call stats_word,$(b),3) BLOCK_LINES=$(call stats_word,$(b),4) \
   WINDOW_BLOCKS=$(call stats_word,$(b),5)))
 
-# Ring by segment (stats/run.sh -u ring),
+# Ring by segment (stats/run.sh -u ring), the bench without its scatter,
 # DET_BANDS_WINDOW_BLOCKS_SEGMENTS_SLOTS_BLOCK_LINES. SLOTS and BLOCK_LINES
 # shape the bench's scatter traffic and reach it through the environment.
 RING_BUILDS := 8_2_4_5_2 12_3_3_5_3 8_8_8_9_2 8_2_1_4_2 24_4_2_3_2
-$(foreach b,$(RING_BUILDS),$(eval RUN_stats_ring_$(b) = -t tb_ring \
+$(foreach b,$(RING_BUILDS),$(eval RUN_stats_ring_$(b) = -t tb_stats \
   -f $(COV_DIR)/ring.f -m test_ring -p $(COV_UNIT)/stats \
-  $(addprefix -G ,DET_BANDS=$(call stats_word,$(b),1) \
+  $(addprefix -G ,SCATTER=0 DET_BANDS=$(call stats_word,$(b),1) \
   WINDOW_BLOCKS=$(call stats_word,$(b),2) SEGMENTS=$(call stats_word,$(b),3))))
 $(foreach b,$(RING_BUILDS),$(eval ENV_stats_ring_$(b) = \
   DET_BANDS=$(call stats_word,$(b),1) WINDOW_BLOCKS=$(call stats_word,$(b),2) \
   SEGMENTS=$(call stats_word,$(b),3) SLOTS=$(call stats_word,$(b),4) \
   BLOCK_LINES=$(call stats_word,$(b),5)))
 
-# Scatter accumulator by segment (stats/run.sh -u scatter),
-# PIXELS_DET_BANDS_LANES_BLOCK_LINES_SEGMENTS
+# Scatter accumulator by segment (stats/run.sh -u scatter), the bench
+# without its ring, PIXELS_DET_BANDS_LANES_BLOCK_LINES_SEGMENTS
 SCATTER_BUILDS := 16_8_1_2_1 20_8_3_3_3 20_8_2_2_3 28_8_2_8_4 36_12_4_3_4
-$(foreach b,$(SCATTER_BUILDS),$(eval RUN_stats_scatter_$(b) = -t tb_scatter \
+$(foreach b,$(SCATTER_BUILDS),$(eval RUN_stats_scatter_$(b) = -t tb_stats \
   -f $(COV_DIR)/scatter.f -m test_scatter -p $(COV_UNIT)/stats \
-  $(addprefix -G ,PIXELS=$(call stats_word,$(b),1) DET_BANDS=$(call stats_word,$(b),2) \
+  $(addprefix -G ,RING=0 PIXELS=$(call stats_word,$(b),1) DET_BANDS=$(call stats_word,$(b),2) \
   LANES=$(call stats_word,$(b),3) BLOCK_LINES=$(call stats_word,$(b),4) \
   SEGMENTS=$(call stats_word,$(b),5))))
 $(foreach b,$(SCATTER_BUILDS),$(eval ENV_stats_scatter_$(b) = \

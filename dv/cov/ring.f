@@ -16,4 +16,4 @@
 ../../rtl/stats/ino_stat_ring_window.sv
 ../../rtl/stats/ino_stat_ring_host.sv
 ../../rtl/stats/ino_stat_ring.sv
-../unit/stats/tb_ring.sv
+../unit/stats/tb_stats.sv

@@ -8,4 +8,4 @@
 ../../rtl/stats/ino_scatter_lane.sv
 ../../rtl/stats/ino_scatter_accum.sv
 ../unit/stats/tb_seg_model.sv
-../unit/stats/tb_scatter.sv
+../unit/stats/tb_stats.sv

@@ -20,6 +20,4 @@
 ../../rtl/stats/ino_stat_ring_host.sv
 ../../rtl/stats/ino_stat_ring.sv
 ../unit/stats/tb_seg_model.sv
-../unit/stats/tb_scatter.sv
-../unit/stats/tb_ring.sv
 ../unit/stats/tb_stats.sv

@@ -91,22 +91,31 @@ module ring_formal
   );
 
   // ==========================================================================
-  // Ring
+  // Ring, in the statistics bench without its scatter
   // ==========================================================================
-  tb_ring #(
+  tb_stats #(
       .DET_BANDS    (DET_BANDS),
-      .WINDOW_BLOCKS(WINDOW_BLOCKS),
       .BLOCK_LINES  (BLOCK_LINES),
-      .SEGMENTS     (SEGMENTS)
+      .WINDOW_BLOCKS(WINDOW_BLOCKS),
+      .SEGMENTS     (SEGMENTS),
+      .SCATTER      (1'b0)
   ) u_bench (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
+      .i_line_go     (1'b0),
+      .i_block_last  (1'b0),
+      .o_run         (),
       .i_line_start  (sched.line_start),
       .i_block_num   (ctx.block_num),
       .i_block_first (ctx.block_first),
       .i_restart     (ctx.line.restart),
       .i_segmented   (seg.segmented),
       .i_seg_restart (seg.seg_restart),
+      .i_lane_d_valid('0),
+      .i_lane_pix    ('0),
+      .i_lane_x      ('0),
+      .i_incl_valid  ('0),
+      .i_incl        ('0),
       .i_scat_rd     (scat_rd),
       .i_scat_rd_sel (scat_rd_sel),
       .i_scat_rd_addr(scat_rd_addr),
@@ -167,10 +176,10 @@ module ring_formal
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
       access[e] = {
-        u_bench.u_ring.scat_rd_hit[e],
-        u_bench.u_ring.scat_wr_hit[e],
-        u_bench.u_ring.win_hit[e],
-        u_bench.u_ring.diag_hit[e]
+        u_bench.g_ring.u_ring.scat_rd_hit[e],
+        u_bench.g_ring.u_ring.scat_wr_hit[e],
+        u_bench.g_ring.u_ring.win_hit[e],
+        u_bench.g_ring.u_ring.diag_hit[e]
       };
     end
   end
@@ -192,18 +201,18 @@ module ring_formal
   logic [ENTRY_W-1:0] pair_second;
   logic               pair_valid;
 
-  assign pair_first  = u_bench.u_ring.u_table.pair_r.first;
-  assign pair_second = u_bench.u_ring.u_table.pair_r.second;
-  assign pair_valid  = u_bench.u_ring.u_table.pair_r.valid;
+  assign pair_first  = u_bench.g_ring.u_ring.u_table.pair_r.first;
+  assign pair_second = u_bench.g_ring.u_ring.u_table.pair_r.second;
+  assign pair_valid  = u_bench.g_ring.u_ring.u_table.pair_r.valid;
 
   always_comb begin
     if (!first_r && i_rst_n) begin
       assert (!pair_valid || (pair_first != pair_second));
       for (int e = 0; e < ENTRIES; e++) begin
-        assert (u_bench.u_ring.u_table.first_hot_r[e] == (pair_valid && (int'(pair_first) == e)));
-        assert (u_bench.u_ring.u_table.second_hot_r[e] == (pair_valid && (int'(pair_second) == e)));
-        assert (!(u_bench.u_ring.u_table.first_hot_r[e] || u_bench.u_ring.u_table.second_hot_r[e])
-                || (u_bench.u_ring.entry_r[e].state == ENTRY_ACCUM));
+        assert (u_bench.g_ring.u_ring.u_table.first_hot_r[e] == (pair_valid && (int'(pair_first) == e)));
+        assert (u_bench.g_ring.u_ring.u_table.second_hot_r[e] == (pair_valid && (int'(pair_second) == e)));
+        assert (!(u_bench.g_ring.u_ring.u_table.first_hot_r[e] || u_bench.g_ring.u_ring.u_table.second_hot_r[e])
+                || (u_bench.g_ring.u_ring.entry_r[e].state == ENTRY_ACCUM));
       end
     end
   end

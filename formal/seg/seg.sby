@@ -35,8 +35,8 @@ smtbmc yices
 [script]
 chain2: read_slang -D SYNTHESIS -G PIXELS=12 -G BLOCK_LINES=2 -G SEGMENTS=2 ino_pkg.sv ino_tmr_copy.sv ino_tmr_reg.sv ino_mul.sv ino_seq_segments.sv ino_sequencer.sv ino_scatter_lane.sv ino_scatter_accum.sv sequencer_formal.sv scatter_formal.sv --top scatter_formal
 chain3: read_slang -D SYNTHESIS -G PIXELS=16 -G BLOCK_LINES=3 -G SEGMENTS=3 ino_pkg.sv ino_tmr_copy.sv ino_tmr_reg.sv ino_mul.sv ino_seq_segments.sv ino_sequencer.sv ino_scatter_lane.sv ino_scatter_accum.sv sequencer_formal.sv scatter_formal.sv --top scatter_formal
-ring2: read_slang -D SYNTHESIS -G PIXELS=12 -G BLOCK_LINES=2 -G SEGMENTS=2 ino_pkg.sv ino_secded_pkg.sv ino_secded_enc.sv ino_secded_dec.sv ino_ram_pkg.sv ino_ram_macro.sv ino_ram_sp.sv ino_scrub_walker.sv ino_edac_ram.sv ino_tmr_copy.sv ino_tmr_reg.sv ino_mul.sv ino_seq_segments.sv ino_sequencer.sv ino_scatter_lane.sv ino_scatter_accum.sv ino_stat_ring_table.sv ino_stat_ring_window.sv ino_stat_ring_host.sv ino_stat_ring.sv sequencer_formal.sv scatter_formal.sv tb_ring.sv ring_formal.sv macro_stubs.sv --top ring_formal
-ring3: read_slang -D SYNTHESIS -G PIXELS=16 -G BLOCK_LINES=3 -G SEGMENTS=3 ino_pkg.sv ino_secded_pkg.sv ino_secded_enc.sv ino_secded_dec.sv ino_ram_pkg.sv ino_ram_macro.sv ino_ram_sp.sv ino_scrub_walker.sv ino_edac_ram.sv ino_tmr_copy.sv ino_tmr_reg.sv ino_mul.sv ino_seq_segments.sv ino_sequencer.sv ino_scatter_lane.sv ino_scatter_accum.sv ino_stat_ring_table.sv ino_stat_ring_window.sv ino_stat_ring_host.sv ino_stat_ring.sv sequencer_formal.sv scatter_formal.sv tb_ring.sv ring_formal.sv macro_stubs.sv --top ring_formal
+ring2: read_slang -D SYNTHESIS -G PIXELS=12 -G BLOCK_LINES=2 -G SEGMENTS=2 ino_pkg.sv ino_secded_pkg.sv ino_secded_enc.sv ino_secded_dec.sv ino_ram_pkg.sv ino_ram_macro.sv ino_ram_sp.sv ino_scrub_walker.sv ino_edac_ram.sv ino_tmr_copy.sv ino_tmr_reg.sv ino_mul.sv ino_seq_segments.sv ino_sequencer.sv ino_scatter_lane.sv ino_scatter_accum.sv ino_stat_ring_table.sv ino_stat_ring_window.sv ino_stat_ring_host.sv ino_stat_ring.sv sequencer_formal.sv scatter_formal.sv tb_stats.sv ring_formal.sv macro_stubs.sv --top ring_formal
+ring3: read_slang -D SYNTHESIS -G PIXELS=16 -G BLOCK_LINES=3 -G SEGMENTS=3 ino_pkg.sv ino_secded_pkg.sv ino_secded_enc.sv ino_secded_dec.sv ino_ram_pkg.sv ino_ram_macro.sv ino_ram_sp.sv ino_scrub_walker.sv ino_edac_ram.sv ino_tmr_copy.sv ino_tmr_reg.sv ino_mul.sv ino_seq_segments.sv ino_sequencer.sv ino_scatter_lane.sv ino_scatter_accum.sv ino_stat_ring_table.sv ino_stat_ring_window.sv ino_stat_ring_host.sv ino_stat_ring.sv sequencer_formal.sv scatter_formal.sv tb_stats.sv ring_formal.sv macro_stubs.sv --top ring_formal
 chain2: cutpoint w:u_scatter.lane_prod
 chain3: cutpoint w:u_scatter.lane_prod
 coef2: read_slang -D SYNTHESIS -G PIXELS=12 -G SEGMENTS=2 ino_pkg.sv ino_secded_pkg.sv ino_secded_enc.sv ino_secded_dec.sv ino_ram_pkg.sv ino_ram_macro.sv ino_ram_sp.sv ino_scrub_walker.sv ino_edac_ram.sv ino_tmr_copy.sv ino_tmr_reg.sv ino_coef_seg.sv ino_coef_bank.sv coef_formal.sv macro_stubs.sv --top coef_formal
@@ -47,8 +47,8 @@ coef2: cutpoint -blackbox
 coef3: cutpoint -blackbox
 coef2: cutpoint w:u_bank.g_seg*.u_seg.g_bank*.u_*_ram.o_*
 coef3: cutpoint w:u_bank.g_seg*.u_seg.g_bank*.u_*_ram.o_*
-ring2: cutpoint w:u_source.u_scatter.lane_prod w:u_bench.u_ring.g_entry*.u_entry_ram.ram_rdata
-ring3: cutpoint w:u_source.u_scatter.lane_prod w:u_bench.u_ring.g_entry*.u_entry_ram.ram_rdata
+ring2: cutpoint w:u_source.u_scatter.lane_prod w:u_bench.g_ring.u_ring.g_entry*.u_entry_ram.ram_rdata
+ring3: cutpoint w:u_source.u_scatter.lane_prod w:u_bench.g_ring.u_ring.g_entry*.u_entry_ram.ram_rdata
 chain2: prep -top scatter_formal
 chain3: prep -top scatter_formal
 ring2: prep -top ring_formal
@@ -81,7 +81,7 @@ coef3: prep -top coef_formal
 ../../rtl/coef/ino_coef_bank.sv
 ../seq/sequencer_formal.sv
 scatter_formal.sv
-../../dv/unit/stats/tb_ring.sv
+../../dv/unit/stats/tb_stats.sv
 ring_formal.sv
 coef_formal.sv
 macro_stubs.sv

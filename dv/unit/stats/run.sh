@@ -63,9 +63,9 @@ declare -A bench_units=(
   [ring]="ino_stat_ring_table ino_stat_ring_window ino_stat_ring_host ino_stat_ring"
 )
 declare -A bench_files=(
-  [stats]="tb_seg_model tb_scatter tb_ring tb_stats"
-  [scatter]="tb_seg_model tb_scatter"
-  [ring]="tb_ring"
+  [stats]="tb_seg_model tb_stats"
+  [scatter]="tb_seg_model tb_stats"
+  [ring]="tb_stats"
 )
 
 # ============================================================================
@@ -114,7 +114,12 @@ while read -r bench name settings; do
       echo "$here/$f.sv"
     done
   } > "$dir/files.f"
-  params=()
+  # The scatter and ring benches are the statistics bench without the other unit
+  case $bench in
+    scatter) params=("-G" "RING=0") ;;
+    ring) params=("-G" "SCATTER=0") ;;
+    *) params=() ;;
+  esac
   for setting in $settings; do
     if [[ " ${bench_params[$bench]} " == *" ${setting%%=*} "* ]]; then
       params+=("-G" "$setting")
@@ -122,7 +127,7 @@ while read -r bench name settings; do
   done
   echo "=== $name"
   # shellcheck disable=SC2086
-  if env $settings "$root/tools/run-cocotb.sh" -b "$dir" -t "tb_$bench" -f "$dir/files.f" \
+  if env $settings "$root/tools/run-cocotb.sh" -b "$dir" -t tb_stats -f "$dir/files.f" \
        -m "test_$bench" -p "$here" "${params[@]}"; then
     summary+=("$name: pass")
   else

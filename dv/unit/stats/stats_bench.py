@@ -1,28 +1,53 @@
 # ============================================================================
-# stats_bench.py : drivers and monitors of the scatter and ring benches
+# stats_bench.py : drivers, monitors and checks of the statistics bench
 # ============================================================================
+
+import random
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
-from stats_model import EXCL_LAT, LANE_BASE, WIN_W, unpack_word
+from stats_model import EXCL_LAT, LANE_BASE, WIN_W, Build, unpack_word
 
+ADDR_COUNT = 0x040
 ADDR_DIAG_SEL = 0x100
 ADDR_DIAG_STATUS = 0x104
 ADDR_DIAG_DATA = 0x108
+ADDR_DEAD = 0x180
+ADDR_SEG_COUNT = 0x400
+
+STATE_FREE = 0
+STATE_ACCUM = 1
+STATE_COMPLETE = 2
+STATE_DEAD = 3
 
 COUNT_W = 16
 MAX_SEGMENTS = 8
+EDAC_RD_LAT = 2
+
+# Ring entry RAM: codeword width, event layout and held bad words
+RING_CODE_W = 192
+EVT_W = 38
+EVT_ADDR_LSB = 10
+HELD_WORDS = 4
+
+# Every input of the bench but the clock and the reset
+INPUTS = ("i_line_go", "i_block_last", "i_line_start", "i_block_num", "i_block_first",
+          "i_restart", "i_segmented", "i_seg_restart", "i_lane_d_valid", "i_lane_pix",
+          "i_lane_x", "i_incl_valid", "i_incl", "i_scat_rd", "i_scat_rd_sel", "i_scat_rd_addr",
+          "i_scat_rd_seg", "i_scat_wr", "i_scat_wr_sel", "i_scat_wr_addr", "i_scat_wr_data",
+          "i_block_done", "i_block_sel", "i_block_count", "i_win_start", "i_win_seg",
+          "i_win_rd", "i_win_addr", "i_host_req", "i_host_we", "i_host_addr", "i_host_wdata")
 
 
 # ----------------------------------------------------------------------------
 # Clock and reset
 # ----------------------------------------------------------------------------
-async def start(dut, inputs):
+async def start(dut):
     """Clock, inputs held low, and four cycles of reset."""
     cocotb.start_soon(Clock(dut.i_clk, 1876, unit="ps").start())
-    for name in inputs:
+    for name in INPUTS:
         getattr(dut, name).value = 0
     dut.i_rst_n.value = 0
     await ClockCycles(dut.i_clk, 4)
@@ -31,7 +56,7 @@ async def start(dut, inputs):
 
 
 # ----------------------------------------------------------------------------
-# Lanes
+# Lanes and the line schedule
 # ----------------------------------------------------------------------------
 async def drive_lanes(dut, build, rng, xs, incl):
     """d and include strobes of one line, from the cycle after i_line_go.
@@ -76,6 +101,25 @@ async def drive_lanes(dut, build, rng, xs, incl):
         dut.i_incl.value = incl_bits
 
 
+async def run_schedule(dut, build, rng, xs, incl, during=None):
+    """One line: i_line_go for a cycle, the lanes, and the end of the schedule.
+
+    A coroutine given as `during` starts in the cycle after i_line_go, and its task
+    is returned.
+    """
+    dut.i_line_go.value = 1
+    await RisingEdge(dut.i_clk)
+    dut.i_line_go.value = 0
+    task = cocotb.start_soon(during) if during is not None else None
+    await drive_lanes(dut, build, rng, xs, incl)
+    while True:
+        await RisingEdge(dut.i_clk)
+        await ReadOnly()
+        if not int(dut.o_run.value):
+            break
+    return task
+
+
 # ----------------------------------------------------------------------------
 # Host window
 # ----------------------------------------------------------------------------
@@ -116,6 +160,32 @@ async def diag_read(host, entry, word):
     return (status >> 1) & 1, value
 
 
+async def entry_rows(host, build, regions=False):
+    """State word and count of every ring entry, with the dead flags and the
+    count of every segment when `regions` is set."""
+    rows = []
+    for e in range(build.entries):
+        err, word = await host(4 * e)
+        assert err == 0
+        err, count = await host(ADDR_COUNT + 4 * e)
+        assert err == 0
+        row = {"state": word >> 30, "epoch": (word >> 26) & 0xF, "block": word & 0xFFFF,
+               "count": count}
+        if regions:
+            err, dead = await host(ADDR_DEAD + 4 * e)
+            assert err == 0
+            counts = []
+            for g in range(build.segments):
+                err, seg_count = await host(ADDR_SEG_COUNT + 32 * e + 4 * g)
+                assert err == 0
+                counts.append(seg_count)
+            assert counts[0] == count, f"entry {e}: count {count} and segment 0 {counts[0]}"
+            assert dead >> build.segments == 0, f"entry {e}: dead flags {dead:#x}"
+            row.update(counts=counts, dead=dead)
+        rows.append(row)
+    return rows
+
+
 # ----------------------------------------------------------------------------
 # Window read-out
 # ----------------------------------------------------------------------------
@@ -152,6 +222,107 @@ async def window_run(dut, ring_words, seg=None, start=True):
     await RisingEdge(dut.i_clk)
     return {"words": words, "count": summary[0], "mask": summary[1],
             "blocks": summary[2], "err": flags["err"]}
+
+
+# ----------------------------------------------------------------------------
+# Ring events
+# ----------------------------------------------------------------------------
+class EventLog(list):
+    """Events of the ring entry RAMs, each with its entry, word address, double and
+    sweep flags."""
+
+    def __init__(self, dut, entries):
+        super().__init__()
+        self.dut = dut
+        self.entries = entries
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.i_clk)
+            await ReadOnly()
+            valid = int(dut.o_evt_valid.value)
+            if not valid:
+                continue
+            dbl = int(dut.o_evt_dbl.value)
+            sweep = int(dut.o_evt_sweep.value)
+            bus = int(dut.evt.value)
+            for e in range(self.entries):
+                if valid >> e & 1:
+                    word = (bus >> (EVT_W * e + EVT_ADDR_LSB)) & 0xFFFF
+                    self.append({"entry": e, "word": word, "dbl": dbl >> e & 1,
+                                 "sweep": sweep >> e & 1})
+
+    def doubles(self):
+        """Uncorrectable events of each entry"""
+        counts = [0] * self.entries
+        for ev in self:
+            counts[ev["entry"]] += ev["dbl"]
+        return counts
+
+    def singles(self):
+        """Corrected events of each entry"""
+        counts = [0] * self.entries
+        for ev in self:
+            counts[ev["entry"]] += 1 - ev["dbl"]
+        return counts
+
+    def doubles_by_word(self, entry):
+        seen = {}
+        for ev in self:
+            if ev["entry"] == entry and ev["dbl"]:
+                seen[ev["word"]] = seen.get(ev["word"], 0) + 1
+        return seen
+
+
+# ----------------------------------------------------------------------------
+# Bench
+# ----------------------------------------------------------------------------
+class StatsBench:
+    """Build, random source, reset, host window and ring RAM access of the bench."""
+
+    # cycles within which the host window must answer
+    host_wait = 16
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.build = Build()
+        self.rng = random.Random(cocotb.RANDOM_SEED)
+        self.events = EventLog(dut, self.build.entries)
+
+    @classmethod
+    async def started(cls, dut):
+        bench = cls(dut)
+        await bench.start()
+        return bench
+
+    async def start(self):
+        await start(self.dut)
+
+    @property
+    def ring(self):
+        return self.dut.g_ring.u_ring
+
+    @property
+    def accum(self):
+        return self.dut.g_scatter.u_accum
+
+    async def host(self, addr, we=0, wdata=0):
+        return await host_access(self.dut, addr, we, wdata, wait=self.host_wait)
+
+    async def diag_read(self, entry, word):
+        return await diag_read(self.host, entry, word)
+
+    def flip(self, entry, word, bits):
+        """Flips the given bits of a codeword in a ring entry RAM."""
+        mem = self.ring.g_entry[entry].u_entry_ram.u_ram.mem[word]
+        value = int(mem.value)
+        for bit in bits:
+            value ^= 1 << bit
+        mem.value = value
+
+    def upset(self, entry, word, bits=2):
+        self.flip(entry, word, self.rng.sample(range(RING_CODE_W), bits))
 
 
 # ----------------------------------------------------------------------------

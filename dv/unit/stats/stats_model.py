@@ -20,7 +20,10 @@ def ceil_div(num, den):
 
 
 class Build:
-    """Build parameters and the schedule constants of the specification."""
+    """Build parameters, the schedule constants of the specification and the segments.
+
+    SLOTS, where it is set, is the slot count of a scatter that the test drives.
+    """
 
     def __init__(self):
         self.pixels = int(os.environ.get("PIXELS", "16"))
@@ -28,11 +31,13 @@ class Build:
         self.lanes = int(os.environ.get("LANES", "1"))
         self.block_lines = int(os.environ.get("BLOCK_LINES", "2"))
         self.window = int(os.environ.get("WINDOW_BLOCKS", "2"))
+        self.segments = int(os.environ.get("SEGMENTS", "4"))
         d = self.bands
         self.entries = self.window + 2
         self.tri = d * (d + 1) // 2
         self.w_words = ceil_div(self.tri, 4)
         self.ring_words = self.w_words + d // 4
+        self.entry_words = self.segments * self.ring_words
         worst = 0
         for s in range(4):
             worst = max(worst, ceil_div((s * self.lanes) % 4 + self.lanes, 4))
@@ -40,10 +45,16 @@ class Build:
         self.sc = max(self.w_words + d // 4 + SCORE_SLACK,
                       self.ring_words + SCAT_RMW_LAT,
                       d * self.wpb + FEED_OUT_LAT + 4)
-        self.slots = ceil_div(self.pixels, self.lanes)
+        self.slots = int(os.environ.get("SLOTS", ceil_div(self.pixels, self.lanes)))
         self.lane_d_cycle = self.w_words + d // 4 + LANE_NORM_LAT
         self.scat_offset = LANE_BASE + self.lane_d_cycle + self.lanes + EXCL_LAT + 2
         self.sched_cycles = (self.slots + 2) * self.sc + self.scat_offset + 8
+        # entry that the last slot of every segment in a block writes
+        self.end_sel = (self.slots * self.block_lines - 1) % 2
+        count = self.segments
+        self.seg_length = [self.slots // count + (1 if g < self.slots % count else 0)
+                           for g in range(count)]
+        self.seg_first = [sum(self.seg_length[:g]) for g in range(count)]
 
     def entry_pairs(self):
         pairs = []
@@ -51,6 +62,25 @@ class Build:
             for j in range(i + 1):
                 pairs.append((i, j))
         return pairs
+
+    def active(self, segmented):
+        return list(range(self.segments)) if segmented else [0]
+
+    def base(self, g):
+        return g * self.ring_words
+
+    def line_slots(self, segmented, g):
+        """Slots of segment g in one line: the first SLOTS mod S segments take one more."""
+        return self.seg_length[g] if segmented else self.slots
+
+    def segment_of(self, slot, segmented):
+        """(segment, first slot, slots) of a pixel slot"""
+        if not segmented:
+            return 0, 0, self.slots
+        for g in reversed(range(self.segments)):
+            if slot >= self.seg_first[g]:
+                return g, self.seg_first[g], self.seg_length[g]
+        raise AssertionError(slot)
 
 
 class BlockStats:

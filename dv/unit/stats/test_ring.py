@@ -2,64 +2,15 @@
 # test_ring.py : statistics ring tests by segment with a driven scatter
 # ============================================================================
 
-import os
-import random
-
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
-from stats_bench import ADDR_DIAG_SEL, CopyUpsets, diag_read, host_access, start, window_run
-from stats_model import STAT_W, ceil_div, pack_word, unpack_word
+from stats_bench import (ADDR_DEAD, ADDR_DIAG_SEL, ADDR_SEG_COUNT, COUNT_W, EDAC_RD_LAT,
+                         STATE_ACCUM, STATE_COMPLETE, STATE_DEAD, STATE_FREE, CopyUpsets,
+                         StatsBench, entry_rows, window_run)
+from stats_model import STAT_W, pack_word, unpack_word
 
-STATE_FREE = 0
-STATE_ACCUM = 1
-STATE_COMPLETE = 2
-STATE_DEAD = 3
-
-ADDR_COUNT = 0x040
-ADDR_DEAD = 0x180
-ADDR_SEG_COUNT = 0x400
-
-# Event layout of one ring entry RAM
-EVT_W = 38
-EVT_ADDR_LSB = 10
-
-COUNT_W = 16
 VALUE_MASK = (1 << 40) - 1
-EDAC_RD_LAT = 2
-
-
-# ----------------------------------------------------------------------------
-# Build
-# ----------------------------------------------------------------------------
-class RingBuild:
-    """Ring parameters and the slots that the driven scatter gives each segment."""
-
-    def __init__(self):
-        self.bands = int(os.environ.get("DET_BANDS", "8"))
-        self.window = int(os.environ.get("WINDOW_BLOCKS", "2"))
-        self.segments = int(os.environ.get("SEGMENTS", "4"))
-        self.slots = int(os.environ.get("SLOTS", "5"))
-        self.block_lines = int(os.environ.get("BLOCK_LINES", "2"))
-        d = self.bands
-        self.entries = self.window + 2
-        self.w_words = ceil_div(d * (d + 1) // 2, 4)
-        self.ring_words = self.w_words + d // 4
-        self.entry_words = self.segments * self.ring_words
-        self.end_sel = (self.slots * self.block_lines - 1) % 2
-
-    def active(self, segmented):
-        return list(range(self.segments)) if segmented else [0]
-
-    def line_slots(self, segmented, g):
-        """Slots of segment g in one line: the first SLOTS mod S segments take one more."""
-        if not segmented:
-            return self.slots
-        s = self.segments
-        return self.slots // s + (1 if g < self.slots % s else 0)
-
-    def base(self, g):
-        return g * self.ring_words
 
 
 def value(block, g, slot, w, n, epoch):
@@ -71,76 +22,28 @@ def value(block, g, slot, w, n, epoch):
 # ----------------------------------------------------------------------------
 # Bench
 # ----------------------------------------------------------------------------
-class RingBench:
+class RingBench(StatsBench):
+    """The ring alone, with the scatter's accesses driven slot by slot. SLOTS and
+    BLOCK_LINES give the slots of each segment in a block."""
+
+    # the ring's window answers in the cycle after the request
+    host_wait = 1
+
     def __init__(self, dut):
-        self.dut = dut
-        self.build = RingBuild()
-        self.rng = random.Random(cocotb.RANDOM_SEED)
+        super().__init__(dut)
         self.segmented = False
         self.epoch = 0
         self.line = 0
         self.blocks = {}
-        self.events = []
         self.read_errors = 0
         self.check_reads = True
 
     async def start(self):
-        await start(self.dut, ("i_line_start", "i_block_num", "i_block_first", "i_restart",
-                               "i_segmented", "i_seg_restart", "i_scat_rd", "i_scat_rd_sel",
-                               "i_scat_rd_addr", "i_scat_rd_seg", "i_scat_wr",
-                               "i_scat_wr_sel", "i_scat_wr_addr", "i_scat_wr_data",
-                               "i_block_done", "i_block_sel", "i_block_count", "i_win_start",
-                               "i_win_seg", "i_win_rd", "i_win_addr", "i_host_req",
-                               "i_host_we", "i_host_addr", "i_host_wdata"))
-        cocotb.start_soon(self.watch_events())
-
-    async def watch_events(self):
-        dut = self.dut
-        while True:
-            await RisingEdge(dut.i_clk)
-            await ReadOnly()
-            valid = int(dut.o_evt_valid.value)
-            if not valid:
-                continue
-            dbl = int(dut.o_evt_dbl.value)
-            sweep = int(dut.o_evt_sweep.value)
-            bus = int(dut.evt.value)
-            for e in range(self.build.entries):
-                if valid >> e & 1:
-                    word = (bus >> (EVT_W * e + EVT_ADDR_LSB)) & 0xFFFF
-                    self.events.append({"entry": e, "word": word, "dbl": dbl >> e & 1,
-                                        "sweep": sweep >> e & 1})
-
-    # ------------------------------------------------------------------------
-    # Host window
-    # ------------------------------------------------------------------------
-    async def host(self, addr, we=0, wdata=0):
-        """The ring's window answers in the cycle after the request."""
-        return await host_access(self.dut, addr, we, wdata, wait=1)
+        await super().start()
+        cocotb.start_soon(self.events.run())
 
     async def table(self):
-        b = self.build
-        rows = []
-        for e in range(b.entries):
-            err, word = await self.host(4 * e)
-            assert err == 0
-            err, count0 = await self.host(ADDR_COUNT + 4 * e)
-            assert err == 0
-            err, dead = await self.host(ADDR_DEAD + 4 * e)
-            assert err == 0
-            counts = []
-            for g in range(b.segments):
-                err, count = await self.host(ADDR_SEG_COUNT + 32 * e + 4 * g)
-                assert err == 0
-                counts.append(count)
-            assert counts[0] == count0, f"entry {e}: count {count0} and segment 0 {counts[0]}"
-            assert dead >> b.segments == 0, f"entry {e}: dead flags {dead:#x}"
-            rows.append({"state": word >> 30, "epoch": (word >> 26) & 0xF,
-                         "block": word & 0xFFFF, "counts": counts, "dead": dead})
-        return rows
-
-    async def diag_read(self, entry, word):
-        return await diag_read(self.host, entry, word)
+        return await entry_rows(self.host, self.build, regions=True)
 
     # ------------------------------------------------------------------------
     # Blocks
@@ -211,8 +114,8 @@ class RingBench:
                 await ReadOnly()
                 if c >= EDAC_RD_LAT - 1 and len(got) < b.ring_words:
                     got.append(unpack_word(int(dut.o_scat_rdata.value), STAT_W))
-                    rvalid = int(dut.u_ring.ram_rvalid.value)
-                    rerr = int(dut.u_ring.ram_rerr.value)
+                    rvalid = int(self.ring.ram_rvalid.value)
+                    rerr = int(self.ring.ram_rerr.value)
                     self.read_errors += bin(rvalid & rerr).count("1")
                 await FallingEdge(dut.i_clk)
             if self.check_reads:
@@ -313,6 +216,11 @@ class RingBench:
             assert got["words"][w] == sums[w], f"{where}: word {w}"
         return len(live)
 
+    async def check_windows(self, k):
+        """A window run of every segment at block k, each against the model."""
+        for g in range(self.build.segments):
+            self.check_window(await self.window_run(g), k, g)
+
     async def check_seg_live(self, k):
         b = self.build
         await ClockCycles(self.dut.i_clk, 3)
@@ -354,14 +262,6 @@ class RingBench:
                 assert unpack_word(got, STAT_W) == self.final(k, g, w), \
                     f"entry {entry} block {k} segment {g} word {w}"
 
-    def upset(self, entry, word, bits=2):
-        mem = self.dut.u_ring.g_entry[entry].u_entry_ram.u_ram.mem[word]
-        flips = self.rng.sample(range(192), bits)
-        v = int(mem.value)
-        for bit in flips:
-            v ^= 1 << bit
-        mem.value = v
-
     def sweep_cycles(self):
         b = self.build
         return 2 * ((b.segments + 1) * b.ring_words + b.bands)
@@ -373,14 +273,19 @@ async def segmented_start(bench, blocks):
         await bench.run_block(restart=(blk == 0), segmented=True)
 
 
+async def segmented_table(bench, blocks):
+    """segmented_start, then the entry table checked against the model."""
+    await segmented_start(bench, blocks)
+    return await bench.check_table()
+
+
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
 @cocotb.test()
 async def test_regions_and_windows(dut):
     """Every region written at its base, read back, and summed by segment."""
-    bench = RingBench(dut)
-    await bench.start()
+    bench = await RingBench.started(dut)
     b = bench.build
     segs = list(range(b.segments))
     for blk in range(b.window + 2):
@@ -405,8 +310,7 @@ async def test_regions_and_windows(dut):
 @cocotb.test()
 async def test_global_mode_counts(dut):
     """In the global mode only region 0 is live and the other counts stay 0."""
-    bench = RingBench(dut)
-    await bench.start()
+    bench = await RingBench.started(dut)
     b = bench.build
     for blk in range(b.window + 1):
         k, results = await bench.run_block(restart=(blk == 0), segmented=False, windows=[0])
@@ -421,11 +325,9 @@ async def test_global_mode_counts(dut):
 @cocotb.test()
 async def test_dead_region_isolation(dut):
     """A bad word kills its own region of the entry; the entry dies with its last region."""
-    bench = RingBench(dut)
-    await bench.start()
+    bench = await RingBench.started(dut)
     b = bench.build
-    await segmented_start(bench, b.window)
-    rows, held = await bench.check_table()
+    rows, held = await segmented_table(bench, b.window)
     victim_block = 0
     victim = held[victim_block]
     g = b.segments - 1
@@ -459,15 +361,13 @@ async def test_dead_region_isolation(dut):
         rows, held = await bench.check_table()
         assert rows[victim]["dead"] == sum(1 << x for x in bench.blocks[victim_block]["dead"])
     assert rows[victim]["state"] == STATE_DEAD
-    for h in range(b.segments):
-        bench.check_window(await bench.window_run(h), k, h)
+    await bench.check_windows(k)
 
 
 @cocotb.test()
 async def test_scatter_read_error(dut):
     """An uncorrectable scatter read loses its segment of the block and nothing else."""
-    bench = RingBench(dut)
-    await bench.start()
+    bench = await RingBench.started(dut)
     b = bench.build
     await segmented_start(bench, b.window)
     g = 1 % b.segments
@@ -509,8 +409,7 @@ async def test_scatter_read_error(dut):
 @cocotb.test()
 async def test_segment_restart(dut):
     """A segment restart kills its region in every entry, the pair and a new pair included."""
-    bench = RingBench(dut)
-    await bench.start()
+    bench = await RingBench.started(dut)
     b = bench.build
     await segmented_start(bench, b.window + 1)
     g = b.segments - 1
@@ -554,8 +453,7 @@ async def test_segment_restart(dut):
 @cocotb.test()
 async def test_walker_range(dut):
     """The walker stays in region 0 in the global mode and sweeps every region otherwise."""
-    bench = RingBench(dut)
-    await bench.start()
+    bench = await RingBench.started(dut)
     b = bench.build
     for blk in range(b.window + 1):
         await bench.run_block(restart=(blk == 0), segmented=False)
@@ -582,8 +480,7 @@ async def test_walker_range(dut):
         [(e, b.ring_words - 1, 1, 0)], bench.events
 
     # segmented mode: every region of a complete entry is swept
-    await segmented_start(bench, b.window + 1)
-    rows, held = await bench.check_table()
+    rows, held = await segmented_table(bench, b.window + 1)
     e = held[b.window]
     bench.events.clear()
     words = [b.base(g) + w for g in range(b.segments) for w in (0, b.ring_words - 1)]
@@ -605,18 +502,15 @@ async def test_walker_range(dut):
     rows, held = await bench.check_table()
     assert rows[e]["dead"] == 1 << g
     k, n = await bench.line_start()
-    for h in range(b.segments):
-        bench.check_window(await bench.window_run(h), k, h)
+    await bench.check_windows(k)
 
 
 @cocotb.test()
 async def test_diag_window(dut):
     """Diagnostic reads of every region and count, and refused selects."""
-    bench = RingBench(dut)
-    await bench.start()
+    bench = await RingBench.started(dut)
     b = bench.build
-    await segmented_start(bench, b.window + 1)
-    rows, held = await bench.check_table()
+    rows, held = await segmented_table(bench, b.window + 1)
     for k, e in held.items():
         words = None if b.ring_words <= 12 else [0, b.ring_words // 2, b.ring_words - 1]
         await bench.check_regions(e, k, words)
@@ -652,11 +546,9 @@ async def test_diag_window(dut):
 @cocotb.test()
 async def test_diag_select_in_flight(dut):
     """A select written while a diagnostic read is in flight shows only its own word."""
-    bench = RingBench(dut)
-    await bench.start()
+    bench = await RingBench.started(dut)
     b = bench.build
-    await segmented_start(bench, b.window + 1)
-    rows, held = await bench.check_table()
+    rows, held = await segmented_table(bench, b.window + 1)
     first, second = list(held.values())[:2]
     last = b.entry_words - 1
     _, want = await bench.diag_read(second, last)
@@ -665,7 +557,7 @@ async def test_diag_select_in_flight(dut):
     await bench.diag_read(first, 1)
 
     # second select right behind the first, done watched every cycle
-    host = dut.u_ring.u_host
+    host = bench.ring.u_host
     err, _ = await bench.host(ADDR_DIAG_SEL, 1, (1 << 16) | first)
     assert err == 0
     err, _ = await bench.host(ADDR_DIAG_SEL, 1, (last << 16) | second)
@@ -689,10 +581,9 @@ async def test_diag_select_in_flight(dut):
 @cocotb.test()
 async def test_segment_copy_upsets(dut):
     """One flipped copy of a region flag, count, mode, new pair or read region changes nothing."""
-    bench = RingBench(dut)
-    await bench.start()
+    bench = await RingBench.started(dut)
     b = bench.build
-    ring = dut.u_ring
+    ring = bench.ring
     table = ring.u_table
     registers = [table.u_dead_reg, table.u_mode_reg, table.u_snap_reg, table.u_alloc_reg,
                  table.u_hot_issue_reg,
@@ -718,15 +609,14 @@ async def test_segment_copy_upsets(dut):
 # ----------------------------------------------------------------------------
 # Walker reads around a mode change and a block start
 # ----------------------------------------------------------------------------
-def walker_addr(dut, entry):
-    return int(dut.u_ring.g_entry[entry].u_entry_ram.g_walker.u_walker.addr_r.value)
+def walker_addr(bench, entry):
+    return int(bench.ring.g_entry[entry].u_entry_ram.g_walker.u_walker.addr_r.value)
 
 
 @cocotb.test()
 async def test_walker_after_mode_change(dut):
     """After a change to the global mode the walker reads nothing past region 0."""
-    bench = RingBench(dut)
-    await bench.start()
+    bench = await RingBench.started(dut)
     b = bench.build
     if b.segments == 1:
         dut._log.info("one segment: the walker has no other region to leave")
@@ -737,9 +627,9 @@ async def test_walker_after_mode_change(dut):
     beyond = []
     for _ in range(bench.sweep_cycles()):
         await FallingEdge(dut.i_clk)
-        swept = int(dut.u_ring.sweep_en.value)
+        swept = int(bench.ring.sweep_en.value)
         beyond = [e for e in range(b.entries)
-                  if swept >> e & 1 and walker_addr(dut, e) >= b.ring_words]
+                  if swept >> e & 1 and walker_addr(bench, e) >= b.ring_words]
         if beyond:
             break
     assert beyond, "no walker beyond region 0"
@@ -770,8 +660,7 @@ async def test_walker_after_mode_change(dut):
 @cocotb.test()
 async def test_walker_double_in_freed_entry(dut):
     """A walker double in an entry that the block start frees leaves the new block alone."""
-    bench = RingBench(dut)
-    await bench.start()
+    bench = await RingBench.started(dut)
     b = bench.build
     for segmented in (False, True):
         for blk in range(b.window + 2):
@@ -782,7 +671,7 @@ async def test_walker_double_in_freed_entry(dut):
 
         # the walker reads its current word in the line start cycle
         await FallingEdge(dut.i_clk)
-        word = walker_addr(dut, leaving)
+        word = walker_addr(bench, leaving)
         bench.upset(leaving, word)
         bench.events.clear()
         await bench.line_start()

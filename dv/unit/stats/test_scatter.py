@@ -2,59 +2,19 @@
 # test_scatter.py : scatter accumulator tests, global and segmented
 # ============================================================================
 
-import os
-import random
-
 import cocotb
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles
 
-from stats_bench import MAX_SEGMENTS, AccessLog, CopyUpsets, drive_lanes, start
-from stats_model import STAT_W, BlockStats, Build, unpack_word
-
-
-# ----------------------------------------------------------------------------
-# Segments
-# ----------------------------------------------------------------------------
-class Segments:
-    """Slot ranges of the segments and the entry each slot writes."""
-
-    def __init__(self, build):
-        self.build = build
-        self.count = int(os.environ.get("SEGMENTS", "1"))
-        slots = build.slots
-        self.length = [slots // self.count + (1 if g < slots % self.count else 0)
-                       for g in range(self.count)]
-        self.first = [sum(self.length[:g]) for g in range(self.count)]
-        self.final_sel = (build.block_lines * slots - 1) % 2
-
-    def base(self, seg):
-        return seg * self.build.ring_words
-
-    def of_slot(self, slot, segmented):
-        if not segmented:
-            return 0, 0, self.build.slots
-        for g in reversed(range(self.count)):
-            if slot >= self.first[g]:
-                return g, self.first[g], self.length[g]
-        raise AssertionError(slot)
-
-    def plan(self, line, slot, segmented):
-        """(segment, write entry, reads) of a pixel slot in line `line` of its block"""
-        seg, first, length = self.of_slot(slot, segmented)
-        left = first + length - slot + (self.build.block_lines - 1 - line) * length
-        write = self.final_sel if left % 2 else 1 - self.final_sel
-        return seg, write, not (line == 0 and slot == first)
+from stats_bench import MAX_SEGMENTS, AccessLog, CopyUpsets, StatsBench, run_schedule
+from stats_model import STAT_W, BlockStats, unpack_word
 
 
 # ----------------------------------------------------------------------------
 # Bench
 # ----------------------------------------------------------------------------
-class Bench:
+class Bench(StatsBench):
     def __init__(self, dut):
-        self.dut = dut
-        self.build = Build()
-        self.segs = Segments(self.build)
-        self.rng = random.Random(cocotb.RANDOM_SEED)
+        super().__init__(dut)
         self.log = AccessLog(dut)
         self.line = 0
         self.segmented = False
@@ -63,10 +23,16 @@ class Bench:
         self.expect_ends = []
 
     async def start(self):
-        await start(self.dut, ("i_line_go", "i_block_first", "i_block_last", "i_segmented",
-                               "i_lane_d_valid", "i_lane_pix", "i_lane_x", "i_incl_valid",
-                               "i_incl"))
+        await super().start()
         cocotb.start_soon(self.log.run())
+
+    def plan(self, line, slot):
+        """(segment, write entry, reads) of a pixel slot in line `line` of its block"""
+        b = self.build
+        seg, first, length = b.segment_of(slot, self.segmented)
+        left = first + length - slot + (b.block_lines - 1 - line) * length
+        write = b.end_sel if left % 2 else 1 - b.end_sel
+        return seg, write, not (line == 0 and slot == first)
 
     def random_pixels(self, exclude_rate=0.3):
         b = self.build
@@ -76,7 +42,7 @@ class Bench:
         return xs, incl
 
     def active(self):
-        return self.segs.count if self.segmented else 1
+        return len(self.build.active(self.segmented))
 
     # ------------------------------------------------------------------------
     # One line
@@ -98,28 +64,19 @@ class Bench:
 
         xs, incl = self.random_pixels()
         for slot in range(b.slots):
-            seg, write, reads = self.segs.plan(line, slot, self.segmented)
-            self.expect_slots.append((seg, write, reads))
+            self.expect_slots.append(self.plan(line, slot))
         for p in range(b.pixels):
             if incl[p]:
-                seg = self.segs.of_slot(p // b.lanes, self.segmented)[0]
+                seg = b.segment_of(p // b.lanes, self.segmented)[0]
                 self.stats[seg].add(xs[p])
         if last:
             counts = [s.count for s in self.stats] + [0] * (MAX_SEGMENTS - self.active())
-            self.expect_ends.append((self.segs.final_sel, counts))
+            self.expect_ends.append((b.end_sel, counts))
 
         dut.i_block_first.value = int(first)
         dut.i_block_last.value = int(last)
         dut.i_segmented.value = int(self.segmented)
-        dut.i_line_go.value = 1
-        await RisingEdge(dut.i_clk)
-        dut.i_line_go.value = 0
-        await drive_lanes(dut, b, self.rng, xs, incl)
-        while True:
-            await RisingEdge(dut.i_clk)
-            await ReadOnly()
-            if not int(dut.o_run.value):
-                break
+        await run_schedule(dut, b, self.rng, xs, incl)
         await ClockCycles(dut.i_clk, 4)
         self.line = 0 if last else line + 1
         return last
@@ -144,12 +101,12 @@ class Bench:
         assert len(reads) == len(read_slots), \
             f"{len(reads)} read runs for {len(read_slots)} slots that read"
         for n, (run, (seg, write, _)) in enumerate(zip(writes, self.expect_slots)):
-            base = self.segs.base(seg)
+            base = b.base(seg)
             expect = [(write, base + w, None) for w in range(rw)]
             assert run == expect, f"slot {n}, segment {seg}: writes {run[:3]}... " \
                 f"differ from {expect[:3]}..."
         for n, (run, (seg, write, _)) in enumerate(zip(reads, read_slots)):
-            base = self.segs.base(seg)
+            base = b.base(seg)
             expect = [(1 - write, base + w, seg) for w in range(rw)]
             assert run == expect, f"read run {n}, segment {seg}: {run[:3]}... " \
                 f"differ from {expect[:3]}..."
@@ -161,13 +118,17 @@ class Bench:
         self.expect_ends.clear()
         return checked
 
+    def check_block(self):
+        """Final entry and traffic since the last check, with the count of slots checked"""
+        self.check_final_entry()
+        return self.check_traffic()
+
     def check_final_entry(self):
         """Region g of the final entry holds the exact sums of segment g."""
         b = self.build
-        entry_words = self.segs.count * b.ring_words
         for g, stats in enumerate(self.stats):
             for w, values in enumerate(stats.words()):
-                index = self.segs.final_sel * entry_words + self.segs.base(g) + w
+                index = b.end_sel * b.entry_words + b.base(g) + w
                 got = unpack_word(int(self.dut.g_pair.pair_mem[index].value), STAT_W)
                 expect = [v & ((1 << STAT_W) - 1) for v in values]
                 assert got == expect, f"segment {g} word {w}: {got} != {expect}"
@@ -179,8 +140,7 @@ class Bench:
 @cocotb.test()
 async def test_global_unchanged(dut):
     """Global mode: today's entries, addresses and counts at every SEGMENTS."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await Bench.started(dut)
     blocks = 3
     for _ in range(blocks):
         await bench.run_block(segmented=False)
@@ -194,51 +154,41 @@ async def test_global_unchanged(dut):
 @cocotb.test()
 async def test_segmented_chains(dut):
     """Each segment's chain: region addresses, parity entries, final entry and count."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await Bench.started(dut)
     checked = 0
     for _ in range(3):
         await bench.run_block(segmented=True)
-        bench.check_final_entry()
-        checked += bench.check_traffic()
+        checked += bench.check_block()
     dut._log.info("%d slots checked over %d segments, final entry %d", checked,
-                  bench.segs.count, bench.segs.final_sel)
+                  bench.build.segments, bench.build.end_sel)
 
 
 @cocotb.test()
 async def test_restart_mid_block(dut):
     """A restart line in mid-block starts every segment's chain afresh."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await Bench.started(dut)
     b = bench.build
     await bench.run_block(segmented=True)
     for _ in range(b.block_lines - 1):
         await bench.run_line()
     await bench.run_block(restart=True)
-    bench.check_final_entry()
-    bench.check_traffic()
+    bench.check_block()
 
 
 @cocotb.test()
 async def test_mode_changes(dut):
     """Segmented, global and segmented blocks in turn; idle segments count 0."""
-    bench = Bench(dut)
-    await bench.start()
-    b = bench.build
+    bench = await Bench.started(dut)
     for segmented in (True, False, True, False):
-        await bench.run_line(segmented=segmented)
-        for _ in range(b.block_lines - 1):
-            await bench.run_line()
-        bench.check_final_entry()
-        bench.check_traffic()
+        await bench.run_block(segmented=segmented)
+        bench.check_block()
 
 
 @cocotb.test()
 async def test_segmented_copy_upsets(dut):
     """One flipped copy of a scatter register misdirects no segmented write."""
-    bench = Bench(dut)
-    await bench.start()
-    accum = dut.u_accum
+    bench = await Bench.started(dut)
+    accum = bench.accum
     names = ("u_line_pos_reg", "u_slot_seg_reg", "u_counter_reg", "u_ctl_reg",
              "u_block_end_reg")
     upsets = CopyUpsets(dut, bench.rng, [getattr(accum, n) for n in names])
@@ -246,8 +196,7 @@ async def test_segmented_copy_upsets(dut):
     checked = 0
     while upsets.flips < len(upsets.targets):
         await bench.run_block(segmented=True)
-        bench.check_final_entry()
-        checked += bench.check_traffic()
+        checked += bench.check_block()
     upsets.running = False
     dut._log.info("%d flips over %d copy bits, %d slots checked", upsets.flips,
                   len(upsets.targets), checked)

@@ -2,93 +2,31 @@
 # test_stats.py : scatter accumulator and statistics ring tests
 # ============================================================================
 
-import random
-
 import cocotb
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, RisingEdge
 
-from stats_bench import (AccessLog, CopyUpsets, diag_read, drive_lanes, host_access, start,
+from stats_bench import (HELD_WORDS, RING_CODE_W, STATE_ACCUM, STATE_COMPLETE, STATE_DEAD,
+                         AccessLog, CopyUpsets, StatsBench, entry_rows, run_schedule,
                          window_run)
-from stats_model import STAT_W, BlockStats, Build, unpack_word
-
-STATE_FREE = 0
-STATE_ACCUM = 1
-STATE_COMPLETE = 2
-STATE_DEAD = 3
-
-ADDR_COUNT = 0x040
-
-# Event layout and held bad words of one ring entry RAM
-EVT_W = 38
-EVT_ADDR_LSB = 10
-HELD_WORDS = 4
+from stats_model import STAT_W, BlockStats, unpack_word
 
 
 # ----------------------------------------------------------------------------
 # Bench
 # ----------------------------------------------------------------------------
-class Bench:
+class Bench(StatsBench):
     def __init__(self, dut):
-        self.dut = dut
-        self.ring = dut.u_ring_bench.u_ring
-        self.build = Build()
-        self.rng = random.Random(cocotb.RANDOM_SEED)
+        super().__init__(dut)
         self.epoch_line = 0
         self.blocks = {}
         self.dead_blocks = set()
-        self.evt_dbl = [0] * self.build.entries
-        self.evt_single = [0] * self.build.entries
-        self.dbl_by_word = [{} for _ in range(self.build.entries)]
 
     async def start(self):
-        await start(self.dut, ("i_line_go", "i_block_num", "i_block_first", "i_block_last",
-                               "i_restart", "i_lane_d_valid", "i_lane_pix", "i_lane_x",
-                               "i_incl_valid", "i_incl", "i_win_start", "i_win_rd",
-                               "i_win_addr", "i_host_req", "i_host_we", "i_host_addr",
-                               "i_host_wdata"))
-        cocotb.start_soon(self.watch_events())
-
-    async def watch_events(self):
-        dut = self.dut
-        while True:
-            await RisingEdge(dut.i_clk)
-            await ReadOnly()
-            valid = int(dut.o_evt_valid.value)
-            if valid:
-                dbl = int(dut.o_evt_dbl.value)
-                for e in range(self.build.entries):
-                    if valid >> e & 1:
-                        if dbl >> e & 1:
-                            self.evt_dbl[e] += 1
-                            word = self.event_word(e)
-                            self.dbl_by_word[e][word] = self.dbl_by_word[e].get(word, 0) + 1
-                        else:
-                            self.evt_single[e] += 1
-
-    def event_word(self, entry):
-        """address field of the entry's event this cycle"""
-        event = int(self.dut.u_ring_bench.evt.value) >> (EVT_W * entry)
-        return (event >> EVT_ADDR_LSB) & 0xFFFF
-
-    # ------------------------------------------------------------------------
-    # Host window
-    # ------------------------------------------------------------------------
-    async def host(self, addr, we=0, wdata=0):
-        return await host_access(self.dut, addr, we, wdata)
+        await super().start()
+        cocotb.start_soon(self.events.run())
 
     async def table(self):
-        rows = []
-        for e in range(self.build.entries):
-            err, word = await self.host(4 * e)
-            assert err == 0
-            err, count = await self.host(ADDR_COUNT + 4 * e)
-            assert err == 0
-            rows.append({"state": word >> 30, "epoch": (word >> 26) & 0xF,
-                         "block": word & 0xFFFF, "count": count})
-        return rows
-
-    async def diag_read(self, entry, word):
-        return await diag_read(self.host, entry, word)
+        return await entry_rows(self.host, self.build)
 
     # ------------------------------------------------------------------------
     # Lines
@@ -124,9 +62,6 @@ class Bench:
         dut.i_block_first.value = int(ctx["first"])
         dut.i_block_last.value = int(ctx["last"])
         dut.i_restart.value = int(ctx["restart"])
-        dut.i_line_go.value = 1
-        await RisingEdge(dut.i_clk)
-        dut.i_line_go.value = 0
 
         if ctx["first"]:
             self.blocks[ctx["block"]] = BlockStats(b)
@@ -135,16 +70,8 @@ class Bench:
             if incl[p]:
                 stats.add(xs[p])
 
-        reader = None
-        if window is not None:
-            reader = cocotb.start_soon(self.window_run(window))
-
-        await drive_lanes(dut, b, self.rng, xs, incl)
-        while True:
-            await RisingEdge(dut.i_clk)
-            await ReadOnly()
-            if not int(dut.o_run.value):
-                break
+        reader = await run_schedule(dut, b, self.rng, xs, incl,
+                                    None if window is None else self.window_run(window))
         await RisingEdge(dut.i_clk)
         if reader is not None:
             await reader
@@ -223,6 +150,28 @@ class Bench:
                     f"entry {e} count {row['count']}"
         return rows, complete
 
+    async def fill_window(self):
+        """Blocks 0 to WINDOW_BLOCKS - 1, with the entry of each"""
+        for _ in range(self.build.window):
+            await self.run_block()
+        _, complete = await self.check_table()
+        return complete
+
+    async def pick_bad_word(self):
+        """Block 0 of a full window, its entry and a word of it to upset"""
+        block = 0
+        entry = (await self.fill_window())[block]
+        return block, entry, self.rng.randrange(self.build.ring_words)
+
+    async def reuse(self, entry):
+        """Blocks until the entry is freed, taken by a new block and complete again."""
+        for _ in range(4 * self.build.entries):
+            await self.run_block()
+            rows = await self.table()
+            if rows[entry]["state"] == STATE_COMPLETE:
+                return
+        raise AssertionError(f"entry {entry} never complete again")
+
     async def run_checked_block(self, blk, big=False):
         """Block blk with a window read in its first line, then its entry and the ring."""
         window = []
@@ -242,8 +191,7 @@ class Bench:
 @cocotb.test()
 async def test_blocks_and_window(dut):
     """Random blocks with exclusions; entries and windows against exact sums."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await Bench.started(dut)
     b = bench.build
     for blk in range(b.window + 3):
         await bench.run_checked_block(blk, big=(blk == 1))
@@ -258,8 +206,7 @@ async def test_blocks_and_window(dut):
 @cocotb.test()
 async def test_restart_discards_block(dut):
     """A restart mid-block discards the open block and empties the ring."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await Bench.started(dut)
     b = bench.build
     for _ in range(2):
         await bench.run_block()
@@ -293,18 +240,10 @@ async def test_restart_discards_block(dut):
 @cocotb.test()
 async def test_double_flip_drops_entry(dut):
     """An uncorrectable word in a complete entry drops it from the window."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await Bench.started(dut)
     b = bench.build
-    for _ in range(b.window):
-        await bench.run_block()
-    rows, complete = await bench.check_table()
-    victim_block = 0
-    victim = complete[victim_block]
-    word = bench.rng.randrange(b.ring_words)
-    mem = bench.ring.g_entry[victim].u_entry_ram.u_ram.mem[word]
-    bit_a, bit_b = bench.rng.sample(range(192), 2)
-    mem.value = int(mem.value) ^ (1 << bit_a) ^ (1 << bit_b)
+    victim_block, victim, word = await bench.pick_bad_word()
+    bench.upset(victim, word)
     await RisingEdge(dut.i_clk)
 
     k = bench.epoch_line // b.block_lines
@@ -317,7 +256,7 @@ async def test_double_flip_drops_entry(dut):
     bench.check_window(second[0], k)
     rows = await bench.table()
     assert rows[victim]["state"] == STATE_DEAD
-    assert bench.evt_dbl[victim] >= 1
+    assert bench.events.doubles()[victim] >= 1
 
     window = []
     await bench.run_block(window=window)
@@ -327,8 +266,7 @@ async def test_double_flip_drops_entry(dut):
 @cocotb.test()
 async def test_single_flip_in_pair(dut):
     """A corrected word in the accumulating pair leaves the block exact."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await Bench.started(dut)
     b = bench.build
     xs, incl = bench.random_pixels()
     await bench.run_line(xs, incl)
@@ -338,15 +276,14 @@ async def test_single_flip_in_pair(dut):
 
     for e in pair:
         word = bench.rng.randrange(b.ring_words)
-        mem = bench.ring.g_entry[e].u_entry_ram.u_ram.mem[word]
-        mem.value = int(mem.value) ^ (1 << bench.rng.randrange(192))
+        bench.flip(e, word, [bench.rng.randrange(RING_CODE_W)])
     await RisingEdge(dut.i_clk)
 
     for line in range(1, b.block_lines):
         xs, incl = bench.random_pixels()
         await bench.run_line(xs, incl)
-    assert sum(bench.evt_dbl) == 0
-    assert sum(bench.evt_single[e] for e in pair) >= 1
+    assert sum(bench.events.doubles()) == 0
+    assert sum(bench.events.singles()[e] for e in pair) >= 1
     rows, complete = await bench.check_table()
     await bench.check_entry(complete[0], 0)
 
@@ -354,22 +291,12 @@ async def test_single_flip_in_pair(dut):
 @cocotb.test()
 async def test_bad_word_counted_once(dut):
     """An uncorrectable ring word is reported once by every reader, and again after reuse."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await Bench.started(dut)
     b = bench.build
-    for _ in range(b.window):
-        await bench.run_block()
-    rows, complete = await bench.check_table()
-    victim_block = 0
-    victim = complete[victim_block]
-    word = bench.rng.randrange(b.ring_words)
-
-    def upset(bits):
-        mem = bench.ring.g_entry[victim].u_entry_ram.u_ram.mem[word]
-        mem.value = int(mem.value) ^ (1 << bits[0]) ^ (1 << bits[1])
+    victim_block, victim, word = await bench.pick_bad_word()
 
     # Walker sweeps, two window runs and two diagnostic reads
-    upset(bench.rng.sample(range(192), 2))
+    bench.upset(victim, word)
     await ClockCycles(dut.i_clk, 4 * (2 * b.ring_words + b.bands))
     dut.i_block_num.value = bench.epoch_line // b.block_lines
     for _ in range(2):
@@ -381,22 +308,18 @@ async def test_bad_word_counted_once(dut):
     bench.dead_blocks.add(victim_block)
     rows = await bench.table()
     assert rows[victim]["state"] == STATE_DEAD
-    assert bench.evt_dbl[victim] == 1, f"{bench.evt_dbl[victim]} reports of one bad word"
+    reports = bench.events.doubles()[victim]
+    assert reports == 1, f"{reports} reports of one bad word"
 
     # The entry is freed, taken by a new block and rewritten by the scatter
-    for _ in range(4 * b.entries):
-        await bench.run_block()
-        rows = await bench.table()
-        if rows[victim]["state"] == STATE_COMPLETE:
-            break
-    else:
-        raise AssertionError(f"entry {victim} never complete again")
-    assert bench.evt_dbl[victim] == 1
-    upset(bench.rng.sample(range(192), 2))
+    await bench.reuse(victim)
+    assert bench.events.doubles()[victim] == 1
+    bench.upset(victim, word)
     await ClockCycles(dut.i_clk, 4 * (2 * b.ring_words + b.bands))
     rows = await bench.table()
     assert rows[victim]["state"] == STATE_DEAD
-    assert bench.evt_dbl[victim] == 2, f"{bench.evt_dbl[victim] - 1} reports after reuse"
+    reports = bench.events.doubles()[victim]
+    assert reports == 2, f"{reports - 1} reports after reuse"
 
 
 # ----------------------------------------------------------------------------
@@ -409,8 +332,7 @@ RING_TMR = ("u_window_reg", "u_scat_rd_reg", "u_snap_reg", "u_pair_reg", "u_pair
 @cocotb.test()
 async def test_ring_copy_upsets(dut):
     """One flipped copy of a ring register every second cycle changes no entry or window."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await Bench.started(dut)
     b = bench.build
     ring = bench.ring.u_table
     registers = [getattr(ring, name) for name in RING_TMR]
@@ -420,7 +342,7 @@ async def test_ring_copy_upsets(dut):
     for blk in range(b.window + 2):
         await bench.run_checked_block(blk)
     upsets.running = False
-    assert bench.evt_dbl == [0] * b.entries, bench.evt_dbl
+    assert bench.events.doubles() == [0] * b.entries, bench.events.doubles()
     dut._log.info("%d flips over %d bits of the copies", upsets.flips, len(upsets.targets))
     assert upsets.flips >= len(upsets.targets), "some register bits never flipped"
 
@@ -429,21 +351,16 @@ async def dead_entry_with_bad_words(bench, count):
     """A complete entry with count uncorrectable words, killed by its walker."""
     dut = bench.dut
     b = bench.build
-    for _ in range(b.window):
-        await bench.run_block()
-    rows, complete = await bench.check_table()
-    victim = complete[0]
+    victim = (await bench.fill_window())[0]
     words = sorted(bench.rng.sample(range(b.ring_words), count))
     for word in words:
-        mem = bench.ring.g_entry[victim].u_entry_ram.u_ram.mem[word]
-        bits = bench.rng.sample(range(192), 2)
-        mem.value = int(mem.value) ^ (1 << bits[0]) ^ (1 << bits[1])
+        bench.upset(victim, word)
     await ClockCycles(dut.i_clk, 2 * (2 * b.ring_words + b.bands))
     bench.dead_blocks.add(0)
     rows = await bench.table()
     assert rows[victim]["state"] == STATE_DEAD
     # the walker can read a further bad word while the entry dies
-    seen = bench.dbl_by_word[victim]
+    seen = bench.events.doubles_by_word(victim)
     assert seen and all(n == 1 and w in words for w, n in seen.items()), \
         f"reports by word {seen} before the entry died, bad words {words}"
     return victim, words
@@ -452,41 +369,32 @@ async def dead_entry_with_bad_words(bench, count):
 @cocotb.test()
 async def test_bad_words_held_together(dut):
     """Two bad words of one entry are each reported once, and again after reuse."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await Bench.started(dut)
     b = bench.build
     victim, words = await dead_entry_with_bad_words(bench, 2)
     for word in words + words[::-1] + words:
         err, _ = await bench.diag_read(victim, word)
         assert err == 1, f"diagnostic read of bad word {word} without an error"
-    seen = bench.dbl_by_word[victim]
+    seen = bench.events.doubles_by_word(victim)
     assert seen == {w: 1 for w in words}, f"reports by word {seen}, bad words {words}"
 
     # The entry is reused and rewritten, and the same two words go bad again
-    for _ in range(4 * b.entries):
-        await bench.run_block()
-        rows = await bench.table()
-        if rows[victim]["state"] == STATE_COMPLETE:
-            break
-    else:
-        raise AssertionError(f"entry {victim} never complete again")
-    assert bench.dbl_by_word[victim] == {w: 1 for w in words}
+    await bench.reuse(victim)
+    assert bench.events.doubles_by_word(victim) == {w: 1 for w in words}
     for word in words:
-        mem = bench.ring.g_entry[victim].u_entry_ram.u_ram.mem[word]
-        mem.value = int(mem.value) ^ 0b11
+        bench.flip(victim, word, [0, 1])
     await ClockCycles(dut.i_clk, 2 * (2 * b.ring_words + b.bands))
     for word in words:
         err, _ = await bench.diag_read(victim, word)
         assert err == 1
-    seen = bench.dbl_by_word[victim]
+    seen = bench.events.doubles_by_word(victim)
     assert seen == {w: 2 for w in words}, f"reports by word {seen} after reuse"
 
 
 @cocotb.test()
 async def test_held_table_full(dut):
     """A bad word beyond the held ones is reported on every read, the held ones once."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await Bench.started(dut)
     b = bench.build
     if b.ring_words < HELD_WORDS + 1:
         return
@@ -496,7 +404,7 @@ async def test_held_table_full(dut):
         for word in words:
             err, _ = await bench.diag_read(victim, word)
             assert err == 1
-    seen = bench.dbl_by_word[victim]
+    seen = bench.events.doubles_by_word(victim)
     assert sorted(seen) == words, f"reports by word {seen}, bad words {words}"
     assert sorted(seen.values()) == [1] * HELD_WORDS + [passes], \
         f"reports by word {seen}: {HELD_WORDS} held once, one more on each of {passes} passes"
@@ -512,12 +420,11 @@ SCATTER_TMR = ("u_line_pos_reg", "u_slot_seg_reg", "u_counter_reg", "u_ctl_reg",
 @cocotb.test()
 async def test_scatter_copy_upsets(dut):
     """One flipped copy of a scatter register every second cycle misdirects no write."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await Bench.started(dut)
     b = bench.build
     log = AccessLog(dut)
     cocotb.start_soon(log.run())
-    accum = dut.u_scatter_bench.u_accum
+    accum = bench.accum
     registers = [getattr(accum, name) for name in SCATTER_TMR]
     upsets = CopyUpsets(dut, bench.rng, registers)
     cocotb.start_soon(upsets.run())
@@ -526,7 +433,8 @@ async def test_scatter_copy_upsets(dut):
     upsets.running = False
     log.running = False
     log.check_global(b, b.window + 2)
-    assert bench.evt_dbl == [0] * b.entries, bench.evt_dbl
+    assert bench.events.doubles() == [0] * b.entries, bench.events.doubles()
     dut._log.info("%d flips over %d bits of the copies, %d writes checked", upsets.flips,
                   len(upsets.targets), len(log.writes))
     assert upsets.flips >= len(upsets.targets), "some register bits never flipped"
+
