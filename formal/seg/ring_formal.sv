@@ -148,7 +148,8 @@ module ring_formal
       .o_host_rdata  (),
       .o_evt_valid   (),
       .o_evt_dbl     (),
-      .o_evt_sweep   ()
+      .o_evt_sweep   (),
+      .i_checks_off  (1'b0)
   );
 
   // ==========================================================================

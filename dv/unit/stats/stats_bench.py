@@ -38,7 +38,8 @@ INPUTS = ("i_line_go", "i_block_last", "i_line_start", "i_block_num", "i_block_f
           "i_lane_x", "i_incl_valid", "i_incl", "i_scat_rd", "i_scat_rd_sel", "i_scat_rd_addr",
           "i_scat_rd_seg", "i_scat_wr", "i_scat_wr_sel", "i_scat_wr_addr", "i_scat_wr_data",
           "i_block_done", "i_block_sel", "i_block_count", "i_win_start", "i_win_seg",
-          "i_win_rd", "i_win_addr", "i_host_req", "i_host_we", "i_host_addr", "i_host_wdata")
+          "i_win_rd", "i_win_addr", "i_host_req", "i_host_we", "i_host_addr", "i_host_wdata",
+          "i_checks_off")
 
 
 # ----------------------------------------------------------------------------

@@ -77,7 +77,9 @@ module tb_stats
     // events
     output logic [                  ENTRIES-1:0] o_evt_valid,
     output logic [                  ENTRIES-1:0] o_evt_dbl,
-    output logic [                  ENTRIES-1:0] o_evt_sweep
+    output logic [                  ENTRIES-1:0] o_evt_sweep,
+    // assertions of the block count register held off
+    input  logic                                 i_checks_off
 );
 
   // --------------------------------------------------------------------------
@@ -206,6 +208,19 @@ module tb_stats
         .o_block_sel   (block_sel),
         .o_block_count (block_count)
     );
+
+`ifndef SYNTHESIS
+    // The negative control of the count upsets flips one bit in every copy on
+    // purpose, so the register's own assertions are held off until the reset
+    // that follows it.
+    always @(i_checks_off) begin
+      if (i_checks_off === 1'b1) begin
+        $assertoff(0, u_accum.u_count_reg);
+      end else begin
+        $asserton(0, u_accum.u_count_reg);
+      end
+    end
+`endif
   end else begin : g_driven_scatter
     assign o_run        = 1'b0;
     assign line_start   = i_line_start;

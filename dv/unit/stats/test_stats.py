@@ -3,11 +3,11 @@
 # ============================================================================
 
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
-from stats_bench import (HELD_WORDS, RING_CODE_W, STATE_ACCUM, STATE_COMPLETE, STATE_DEAD,
-                         AccessLog, CopyUpsets, StatsBench, entry_rows, run_schedule,
-                         window_run)
+from stats_bench import (COUNT_W, HELD_WORDS, RING_CODE_W, STATE_ACCUM, STATE_COMPLETE,
+                         STATE_DEAD, AccessLog, CopyUpsets, StatsBench, entry_rows,
+                         run_schedule, window_run)
 from stats_model import STAT_W, BlockStats, unpack_word
 
 
@@ -438,3 +438,117 @@ async def test_scatter_copy_upsets(dut):
                   len(upsets.targets), len(log.writes))
     assert upsets.flips >= len(upsets.targets), "some register bits never flipped"
 
+
+# ----------------------------------------------------------------------------
+# Upsets in the scatter's block counts
+# ----------------------------------------------------------------------------
+def flip_copy(register, copy, mask):
+    storage = getattr(register, f"u_copy_{copy}").q_r
+    storage.value = int(storage.value) ^ mask
+
+
+class CountFlips:
+    """Flips every bit of one copy of the block counts at three points of each block.
+
+    The points are the cycle after the block's first count load, the load of its
+    last slot and the cycle in which the ring takes the counts. Point n of block k
+    hits copy (k + n) mod 3, so three blocks hit each copy at each point.
+    """
+
+    def __init__(self, bench, register):
+        self.bench = bench
+        self.register = register
+        self.width = len(register.o_q)
+        self.loads = bench.build.slots * bench.build.block_lines
+        self.hits = {}
+        self.running = True
+
+    async def run(self):
+        dut = self.bench.dut
+        accum = self.bench.accum
+        everything = (1 << self.width) - 1
+        block = 0
+        load = 0
+        after_first = False
+        while self.running:
+            await FallingEdge(dut.i_clk)
+            points = []
+            if after_first:
+                points.append(0)
+                after_first = False
+            if int(accum.count_load.value):
+                if load == 0:
+                    after_first = True
+                if load == self.loads - 1:
+                    points.append(1)
+                load += 1
+            if int(dut.block_done.value):
+                points.append(2)
+            for point in points:
+                copy = (block + point) % 3
+                flip_copy(self.register, copy, everything)
+                self.hits[(point, copy)] = self.hits.get((point, copy), 0) + 1
+            if 2 in points:
+                block += 1
+                load = 0
+
+
+@cocotb.test()
+async def test_count_copy_upsets(dut):
+    """Flipped copies of the block counts change no count, and all three flipped do."""
+    bench = await Bench.started(dut)
+    b = bench.build
+    log = AccessLog(dut)
+    cocotb.start_soon(log.run())
+    register = bench.accum.u_count_reg
+
+    # One bit of one copy every second cycle
+    upsets = CopyUpsets(dut, bench.rng, [register])
+    cocotb.start_soon(upsets.run())
+    blk = 0
+    while blk < b.window + 2 or upsets.flips < len(upsets.targets):
+        await bench.run_checked_block(blk)
+        blk += 1
+    upsets.running = False
+    await ClockCycles(dut.i_clk, 3)
+
+    # Every bit of each copy inside a block, at its last slot and at its end
+    flips = CountFlips(bench, register)
+    cocotb.start_soon(flips.run())
+    for _ in range(3):
+        await bench.run_checked_block(blk)
+        blk += 1
+    flips.running = False
+    assert sorted(flips.hits) == [(p, c) for p in range(3) for c in range(3)], flips.hits
+
+    counts = [(sel, c[0]) for sel, c in log.block_ends]
+    expect = [(b.end_sel, bench.blocks[k].count) for k in range(blk)]
+    assert counts == expect, f"block counts {counts} differ from {expect}"
+    assert all(c[1:] == [0] * (len(c) - 1) for _, c in log.block_ends), log.block_ends
+    log.check_global(b, blk)
+    assert bench.events.doubles() == [0] * b.entries, bench.events.doubles()
+    dut._log.info("%d single-bit flips over %d copy bits, then whole copies at %s",
+                  upsets.flips, len(upsets.targets), flips.hits)
+    assert upsets.flips >= len(upsets.targets), "some copy bits never flipped"
+
+    # Negative control: one count bit in all three copies as the ring takes it
+    bit = bench.rng.randrange(COUNT_W)
+
+    async def flip_at_block_end():
+        while True:
+            await FallingEdge(dut.i_clk)
+            if int(dut.block_done.value):
+                for copy in range(3):
+                    flip_copy(register, copy, 1 << bit)
+                return
+
+    dut.i_checks_off.value = 1
+    cocotb.start_soon(flip_at_block_end())
+    await bench.run_block()
+    rows = await bench.table()
+    held = [e for e, r in enumerate(rows) if r["state"] == STATE_COMPLETE and r["block"] == blk]
+    assert len(held) == 1, f"block {blk} held in entries {held}"
+    got = rows[held[0]]["count"]
+    want = bench.blocks[blk].count
+    dut._log.info("count bit %d flipped in all copies: the ring holds %d for %d", bit, got, want)
+    assert got == want ^ (1 << bit), f"ring count {got} for block {blk}, count {want}"
