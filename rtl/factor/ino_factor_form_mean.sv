@@ -20,6 +20,29 @@ module ino_factor_form_mean
 );
 
   // ==========================================================================
+  // Constants
+  // ==========================================================================
+  // Carry-select split of each subtraction
+  localparam int LOW_W = DIV_X_W / 2;
+  localparam int HIGH_W = DIV_X_W - LOW_W;
+
+  // ==========================================================================
+  // Functions
+  // ==========================================================================
+  // {borrow, x - y}. Both high halves are formed at once and picked by the
+  // borrow of the low half, to keep the ripple off the remainder loop.
+  function automatic logic [DIV_X_W:0] subtract(input logic [DIV_X_W-1:0] x,
+                                                input logic [DIV_X_W-1:0] y);
+    logic [ LOW_W:0] low;
+    logic [HIGH_W:0] high;
+    logic [HIGH_W:0] high_borrow;
+    low         = {1'b0, x[LOW_W-1:0]} - {1'b0, y[LOW_W-1:0]};
+    high        = {1'b0, x[DIV_X_W-1:LOW_W]} - {1'b0, y[DIV_X_W-1:LOW_W]};
+    high_borrow = {1'b0, x[DIV_X_W-1:LOW_W]} + {1'b1, ~y[DIV_X_W-1:LOW_W]};
+    return {low[LOW_W] ? high_borrow : high, low[LOW_W-1:0]};
+  endfunction
+
+  // ==========================================================================
   // Divider
   // ==========================================================================
   logic [    N_W-1:0] div_rem_r;
@@ -35,9 +58,9 @@ module ino_factor_form_mean
   // Restoring radix-4 step against n, 2n and 3n
   always_comb begin
     div_x       = {div_rem_r, div_dividend_r[MU_W-1-:2]};
-    div_diff_1  = {1'b0, div_x} - {1'b0, DIV_X_W'(i_n)};
-    div_diff_2  = {1'b0, div_x} - {1'b0, DIV_X_W'({i_n, 1'b0})};
-    div_diff_3  = {1'b0, div_x} - {1'b0, i_n_triple};
+    div_diff_1  = subtract(div_x, DIV_X_W'(i_n));
+    div_diff_2  = subtract(div_x, DIV_X_W'({i_n, 1'b0}));
+    div_diff_3  = subtract(div_x, i_n_triple);
     div_digit   = 2'd0;
     div_rem_nxt = div_x;
     if (!div_diff_3[DIV_X_W]) begin

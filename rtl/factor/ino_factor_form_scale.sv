@@ -45,6 +45,12 @@ module ino_factor_form_scale
   localparam int HALF_SH_W = $clog2((FACC_W + LEFT_MAX) / 2);
   localparam int BITLEN_W = $clog2(FACC_W + 1);
 
+  // The largest diagonal is scaled over two cycles, by 8 bits a step of
+  // half's upper bits and then by 2 bits a step of its low FINE_W bits,
+  // because half_r also drives the step 2 shifter and its selects are slow
+  localparam int FINE_W = 2;
+  localparam int COARSE_W = WORK_W + 2 * ((1 << FINE_W) - 1);
+
   // ==========================================================================
   // Types
   // ==========================================================================
@@ -77,6 +83,15 @@ module ino_factor_form_scale
     return wide[WORK_W-1:0];
   endfunction
 
+  // The same shift by the upper bits of half alone, low COARSE_W bits
+  function automatic logic [COARSE_W-1:0] scale_coarse(
+      input logic signed [FACC_W-1:0] value, input logic [HALF_SH_W-FINE_W-1:0] half_coarse);
+    logic signed [WIDE_W-1:0] wide;
+    wide = {value, LEFT_MAX'(0)};
+    wide = wide >>> {half_coarse, (FINE_W + 1)'(0)};
+    return wide[COARSE_W-1:0];
+  endfunction
+
   // ==========================================================================
   // Step 1: largest diagonal, exponent and load
   // ==========================================================================
@@ -90,7 +105,9 @@ module ino_factor_form_scale
   logic        [HALF_SH_W-1:0] half_nxt;
   logic        [HALF_SH_W-1:0] half_r;
   logic signed [   FEXP_W-1:0] e_r;
-  logic        [   WORK_W-1:0] max_am_r;
+  logic        [ COARSE_W-1:0] max_coarse_r;
+  logic        [   FINE_W-1:0] max_fine_r;
+  logic        [   WORK_W-1:0] max_am;
   logic        [   WORK_W-1:0] load_r;
 
   // Compare split at bit 36, select in the next cycle
@@ -110,13 +127,18 @@ module ino_factor_form_scale
   assign half_nxt   = (max_length == '0) ? HALF_SH_W'(LEFT_MAX / 2)
                     : HALF_SH_W'((max_length - BITLEN_W'(E_TARGET - LEFT_MAX)) >> 1);
 
+  // The fine step has its own copy of half's low bits, so that it does
+  // not load the step 2 shifter's select nets
+  assign max_am = WORK_W'(max_coarse_r >> {max_fine_r, 1'b0});
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      max_r    <= '0;
-      half_r   <= '0;
-      e_r      <= '0;
-      max_am_r <= '0;
-      load_r   <= '0;
+      max_r        <= '0;
+      half_r       <= '0;
+      e_r          <= '0;
+      max_coarse_r <= '0;
+      max_fine_r   <= '0;
+      load_r       <= '0;
     end else begin
       if (i_start) begin
         max_r <= '0;
@@ -128,10 +150,11 @@ module ino_factor_form_scale
         e_r    <= FEXP_W'({half_nxt, 1'b0}) - FEXP_W'(LEFT_MAX);
       end
       if (i_set_max) begin
-        max_am_r <= scale(max_r, half_r);
+        max_coarse_r <= scale_coarse(max_r, half_r[HALF_SH_W-1:FINE_W]);
+        max_fine_r   <= half_r[FINE_W-1:0];
       end
       if (i_set_load) begin
-        load_r <= max_am_r >> i_load_shift;
+        load_r <= max_am >> i_load_shift;
       end
     end
   end
