@@ -605,6 +605,9 @@ Row accumulator       valid flag, bin end flag, bank, RAM select and address of 
                       with its transposer bank and address, from the read to the write
 Transposer            bank requests, write enables and addresses
 Coefficient banks     write enables, write addresses, accepted host write and its index
+Factorization engine  run state and step, segment and mode of the run, form sequencer,
+                      column walk of the Cholesky step, window count n with 3n,
+                      low-count flag, copy of MIN_COUNT
 Record FIFO           staging flag, write and read pointers, word count, full and empty
                       flags, read stages, output queue pointers, count, valid flag and
                       error flags
@@ -679,13 +682,16 @@ flags to the bank in step 5 alone, so an upset there can change one W or mu
 word of the result being written, but it never opens an inactive half
 between runs.
 
-The scatter's block counts and the engine's window count and MIN_COUNT
-copy stay plain. An upset of a block count makes that block's count
-disagree with its sums in every run that reads it. An upset of the engine's
-window count or MIN_COUNT copy during a run can end the run with a false
-low count, which restarts the statistics in the global mode and the run's
-segment in the segmented mode, so that the swath or segment is scored
-without statistics until its window refills.
+The scatter's block counts stay plain. An upset of a block count makes that
+block's count disagree with its sums in every run that reads it.
+
+The factorization engine's window count, low-count flag and copy of
+MIN_COUNT are triplicated, because one upset there during a run could end
+the run with a false low count. That would restart the statistics (the
+run's segment alone in the segmented mode), and the swath or segment would
+be scored without statistics until its window refilled. The count's triple,
+which the mean divider takes, is held in the same triplicated word as the
+count.
 
 The register port's channel state (the write and read states, the address
 and data taken, and their valid flags) stays plain. An upset there can give

@@ -422,7 +422,6 @@ module ino_factor_engine
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       load_shift_r <= '0;
-      min_count_r  <= '0;
       n_r          <= '0;
       e_r          <= '0;
       mask_r       <= '0;
@@ -431,7 +430,6 @@ module ino_factor_engine
     end else begin
       if (run_start) begin
         load_shift_r <= i_load_shift;
-        min_count_r  <= i_min_count;
       end
       if (form_done && !form_pass_bad) begin
         n_r    <= form_n;
@@ -449,6 +447,19 @@ module ino_factor_engine
 
   assign o_fact_exp    = exp_r;
   assign o_fact_window = mask_r;
+
+  // MIN_COUNT copy (TMR). One upset here could end the run as a false low
+  // count, which restarts the statistics.
+  ino_tmr_reg #(
+      .WIDTH      ($bits(min_count_r)),
+      .RESET_VALUE('0)
+  ) u_min_count_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (run_start),
+      .i_d    (i_min_count),
+      .o_q    (min_count_r)
+  );
 
   // ==========================================================================
   // Column exponents

@@ -127,6 +127,12 @@ module ino_factor_form_ctl
     logic [DIV_STEP_W-1:0]  div_step;
   } seq_t;
 
+  // Window count and its triple, for the mean divider
+  typedef struct packed {
+    logic [31:0]        n;
+    logic [DIV_X_W-1:0] n_triple;
+  } count_t;
+
   // Ring read, followed to the operand stage
   typedef struct packed {
     logic                   valid;
@@ -301,15 +307,17 @@ module ino_factor_form_ctl
   // ==========================================================================
   // Window count, mask and ring errors
   // ==========================================================================
-  logic [                 31:0] n_r;
-  logic [          DIV_X_W-1:0] n_triple_r;
-  logic [MAX_WINDOW_BLOCKS-1:0] mask_r;
-  logic                         err_seen_r;
-  logic                         mask_moved_r;
-  logic                         pass_bad_r;
-  logic                         count_low_r;
-  logic                         sample_now;
-  logic                         mask_differs;
+  count_t                         count_r;
+  count_t                         count_nxt;
+  logic   [              N_W-1:0] win_count;
+  logic                           count_low_nxt;
+  logic                           count_low_r;
+  logic   [MAX_WINDOW_BLOCKS-1:0] mask_r;
+  logic                           err_seen_r;
+  logic                           mask_moved_r;
+  logic                           pass_bad_r;
+  logic                           sample_now;
+  logic                           mask_differs;
 
   // Sampled two cycles after the start, so that a start in the cycle of the
   // ring snapshot reads the new live set
@@ -320,19 +328,13 @@ module ino_factor_form_ctl
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      n_r          <= '0;
-      n_triple_r   <= '0;
       mask_r       <= '0;
       err_seen_r   <= 1'b0;
       mask_moved_r <= 1'b0;
       pass_bad_r   <= 1'b0;
-      count_low_r  <= 1'b0;
     end else begin
-      count_low_r <= n_r == '0 || n_r < i_min_count;
       if (sample_now) begin
-        n_r        <= i_win_count;
-        n_triple_r <= DIV_X_W'(i_win_count[N_W-1:0]) + DIV_X_W'({i_win_count[N_W-1:0], 1'b0});
-        mask_r     <= i_win_mask;
+        mask_r <= i_win_mask;
       end
       if (seq_r.busy && i_win_valid && i_win_err) begin
         err_seen_r <= 1'b1;
@@ -351,9 +353,38 @@ module ino_factor_form_ctl
     end
   end
 
+  // Count and low-count flag (TMR). One upset here could end the run as a
+  // false low count, which restarts the statistics.
+  assign win_count          = i_win_count[N_W-1:0];
+  assign count_nxt.n        = i_win_count;
+  assign count_nxt.n_triple = DIV_X_W'(win_count) + DIV_X_W'({win_count, 1'b0});
+  assign count_low_nxt      = count_r.n == '0 || count_r.n < i_min_count;
+
+  ino_tmr_reg #(
+      .WIDTH      ($bits(count_t)),
+      .RESET_VALUE('0)
+  ) u_count_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (sample_now),
+      .i_d    (count_nxt),
+      .o_q    (count_r)
+  );
+
+  ino_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_count_low_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (count_low_nxt),
+      .o_q    (count_low_r)
+  );
+
   assign o_pass_bad = pass_bad_r;
-  assign o_n        = n_r;
-  assign o_n_triple = n_triple_r;
+  assign o_n        = count_r.n;
+  assign o_n_triple = count_r.n_triple;
   assign o_mask     = mask_r;
 
   // ==========================================================================
