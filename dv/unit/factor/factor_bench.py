@@ -292,6 +292,7 @@ class FactorBench:
         self.stray = []
         self.evts = []
         self.watchers = []
+        self.monitors = []
         self.block = 0
         self.line_num = 0
         self.epoch = 0
@@ -496,6 +497,10 @@ class FactorBench:
                 run.seen_running = True
             elif run.seen_running or cycle > run.start + 4:
                 run.end = cycle
+
+        # Settled outputs, for the tests that compare whole runs
+        for monitor in self.monitors:
+            monitor(cycle)
 
     # ------------------------------------------------------------------------
     # Lines and blocks

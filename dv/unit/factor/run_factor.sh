@@ -4,7 +4,7 @@
 # ============================================================================
 # run_factor.sh [BUILD_DIR]          every triangle and test, one after another
 # run_factor.sh -l                   the jobs as JOB=NEEDS, largest triangle first
-# run_factor.sh -x JOB [BUILD_DIR]   one job, dD.compile or dD.TEST
+# run_factor.sh -x JOB [BUILD_DIR]   one job, dD.compile, dD.TEST or dD.unchecked
 # run_factor.sh -s [BUILD_DIR]       results of the last jobs
 # BUILD_DIR defaults to build/factor under the repository. FACTOR_BANDS
 # selects the triangles and FACTOR_SPLIT those that run a process a test.
@@ -33,6 +33,12 @@ build="${1:-$root/build/factor}"
 # and the others take no longer whole than the longest top-level jobs.
 bands_list="${FACTOR_BANDS:-64 36 12 8}"
 split_list="${FACTOR_SPLIT:-64}"
+
+# Tests that upset every copy of a triplicated register, which the design's
+# assertions report. They run in a build of their own without assertions
+# (SYNTHESIS defined), at a triangle whose work RAM stays in flops.
+unchecked_tests="test_count_all_copies"
+unchecked_bands="8"
 mapfile -t tests < <(awk '/^@cocotb\.test/ { want = 1; next }
   want && match($0, /^async def (test_[a-z0-9_]+)/) { sub(/^async def /, ""); sub(/\(.*/, "");
   print; want = 0 }' "$here/$module.py")
@@ -51,6 +57,9 @@ segments_of() {
 job_names() {
   local bands test
   for bands in $bands_list; do
+    if [[ " $unchecked_bands " == *" $bands "* ]]; then
+      echo "d$bands.unchecked="
+    fi
     if [[ " $split_list " != *" $bands "* ]]; then
       echo "d$bands="
       continue
@@ -78,6 +87,10 @@ run_job() {
   rm -f "$build/$name.status"
   if [[ -z "$rest" ]]; then
     "$runner" -b "$build/$bands" -m "$module" "${opts[@]}" > "$build/$name.log" 2>&1 \
+      || status=$?
+  elif [[ "$rest" == unchecked ]]; then
+    FACTOR_ASSERTIONS_OFF=1 "$runner" -b "$build/$bands/unchecked" -m "$module" -D SYNTHESIS \
+      -e "^$module\\.(${unchecked_tests// /|})\$" "${opts[@]}" > "$build/$name.log" 2>&1 \
       || status=$?
   elif [[ "$rest" == compile ]]; then
     rm -rf "$cache"

@@ -2,6 +2,7 @@
 # test_factor_engine.py : factorization engine unit tests
 # ============================================================================
 
+import os
 import random
 
 import cocotb
@@ -864,4 +865,212 @@ async def test_segment_start_guard(dut):
     runs = await bench.run_lines([second], regions, during=restart_line)
     fail_on(bench.check_nothing_written(runs[0]) + bench.check_pulses(runs[0], {"abandon": 1}),
             f"restart line in the run of segment {second}")
+    no_stray(bench)
+
+
+# ============================================================================
+# Upsets in the triplicated window count and MIN_COUNT copy
+# ============================================================================
+OUTPUT_PORTS = ["o_win_start", "o_win_rd", "o_win_addr", "o_fact_wr", "o_fact_w_addr",
+                "o_fact_w_data", "o_fact_mu_wr", "o_fact_mu_addr", "o_fact_mu_data",
+                "o_fact_done", "o_fact_exp", "o_fact_window", "o_fact_fail", "o_run_seg",
+                "o_restart_req", "o_seg_restart_req", "o_running", "o_outcome",
+                "o_fact_cause", "o_evt"]
+LOW_PULSES = {"low_count": 1, "o_restart_req": 1}
+SAMPLE_OFFSET = 4   # run cycle in which the form loads the window count
+COPY_TESTS_MAX_BANDS = 12
+
+
+def count_registers(dut):
+    """window count with its triple, low-count flag, MIN_COUNT copy"""
+    ctl = dut.u_form.u_ctl
+    return {"count": ctl.u_count_reg, "count_low": ctl.u_count_low_reg,
+            "min_count": dut.u_min_count_reg}
+
+
+def copies(tmr):
+    return [getattr(tmr, f"u_copy_{copy}").q_r for copy in range(3)]
+
+
+async def traced_run(bench, entries, during=None):
+    """one run block, with every output from the run start to the block end"""
+    trace = {}
+
+    def monitor(cycle):
+        trace[cycle] = tuple(str(getattr(bench.dut, name).value) for name in OUTPUT_PORTS)
+
+    bench.monitors.append(monitor)
+    run = await bench.run_block(entries, during=during)
+    bench.monitors.remove(monitor)
+    return run, [trace[c] for c in sorted(trace) if c >= run.start]
+
+
+def trace_errors(trace, reference):
+    errors = []
+    if len(trace) != len(reference):
+        errors.append(f"{len(trace)} cycles traced, {len(reference)} in the reference")
+    for offset, (seen, want) in enumerate(zip(trace, reference)):
+        for name, a, b in zip(OUTPUT_PORTS, seen, want):
+            if a != b:
+                errors.append(f"run cycle {offset}: {name} {a}, reference {b}")
+    return errors
+
+
+class CopyFlips:
+    """Flips one bit of one copy every cycle, every bit of every copy in each
+    phase of the run in turn. Consecutive flips hit different registers, so a
+    copy is refreshed before its register is hit again."""
+
+    PHASES = ("early", "decide", "held")
+
+    def __init__(self, bench, registers, rng, decision):
+        self.bench = bench
+        self.rng = rng
+        self.decision = decision
+        self.targets = []
+        for name, tmr in registers.items():
+            width = len(tmr.o_q)
+            for copy, storage in enumerate(copies(tmr)):
+                self.targets += [(name, copy, storage, bit) for bit in range(width)]
+        self.pending = {phase: [] for phase in self.PHASES}
+        self.hit = {phase: set() for phase in self.PHASES}
+        self.last = None
+        self.flips = 0
+
+    def phase(self, cycle):
+        """early up to the count's load, decide up to the low-count decision"""
+        run = self.bench.run
+        if run is None or run.end >= 0:
+            return "held"
+        offset = cycle - run.start
+        if offset <= SAMPLE_OFFSET:
+            return "early"
+        return "decide" if offset <= self.decision else "held"
+
+    def __call__(self, cycle):
+        phase = self.phase(cycle)
+        pending = self.pending[phase]
+        if not pending:
+            pending.extend(self.rng.sample(range(len(self.targets)), len(self.targets)))
+        for k, index in enumerate(pending):
+            name, _, storage, bit = self.targets[index]
+            if name != self.last:
+                del pending[k]
+                storage.value = int(storage.value) ^ (1 << bit)
+                self.hit[phase].add(index)
+                self.last = name
+                self.flips += 1
+                return
+        self.last = None
+
+    def covered(self):
+        return all(len(self.hit[p]) == len(self.targets) for p in ("decide", "held"))
+
+
+async def decision_offset(bench, entries):
+    """run cycle of the low-count decision, two before the outcome"""
+    n = sum(e.count for e in entries.values())
+    bench.set_controls(min_count=n + 1)
+    run = await bench.run_block(entries)
+    fail_on(bench.check_nothing_written(run) + bench.check_pulses(run, LOW_PULSES),
+            "low count before the upsets")
+    return run.end - run.start - 2
+
+
+@cocotb.skipif(int(cocotb.top.DET_BANDS.value) > COPY_TESTS_MAX_BANDS,
+               reason="runs at D = 8 and 12")
+@cocotb.test()
+async def test_count_copy_upsets(dut):
+    """one flipped copy of the window count, low-count flag or MIN_COUNT copy changes no output"""
+    bench = await setup(dut)
+    rng = np.random.default_rng(25)
+    entries = window(bench, rng, 100.0, pixels=32)
+    n = sum(e.count for e in entries.values())
+    decision = await decision_offset(bench, entries)
+    registers = count_registers(dut)
+    flips = CopyFlips(bench, registers, random.Random(25), decision)
+
+    # n equal to MIN_COUNT is a good run and one less is a low count, so an
+    # upset that reached either value would change the outcome. The first
+    # run of each sets the held outputs (exponent and window) for the others.
+    for min_count, pulses in [(n, {"o_fact_done": 1, "good": 1}), (n + 1, LOW_PULSES)]:
+        bench.set_controls(min_count=min_count)
+        await bench.run_block(entries)
+        reference, reference_trace = await traced_run(bench, entries)
+        fail_on(bench.check_pulses(reference, pulses), f"MIN_COUNT {min_count}, reference")
+        if "good" in pulses:
+            fail_on(bench.check_ok(reference, bench.expect(entries), bench.mask_of(entries)),
+                    f"MIN_COUNT {min_count}, reference")
+        _, again = await traced_run(bench, entries)
+        fail_on(trace_errors(again, reference_trace), f"MIN_COUNT {min_count}, second reference")
+
+        flips.hit = {phase: set() for phase in CopyFlips.PHASES}
+        before = flips.flips
+        bench.watchers.append(flips)
+        runs = 0
+        while not flips.covered():
+            assert runs < 40, f"copy bits not covered after {runs} runs"
+            _, trace = await traced_run(bench, entries)
+            fail_on(trace_errors(trace, reference_trace),
+                    f"MIN_COUNT {min_count}, run {runs} with upsets")
+            runs += 1
+        bench.watchers.remove(flips)
+        dut._log.info(f"MIN_COUNT {min_count}: {runs} runs, {flips.flips - before} flips over "
+                      f"{len(flips.targets)} copy bits, decision in run cycle {decision}, "
+                      f"{len(flips.hit['early'])} bits also flipped before the sample")
+    no_stray(bench)
+
+
+# The design's own assertions report an upset of every copy, so this test
+# runs only in the build without them (run_factor.sh, job d8.unchecked)
+@cocotb.skipif(int(cocotb.top.DET_BANDS.value) > COPY_TESTS_MAX_BANDS
+               or os.environ.get("FACTOR_ASSERTIONS_OFF") != "1",
+               reason="runs at D = 8 and 12 without the design's assertions")
+@cocotb.test()
+async def test_count_all_copies(dut):
+    """the same bit flipped in all three copies of each register is seen"""
+    bench = await setup(dut)
+    rng = np.random.default_rng(26)
+    entries = window(bench, rng, 100.0, pixels=32)
+    n = sum(e.count for e in entries.values())
+    decision = await decision_offset(bench, entries)
+    registers = count_registers(dut)
+    triple_w = len(registers["count"].o_q) - 32
+    bench.set_controls(min_count=n)
+    res = bench.expect(entries)
+    await bench.run_block(entries)
+    _, reference_trace = await traced_run(bench, entries)
+
+    def flip_all(tmr, bit, offset):
+        """the same bit of every copy, in run cycle offset"""
+        async def during(b, run):
+            def flip(cycle):
+                for storage in copies(tmr):
+                    storage.value = int(storage.value) ^ (1 << bit)
+
+            await b.step(run.start + offset - 1 - b.cycle)
+            b.watchers.append(flip)
+            await b.step()
+            b.watchers.remove(flip)
+        return during
+
+    # Each of these ends a run of n = MIN_COUNT as a low count
+    top_bit = n.bit_length() - 1
+    cases = [("MIN_COUNT bit 30", registers["min_count"], 30, SAMPLE_OFFSET + 3),
+             (f"n bit {top_bit}", registers["count"], triple_w + top_bit, SAMPLE_OFFSET + 3),
+             ("low-count flag", registers["count_low"], 0, decision)]
+    for what, tmr, bit, offset in cases:
+        run = await bench.run_block(entries, during=flip_all(tmr, bit, offset))
+        fail_on(bench.check_nothing_written(run) + bench.check_pulses(run, LOW_PULSES),
+                f"{what} in all copies")
+
+    # 3n feeds the mean divider alone
+    triple_bit = (3 * n).bit_length() - 1
+    run, trace = await traced_run(bench, entries,
+                                  during=flip_all(registers["count"], triple_bit,
+                                                  SAMPLE_OFFSET + 3))
+    errors = bench.check_ok(run, res, bench.mask_of(entries))
+    assert any(e.startswith("mu[") for e in errors), \
+        f"3n bit {triple_bit} in all copies left every mean as the model gives it"
+    assert trace_errors(trace, reference_trace), "3n upset in all copies not seen"
     no_stray(bench)
