@@ -881,6 +881,15 @@ SAMPLE_OFFSET = 4   # run cycle in which the form loads the window count
 COPY_TESTS_MAX_BANDS = 12
 
 
+def copy_test_excluded(unchecked):
+    """why a copy upset test is left out of this build, or None"""
+    if int(cocotb.top.DET_BANDS.value) > COPY_TESTS_MAX_BANDS:
+        return f"runs at D = {COPY_TESTS_MAX_BANDS} and below"
+    if unchecked and os.environ.get("FACTOR_ASSERTIONS_OFF") != "1":
+        return "runs without the design's assertions, job d8.unchecked of run_factor.sh"
+    return None
+
+
 def count_registers(dut):
     """window count with its triple, low-count flag, MIN_COUNT copy"""
     ctl = dut.u_form.u_ctl
@@ -977,11 +986,15 @@ async def decision_offset(bench, entries):
     return run.end - run.start - 2
 
 
-@cocotb.skipif(int(cocotb.top.DET_BANDS.value) > COPY_TESTS_MAX_BANDS,
-               reason="runs at D = 8 and 12")
+# A test filter runs a skipped test as well, so each of these tests checks
+# its build again
+@cocotb.skipif(copy_test_excluded(False) is not None, reason=copy_test_excluded(False))
 @cocotb.test()
 async def test_count_copy_upsets(dut):
     """one flipped copy of the window count, low-count flag or MIN_COUNT copy changes no output"""
+    if copy_test_excluded(False):
+        dut._log.info(f"left out: {copy_test_excluded(False)}")
+        return
     bench = await setup(dut)
     rng = np.random.default_rng(25)
     entries = window(bench, rng, 100.0, pixels=32)
@@ -1022,13 +1035,14 @@ async def test_count_copy_upsets(dut):
 
 
 # The design's own assertions report an upset of every copy, so this test
-# runs only in the build without them (run_factor.sh, job d8.unchecked)
-@cocotb.skipif(int(cocotb.top.DET_BANDS.value) > COPY_TESTS_MAX_BANDS
-               or os.environ.get("FACTOR_ASSERTIONS_OFF") != "1",
-               reason="runs at D = 8 and 12 without the design's assertions")
+# runs only in the build without them
+@cocotb.skipif(copy_test_excluded(True) is not None, reason=copy_test_excluded(True))
 @cocotb.test()
 async def test_count_all_copies(dut):
     """the same bit flipped in all three copies of each register is seen"""
+    if copy_test_excluded(True):
+        dut._log.info(f"left out: {copy_test_excluded(True)}")
+        return
     bench = await setup(dut)
     rng = np.random.default_rng(26)
     entries = window(bench, rng, 100.0, pixels=32)
