@@ -44,30 +44,40 @@ module ino_stat_ring_window
   // ==========================================================================
   // The count is summed over two cycles, pairs of entries first, and the
   // mask and block count are delayed to match, so that all three always
-  // describe one live set.
+  // describe one live set. The counts of a pair are summed ungated and the
+  // live flags pick the sum, one count or zero behind the adder.
   localparam int COUNT_PAIRS = (ENTRIES + 1) / 2;
   localparam int PAIR_W = RING_COUNT_W + 1;
   localparam int COUNT_SUM_W = RING_COUNT_W + $clog2(ENTRIES);
   localparam int COUNT_LEAVES = 8;
 
-  logic [          ENTRIES-1:0][RING_COUNT_W-1:0] live_count;
-  logic [      COUNT_PAIRS-1:0][      PAIR_W-1:0] pair_count_r;
-  logic [     COUNT_LEAVES-1:0][ COUNT_SUM_W-1:0] count_leaf;
-  logic [                  3:0][ COUNT_SUM_W-1:0] count_four;
-  logic [                  1:0][ COUNT_SUM_W-1:0] count_two;
-  logic [      COUNT_SUM_W-1:0]                   count_sum;
-  logic [          BLOCK_W-1:0]                   live_age;
-  logic [MAX_WINDOW_BLOCKS-1:0]                   mask_sum;
-  logic [                  3:0]                   blocks_sum;
-  logic [MAX_WINDOW_BLOCKS-1:0]                   mask_sum_r;
-  logic [                  3:0]                   blocks_sum_r;
+  logic [      COUNT_PAIRS-1:0][            1:0] pair_live;
+  logic [      COUNT_PAIRS-1:0][     PAIR_W-1:0] pair_count_r;
+  logic [     COUNT_LEAVES-1:0][COUNT_SUM_W-1:0] count_leaf;
+  logic [                  3:0][COUNT_SUM_W-1:0] count_four;
+  logic [                  1:0][COUNT_SUM_W-1:0] count_two;
+  logic [      COUNT_SUM_W-1:0]                  count_sum;
+  logic [          BLOCK_W-1:0]                  live_age;
+  logic [MAX_WINDOW_BLOCKS-1:0]                  mask_sum;
+  logic [                  3:0]                  blocks_sum;
+  logic [MAX_WINDOW_BLOCKS-1:0]                  mask_sum_r;
+  logic [                  3:0]                  blocks_sum_r;
+
+  always_comb begin
+    pair_live = '0;
+    for (int p = 0; p < COUNT_PAIRS; p++) begin
+      pair_live[p][0] = i_live[2*p];
+      if (2 * p + 1 < ENTRIES) begin
+        pair_live[p][1] = i_live[2*p+1];
+      end
+    end
+  end
 
   always_comb begin
     mask_sum   = '0;
     blocks_sum = '0;
     live_age   = '0;
     for (int e = 0; e < ENTRIES; e++) begin
-      live_count[e] = i_live[e] ? i_live_count[e] : '0;
       live_age = i_snap_block - i_entry[e].block;
       if (i_live[e]) begin
         blocks_sum = blocks_sum + 1'b1;
@@ -84,9 +94,14 @@ module ino_stat_ring_window
     end else begin
       for (int p = 0; p < COUNT_PAIRS; p++) begin
         if (2 * p + 1 < ENTRIES) begin
-          pair_count_r[p] <= PAIR_W'(live_count[2*p]) + PAIR_W'(live_count[2*p+1]);
+          case (pair_live[p])
+            2'b11:   pair_count_r[p] <= PAIR_W'(i_live_count[2*p]) + PAIR_W'(i_live_count[2*p+1]);
+            2'b01:   pair_count_r[p] <= PAIR_W'(i_live_count[2*p]);
+            2'b10:   pair_count_r[p] <= PAIR_W'(i_live_count[2*p+1]);
+            default: pair_count_r[p] <= '0;
+          endcase
         end else begin
-          pair_count_r[p] <= PAIR_W'(live_count[2*p]);
+          pair_count_r[p] <= pair_live[p][0] ? PAIR_W'(i_live_count[2*p]) : '0;
         end
       end
       mask_sum_r   <= mask_sum;
@@ -128,18 +143,43 @@ module ino_stat_ring_window
   // over more than half a value in one cycle. The low halves are paired at
   // the leaves and their tree runs a stage ahead. Each low sum passes its
   // carry, registered, to the high sum of the same leaves a stage later.
-  localparam int WIN_LO_W = WIN_W / 2;
-  localparam int WIN_HI_W = WIN_W - WIN_LO_W;
+  localparam int WIN_HALF_W = WIN_W / 2;
+  localparam int PART_LO_W = WIN_HALF_W / 2;
+  localparam int PART_HI_W = WIN_HALF_W - PART_LO_W;
 
-  logic [  EDAC_RD_LAT-1:0][ ENTRIES-1:0] win_en_d;
-  logic [   WIN_RD_LAT-1:0]               win_valid_d;
-  logic [WIN_TREE_STAGES:0]               win_err_d;
-  logic [   STAT_LANES-1:0][WIN_LO_W-1:0] win_leaf_lo  [     WIN_LEAVES];
-  logic [   STAT_LANES-1:0][WIN_LO_W-1:0] win_lo       [WIN_TREE_STAGES] [WIN_LEAVES/2];
-  logic [   STAT_LANES-1:0]               win_carry    [WIN_TREE_STAGES] [WIN_LEAVES/2];
-  logic [   STAT_LANES-1:0][WIN_HI_W-1:0] win_hi       [WIN_TREE_STAGES] [  WIN_LEAVES];
-  logic [   STAT_LANES-1:0][WIN_LO_W-1:0] win_lo_out_r;
-  logic [   STAT_LANES-1:0][WIN_HI_W-1:0] win_hi_out_r;
+  logic [  EDAC_RD_LAT-1:0][   ENTRIES-1:0] win_en_d;
+  logic [   WIN_RD_LAT-1:0]                 win_valid_d;
+  logic [WIN_TREE_STAGES:0]                 win_err_d;
+  logic [   STAT_LANES-1:0][WIN_HALF_W-1:0] win_leaf_lo  [     WIN_LEAVES];
+  logic [   STAT_LANES-1:0][WIN_HALF_W-1:0] win_lo       [WIN_TREE_STAGES] [WIN_LEAVES/2];
+  logic [   STAT_LANES-1:0]                 win_carry    [WIN_TREE_STAGES] [WIN_LEAVES/2];
+  logic [   STAT_LANES-1:0][WIN_HALF_W-1:0] win_hi       [WIN_TREE_STAGES] [  WIN_LEAVES];
+  logic [   STAT_LANES-1:0][WIN_HALF_W-1:0] win_lo_out_r;
+  logic [   STAT_LANES-1:0][WIN_HALF_W-1:0] win_hi_out_r;
+
+  // Half sum with its carry out on top. The upper part is summed for either
+  // carry out of the lower part and picked by it, because a ripple over the
+  // whole half misses the clock. Low and high halves both take it.
+  function automatic logic [WIN_HALF_W:0] half_sum(
+      input logic [WIN_HALF_W-1:0] a, input logic [WIN_HALF_W-1:0] b, input logic carry);
+    logic [PART_LO_W:0] lower;
+    logic [PART_HI_W:0] upper_0;
+    logic [PART_HI_W:0] upper_1;
+
+    lower   = (PART_LO_W + 1)'(a[PART_LO_W-1:0]) + (PART_LO_W + 1)'(b[PART_LO_W-1:0])
+              + (PART_LO_W + 1)'(carry);
+    upper_0 = (PART_HI_W + 1)'(a[WIN_HALF_W-1:PART_LO_W])
+              + (PART_HI_W + 1)'(b[WIN_HALF_W-1:PART_LO_W]);
+    upper_1 = (PART_HI_W + 1)'(a[WIN_HALF_W-1:PART_LO_W])
+              + (PART_HI_W + 1)'(b[WIN_HALF_W-1:PART_LO_W]) + (PART_HI_W + 1)'(1);
+    return {lower[PART_LO_W] ? upper_1 : upper_0, lower[PART_LO_W-1:0]};
+  endfunction
+
+  // A high half drops the carry out
+  function automatic logic [WIN_HALF_W-1:0] high_sum(
+      input logic [WIN_HALF_W-1:0] a, input logic [WIN_HALF_W-1:0] b, input logic carry);
+    return WIN_HALF_W'(half_sum(a, b, carry));
+  endfunction
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -166,14 +206,15 @@ module ino_stat_ring_window
 
       always_comb begin
         for (int n = 0; n < STAT_LANES; n++) begin
-          win_leaf_lo[k][n] = i_ram_rdata[k][STAT_W*n+:WIN_LO_W];
+          win_leaf_lo[k][n] = i_ram_rdata[k][STAT_W*n+:WIN_HALF_W];
         end
       end
 
       always_ff @(posedge i_clk) begin
         for (int n = 0; n < STAT_LANES; n++) begin
           win_hi[0][k][n] <= win_en_d[EDAC_RD_LAT-1][k]
-                             ? WIN_HI_W'(i_ram_rdata[k][STAT_W*n+WIN_LO_W+:STAT_W-WIN_LO_W]) : '0;
+                             ? WIN_HALF_W'(i_ram_rdata[k][STAT_W*n+WIN_HALF_W+:STAT_W-WIN_HALF_W])
+                             : '0;
         end
       end
     end else begin : g_pad
@@ -193,14 +234,14 @@ module ino_stat_ring_window
       for (int n = 0; n < STAT_LANES; n++) begin
         case (pair_en)
           2'b11: begin
-            {win_carry[0][k][n], win_lo[0][k][n]} <= (WIN_LO_W + 1)'(win_leaf_lo[2*k][n])
-                                                     + (WIN_LO_W + 1)'(win_leaf_lo[2*k+1][n]);
+            {win_carry[0][k][n], win_lo[0][k][n]} <=
+                half_sum(win_leaf_lo[2*k][n], win_leaf_lo[2*k+1][n], 1'b0);
           end
           2'b01: begin
-            {win_carry[0][k][n], win_lo[0][k][n]} <= (WIN_LO_W + 1)'(win_leaf_lo[2*k][n]);
+            {win_carry[0][k][n], win_lo[0][k][n]} <= {1'b0, win_leaf_lo[2*k][n]};
           end
           2'b10: begin
-            {win_carry[0][k][n], win_lo[0][k][n]} <= (WIN_LO_W + 1)'(win_leaf_lo[2*k+1][n]);
+            {win_carry[0][k][n], win_lo[0][k][n]} <= {1'b0, win_leaf_lo[2*k+1][n]};
           end
           default: begin
             {win_carry[0][k][n], win_lo[0][k][n]} <= '0;
@@ -214,39 +255,20 @@ module ino_stat_ring_window
     for (genvar k = 0; k < (WIN_LEAVES >> (s + 1)); k++) begin : g_node
       always_ff @(posedge i_clk) begin
         for (int n = 0; n < STAT_LANES; n++) begin
-          {win_carry[s][k][n], win_lo[s][k][n]} <= (WIN_LO_W + 1)'(win_lo[s-1][2*k][n])
-                                                   + (WIN_LO_W + 1)'(win_lo[s-1][2*k+1][n]);
+          {win_carry[s][k][n], win_lo[s][k][n]} <=
+              half_sum(win_lo[s-1][2*k][n], win_lo[s-1][2*k+1][n], 1'b0);
         end
       end
     end
   end
 
-  // High halves, each with the carry of the same leaves' low sum. The upper
-  // bits of a high half are summed for either carry out of its lower bits
-  // and picked by it, because a ripple over the whole half misses the clock.
-  localparam int HI_LOWER_W = WIN_HI_W / 2;
-  localparam int HI_UPPER_W = WIN_HI_W - HI_LOWER_W;
-
-  function automatic logic [WIN_HI_W-1:0] hi_sum(input logic [WIN_HI_W-1:0] a,
-                                                 input logic [WIN_HI_W-1:0] b,
-                                                 input logic carry);
-    logic [HI_LOWER_W:0] lower;
-    logic [HI_UPPER_W-1:0] upper_0;
-    logic [HI_UPPER_W-1:0] upper_1;
-
-    lower   = (HI_LOWER_W + 1)'(a[HI_LOWER_W-1:0]) + (HI_LOWER_W + 1)'(b[HI_LOWER_W-1:0])
-              + (HI_LOWER_W + 1)'(carry);
-    upper_0 = a[WIN_HI_W-1:HI_LOWER_W] + b[WIN_HI_W-1:HI_LOWER_W];
-    upper_1 = a[WIN_HI_W-1:HI_LOWER_W] + b[WIN_HI_W-1:HI_LOWER_W] + HI_UPPER_W'(1);
-    return {lower[HI_LOWER_W] ? upper_1 : upper_0, lower[HI_LOWER_W-1:0]};
-  endfunction
-
+  // High halves, each with the carry of the same leaves' low sum
   for (genvar s = 1; s < WIN_TREE_STAGES; s++) begin : g_win_hi
     for (genvar k = 0; k < (WIN_LEAVES >> s); k++) begin : g_node
       always_ff @(posedge i_clk) begin
         for (int n = 0; n < STAT_LANES; n++) begin
-          win_hi[s][k][n] <= hi_sum(win_hi[s-1][2*k][n], win_hi[s-1][2*k+1][n],
-                                    win_carry[s-1][k][n]);
+          win_hi[s][k][n] <=
+              high_sum(win_hi[s-1][2*k][n], win_hi[s-1][2*k+1][n], win_carry[s-1][k][n]);
         end
       end
     end
@@ -256,8 +278,11 @@ module ino_stat_ring_window
   always_ff @(posedge i_clk) begin
     for (int n = 0; n < STAT_LANES; n++) begin
       win_lo_out_r[n] <= win_lo[WIN_TREE_STAGES-1][0][n];
-      win_hi_out_r[n] <= hi_sum(win_hi[WIN_TREE_STAGES-1][0][n], win_hi[WIN_TREE_STAGES-1][1][n],
-                                win_carry[WIN_TREE_STAGES-1][0][n]);
+      win_hi_out_r[n] <= high_sum(
+          win_hi[WIN_TREE_STAGES-1][0][n],
+          win_hi[WIN_TREE_STAGES-1][1][n],
+          win_carry[WIN_TREE_STAGES-1][0][n]
+      );
     end
   end
 
@@ -273,6 +298,10 @@ module ino_stat_ring_window
   // ==========================================================================
   // Assertions
   // ==========================================================================
+  if (WIN_W % 2 != 0) begin : g_window_width_odd
+    $error("window sum width %0d does not split into equal halves", WIN_W);
+  end
+
   if (COUNT_PAIRS > COUNT_LEAVES) begin : g_count_tree_small
     $error("window count tree has %0d leaves for %0d pairs", COUNT_LEAVES, COUNT_PAIRS);
   end
