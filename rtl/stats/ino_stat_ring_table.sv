@@ -259,12 +259,30 @@ module ino_stat_ring_table
   // changes only at a block start, and a restart frees every entry anyway.
   // The test is triplicated, because an upset would free a block of the
   // window or keep an old one.
+  //
+  // The age is taken apart at AGE_LOW_W bits, so that no subtract runs
+  // over the whole block number. An age below 2^AGE_LOW_W has a high part
+  // of zero, which means equal high parts of the block numbers, or high
+  // parts one apart when the low part borrows. The low part is then the age.
+  localparam int AGE_LOW_W = 4;
+
+  logic [AGE_LOW_W:0] age_low;
+  logic               age_small;
+
   always_comb begin
-    block_age = '0;
+    age_low   = '0;
+    age_small = 1'b0;
     for (int e = 0; e < ENTRIES; e++) begin
-      block_age = i_ctx.block_num - entry_r[e].block;
-      same_window_nxt[e] = block_age != '0 && int'(block_age) <= WINDOW_BLOCKS;
-      next_window_nxt[e] = int'(block_age) < WINDOW_BLOCKS;
+      age_low = {1'b0, i_ctx.block_num[AGE_LOW_W-1:0]} - {1'b0, entry_r[e].block[AGE_LOW_W-1:0]};
+      if (age_low[AGE_LOW_W]) begin
+        age_small = i_ctx.block_num[BLOCK_W-1:AGE_LOW_W]
+                    == entry_r[e].block[BLOCK_W-1:AGE_LOW_W] + 1'b1;
+      end else begin
+        age_small = i_ctx.block_num[BLOCK_W-1:AGE_LOW_W] == entry_r[e].block[BLOCK_W-1:AGE_LOW_W];
+      end
+      block_age          = BLOCK_W'(age_low[AGE_LOW_W-1:0]);
+      same_window_nxt[e] = age_small && block_age != '0 && int'(block_age) <= WINDOW_BLOCKS;
+      next_window_nxt[e] = age_small && int'(block_age) < WINDOW_BLOCKS;
     end
   end
 
@@ -603,6 +621,10 @@ module ino_stat_ring_table
   // ==========================================================================
   // Assertions
   // ==========================================================================
+  if (MAX_WINDOW_BLOCKS >= (1 << AGE_LOW_W)) begin : g_age_split_low
+    $error("window age split at %0d bits for %0d blocks", AGE_LOW_W, MAX_WINDOW_BLOCKS);
+  end
+
 `ifndef SYNTHESIS
   for (genvar e = 0; e < ENTRIES; e++) begin : g_check
     a_scatter_on_pair :
