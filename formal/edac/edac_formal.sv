@@ -223,9 +223,11 @@ module edac_formal
 
   always_comb begin
     if (!first_r && i_rst_n) begin
-      // One access per cycle, and the granted one drives the port
-      assert ((2'(i_req) + 2'(ram_wb) + 2'(ram_walk)) <= 2'd1);
-      assert (u_edac.ram_en == (i_req || ram_wb || ram_walk));
+      // One access per cycle, and the granted one drives the port. The
+      // walker's read is enabled before its wait is known.
+      assert ((2'(i_req) + 2'(ram_wb) + 2'(u_edac.walk_ready)) <= 2'd1);
+      assert (u_edac.ram_en == (i_req || ram_wb || u_edac.walk_ready));
+      assert (!ram_walk || u_edac.walk_ready);
       if (i_req) begin
         assert (u_edac.ram_we == i_we && u_edac.ram_addr == i_addr);
       end
@@ -233,7 +235,7 @@ module edac_formal
         assert (u_edac.ram_we && u_edac.ram_addr == u_edac.hold_addr_r);
         assert (u_edac.ram_wdata == u_edac.hold_code_r);
       end
-      if (ram_walk) begin
+      if (u_edac.walk_ready) begin
         assert (!u_edac.ram_we);
       end
 

@@ -46,6 +46,7 @@ module ino_edac_ram
   // ==========================================================================
   logic                         owner_write;
   logic                         writeback_go;
+  logic                         walk_ready;
   logic                         walk_go;
   logic      [      ADDR_W-1:0] walk_addr;
   logic      [      ADDR_W-1:0] idle_addr;
@@ -92,9 +93,18 @@ module ino_edac_ram
   // Owner first, then a held write-back, then the walker. The walker waits
   // while a correction is on its way into the holding register, so its own
   // findings are not lost to a full register.
+  //
+  // The RAM is enabled for the walker's read before the wait is known, to
+  // keep the decode off the enable and the macro read selects. A read that
+  // waits is not taken into the read flags, so its word is never used, and
+  // the walker reads the same word again.
+  //
+  // A write-back also waits for a write enable without a request, because
+  // the write data is picked by the write enable alone (below).
   assign owner_write  = i_req && i_we;
-  assign writeback_go = (WRITE_BACK != 0) && hold_valid_r && i_free && i_sweep_en;
-  assign walk_go      = (SWEEP != 0) && i_free && i_sweep_en && !hold_valid_r && !capture;
+  assign writeback_go = (WRITE_BACK != 0) && hold_valid_r && i_free && i_sweep_en && !i_we;
+  assign walk_ready   = (SWEEP != 0) && i_free && i_sweep_en && !hold_valid_r;
+  assign walk_go      = walk_ready && !capture;
 
   // Address and write enable are muxed by the request alone. Without a
   // request only a write-back (full holding register) or a walker read
@@ -102,7 +112,7 @@ module ino_edac_ram
   // it is not enabled.
   assign idle_addr    = hold_valid_r ? hold_addr_r : walk_addr;
 
-  assign ram_en       = i_req || writeback_go || walk_go;
+  assign ram_en       = i_req || writeback_go || walk_ready;
   assign ram_we       = owner_write || (!i_req && writeback_go);
   assign ram_addr     = i_req ? i_addr : idle_addr;
 
@@ -125,7 +135,9 @@ module ino_edac_ram
   // Encode and store
   // ==========================================================================
   // Only the owner's data is encoded here. The holding register already
-  // carries a full codeword, so the select sits behind the encoder.
+  // carries a full codeword, so the select sits behind the encoder. The
+  // select takes the write enable rather than the request, which comes late
+  // and would then fan out over the whole word.
   for (genvar p = 0; p < SPLIT; p++) begin : g_encode
     ino_secded_enc #(
         .DATA_W(PART_W)
@@ -136,7 +148,7 @@ module ino_edac_ram
   end
 
   assign owner_code = {owner_check, i_wdata};
-  assign ram_wdata  = i_req ? owner_code : hold_code_r;
+  assign ram_wdata  = i_we ? owner_code : hold_code_r;
 
   ino_ram_sp #(
       .WORDS (WORDS),
@@ -427,7 +439,7 @@ module ino_edac_ram
 
   a_one_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {i_req, writeback_go, walk_go}
+      {i_req, writeback_go, walk_ready}
   ));
 
   if (WRITE_BACK == 0) begin : g_no_hold
@@ -450,7 +462,11 @@ module ino_edac_ram
 
   a_walk_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   walk_go |-> ram_en && !ram_we && (ram_addr == walk_addr));
+                   walk_ready |-> ram_en && !ram_we && (ram_addr == walk_addr));
+
+  // The read of a waiting walker is not taken
+  a_walk_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_ready && !walk_go |=> !walk_read_r);
 
   // An owner write cancels a correction of its word, held or on its way
   a_superseded_not_held :
