@@ -621,7 +621,7 @@ In the RAM wrapper these registers decide whether a correction is written
 back and where, and the selects decide which word reaches the decoder, so
 one upset there can neither store a valid codeword at a wrong address nor
 an older word over a newer one. A macro tiling has one set of selects for
-every 32 bits of its output word, so that each vote drives a small net.
+every 16 bits of its output word, so that each vote drives a small net.
 
 The wrapper's other registers stay plain. The table lists the effect of one
 upset in each of them.

@@ -11,7 +11,7 @@ package ino_ram_pkg;
   localparam int RAM_FLOP_MAX_BITS = 4096;
 
   // Output bits behind one set of triplicated read selects of a macro tiling
-  localparam int SELECT_SLICE_W = 32;
+  localparam int SELECT_SLICE_W = 16;
 
   // ==========================================================================
   // Macro table
