@@ -13,6 +13,9 @@ package ino_ram_pkg;
   // Output bits behind one set of triplicated read selects of a macro tiling
   localparam int SELECT_SLICE_W = 16;
 
+  // Bits of a flop array word behind one copy of its write enable
+  localparam int WRITE_SLICE_W = 16;
+
   // ==========================================================================
   // Macro table
   // ==========================================================================

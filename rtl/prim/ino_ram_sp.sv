@@ -37,10 +37,55 @@ module ino_ram_sp
     // ========================================================================
     logic [WIDTH-1:0] rdata_r;
 
-    always_ff @(posedge i_clk) begin
-      if (i_en && i_we) begin
-        mem[i_addr] <= i_wdata;
+    // Write
+    // An array that synthesis keeps in flops takes each word's write enable
+    // in one copy for every slice of WRITE_SLICE_W bits. The enable settles
+    // late, and static timing found a single net to every bit of a word
+    // slow enough to miss the clock, so the copies are kept apart in
+    // synthesis and each drives one slice. A larger array is a macro tiling
+    // in synthesis, and its model here writes the whole word at once, which
+    // keeps simulation fast.
+    if (WORDS * WIDTH <= RAM_FLOP_MAX_BITS) begin : g_sliced_write
+      localparam int SLICE_W = (WIDTH < WRITE_SLICE_W) ? WIDTH : WRITE_SLICE_W;
+      localparam int WRITE_SLICES = ram_ceil_div(WIDTH, SLICE_W);
+      localparam int FULL_SLICES = WIDTH / SLICE_W;
+      localparam int TAIL_W = WIDTH - FULL_SLICES * SLICE_W;
+      localparam int TAIL_PART_W = (TAIL_W > 0) ? TAIL_W : 1;
+
+      (* keep *) logic write_go;
+      (* keep *) logic [WORDS-1:0] write_word;
+      (* dont_touch *) logic [WRITE_SLICES-1:0] word_write[WORDS];
+
+      assign write_go = i_en && i_we;
+
+      always_comb begin
+        for (int w = 0; w < WORDS; w++) begin
+          write_word[w] = (i_addr == ADDR_W'(w));
+          word_write[w] = {WRITE_SLICES{write_go && write_word[w]}};
+        end
       end
+
+      always_ff @(posedge i_clk) begin
+        for (int w = 0; w < WORDS; w++) begin
+          for (int s = 0; s < FULL_SLICES; s++) begin
+            if (word_write[w][s]) begin
+              mem[w][s*SLICE_W+:SLICE_W] <= i_wdata[s*SLICE_W+:SLICE_W];
+            end
+          end
+          if (TAIL_W > 0 && word_write[w][WRITE_SLICES-1]) begin
+            mem[w][WIDTH-1-:TAIL_PART_W] <= i_wdata[WIDTH-1-:TAIL_PART_W];
+          end
+        end
+      end
+
+    end else begin : g_word_write
+
+      always_ff @(posedge i_clk) begin
+        if (i_en && i_we) begin
+          mem[i_addr] <= i_wdata;
+        end
+      end
+
     end
 
     // Read select
