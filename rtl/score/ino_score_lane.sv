@@ -75,25 +75,26 @@ module ino_score_lane
   endfunction
 
   // ym^2 scaled by 2^e, left with saturation or right with floor. The
-  // direction, range and amount of the shift come decoded from e.
+  // direction, range and amount of the shift come decoded from e. A left
+  // shift saturates when a bit of sq at or above TERM_W - amount is set,
+  // which a shift of its own by that distance finds, so the amount does not
+  // fan out over the saturation test as well.
   function automatic logic [TERM_W-1:0] scale_square(input logic [SQ_W-1:0] sq,
                                                      input logic left, input logic over,
-                                                     input logic [AMOUNT_W-1:0] amount);
-    logic [SQ_W+TERM_W-1:0] wide;
-    logic [     TERM_W-1:0] term;
+                                                     input logic [AMOUNT_W-1:0] amount,
+                                                     input logic [AMOUNT_W-1:0] test_shift);
+    logic [TERM_W-1:0] term;
     if (left) begin
       if (over) begin
         term = (sq != '0) ? TERM_MAX : '0;
       end else begin
-        wide = {{TERM_W{1'b0}}, sq} << amount;
-        term = (wide[SQ_W+TERM_W-1:TERM_W] != '0) ? TERM_MAX : wide[TERM_W-1:0];
+        term = ((sq >> test_shift) != '0) ? TERM_MAX : TERM_W'({{TERM_W{1'b0}}, sq} << amount);
       end
     end else begin
       if (over) begin
         term = '0;
       end else begin
-        wide = {{TERM_W{1'b0}}, sq} >> amount;
-        term = wide[TERM_W-1:0];
+        term = TERM_W'({{TERM_W{1'b0}}, sq} >> amount);
       end
     end
     return term;
@@ -102,13 +103,25 @@ module ino_score_lane
   // ==========================================================================
   // Load, z = x * 2^16 - mu
   // ==========================================================================
-  logic                       load_valid_r;
-  logic                       load_first_r;
-  logic                       load_last_r;
-  logic          [BAND_W-1:0] load_band_r;
-  logic signed   [   Z_W-1:0] load_z_r;
-  logic                       load_mu_bad_r;
-  score_sample_t              load_sample_r;
+  logic                            load_valid_r;
+  logic                            load_first_r;
+  logic                            load_last_r;
+  logic          [     BAND_W-1:0] load_band_r;
+  logic signed   [        Z_W-1:0] load_z_r;
+  logic                            load_mu_bad_r;
+  score_sample_t                   load_sample_r;
+  logic          [    MU_FRAC-1:0] load_frac;
+  logic          [Z_W-MU_FRAC-1:0] load_whole;
+
+  // The fraction of x * 2^16 is zero, so the low part of z is the negated
+  // fraction of mu, and the whole part borrows when that fraction is not
+  // zero. The parts are formed apart, which keeps the borrow off a ripple
+  // over the whole word.
+  always_comb begin
+    load_frac = -i_feed.mu[MU_FRAC-1:0];
+    load_whole = (Z_W - MU_FRAC)'(i_sample.x) - (Z_W - MU_FRAC)'(i_feed.mu[MU_W-1:MU_FRAC])
+                 - (Z_W - MU_FRAC)'(|i_feed.mu[MU_FRAC-1:0]);
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -123,7 +136,7 @@ module ino_score_lane
       load_first_r  <= i_feed.first;
       load_last_r   <= i_feed.last;
       load_band_r   <= i_feed.band[BAND_W-1:0];
-      load_z_r      <= $signed({1'b0, i_sample.x, {MU_FRAC{1'b0}}}) - $signed({1'b0, i_feed.mu});
+      load_z_r      <= {load_whole, load_frac};
       load_mu_bad_r <= !i_feed.mu_ok;
       load_sample_r <= i_sample;
     end
@@ -592,6 +605,7 @@ module ino_score_lane
   (* keep *) logic [  SLICES-1:0] scale_left_r  [WORD_ENTRIES];
   (* keep *) logic [  SLICES-1:0] scale_over_r  [WORD_ENTRIES];
   (* keep *) logic [AMOUNT_W-1:0] scale_amount_r[WORD_ENTRIES][SLICES];
+  (* keep *) logic [AMOUNT_W-1:0] scale_test_r  [WORD_ENTRIES][SLICES];
   logic            [  TERM_W-1:0] term_r        [WORD_ENTRIES];
   (* keep *) logic [2*SLICES-1:0] sum_first_r;
   cs_pair_t                       sum_open;
@@ -638,6 +652,7 @@ module ino_score_lane
       scale_over_r[n] <= {SLICES{scale_mag[n] > E_W'(TERM_W)}};
       for (int q = 0; q < SLICES; q++) begin
         scale_amount_r[n][q] <= scale_mag[n][AMOUNT_W-1:0];
+        scale_test_r[n][q]   <= AMOUNT_W'(TERM_W) - scale_mag[n][AMOUNT_W-1:0];
       end
     end
   end
@@ -648,7 +663,7 @@ module ino_score_lane
       for (int q = 0; q < SLICES; q++) begin
         logic [TERM_W-1:0] whole;
         whole = scale_square(prod[n][SQ_W-1:0], scale_left_r[n][q], scale_over_r[n][q],
-                             scale_amount_r[n][q]);
+                             scale_amount_r[n][q], scale_test_r[n][q]);
         for (int i = q * TERM_SLICE_W; i < (q + 1) * TERM_SLICE_W; i++) begin
           term_r[n][i] <= whole[i];
         end
