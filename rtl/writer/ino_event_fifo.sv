@@ -264,12 +264,39 @@ module ino_event_fifo
     end
   end
 
+  // Record loads
+  // A slot loads a word from the RAM or a lone record late in the cycle, and
+  // one load net over a whole record was found to take most of a cycle in
+  // static timing. The loads are therefore held in one copy for each slice
+  // of LOAD_SLICE_W bits, and synthesis keeps the copies apart, each with
+  // gates of its own back to the registers.
+  localparam int LOAD_SLICE_W = 16;
+  localparam int LOAD_SLICES = REC_W / LOAD_SLICE_W;
+
+  (* dont_touch *) logic [LOAD_SLICES-1:0] load_low[OUT_RECORDS];
+  (* dont_touch *) logic [LOAD_SLICES-1:0] load_high[OUT_RECORDS];
+  (* dont_touch *) logic [LOAD_SLICES-1:0] load_lone[OUT_RECORDS];
+
+  always_comb begin
+    for (int r = 0; r < OUT_RECORDS; r++) begin
+      load_low[r]  = {LOAD_SLICES{word_in && (out_wr_r == OUT_AW'(r))}};
+      load_high[r] = {LOAD_SLICES{word_in && (out_next(out_wr_r) == OUT_AW'(r))}};
+      load_lone[r] = {LOAD_SLICES{!word_in && bypass && (out_wr_r == OUT_AW'(r))}};
+    end
+  end
+
   always_ff @(posedge i_clk) begin
-    if (word_in) begin
-      out_data_r[out_wr_r]           <= ram_rdata[REC_W-1:0];
-      out_data_r[out_next(out_wr_r)] <= ram_rdata[RAM_W-1:REC_W];
-    end else if (bypass) begin
-      out_data_r[out_wr_r] <= lo_data_r;
+    for (int r = 0; r < OUT_RECORDS; r++) begin
+      for (int s = 0; s < LOAD_SLICES; s++) begin
+        if (load_low[r][s]) begin
+          out_data_r[r][s*LOAD_SLICE_W+:LOAD_SLICE_W] <= ram_rdata[s*LOAD_SLICE_W+:LOAD_SLICE_W];
+        end else if (load_high[r][s]) begin
+          out_data_r[r][s*LOAD_SLICE_W+:LOAD_SLICE_W]
+              <= ram_rdata[REC_W+s*LOAD_SLICE_W+:LOAD_SLICE_W];
+        end else if (load_lone[r][s]) begin
+          out_data_r[r][s*LOAD_SLICE_W+:LOAD_SLICE_W] <= lo_data_r[s*LOAD_SLICE_W+:LOAD_SLICE_W];
+        end
+      end
     end
   end
 
