@@ -630,7 +630,7 @@ In the RAM wrapper these registers decide whether a correction is written
 back and where, and the selects decide which word reaches the decoder, so
 one upset there can neither store a valid codeword at a wrong address nor
 an older word over a newer one. A macro tiling has one set of selects for
-every 32 bits of its output word, so that each vote drives a small net.
+every 16 bits of its output word, so that each vote drives a small net.
 
 In the register file the channel states decide when a request is taken and
 when it is answered, and the valid flags decide when a write starts. The
