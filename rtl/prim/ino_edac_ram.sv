@@ -437,6 +437,11 @@ module ino_edac_ram
   a_free_without_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_req && i_free));
 
+  // A write-back waits while i_we is high, so an owner must never hold a
+  // write enable without its request
+  a_write_with_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_we |-> i_req);
+
   a_one_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {i_req, writeback_go, walk_ready}
