@@ -1,10 +1,30 @@
 # Changelog
 
-## Unreleased
+## 1.1
 
-Changes since release 1.0.
+Release 1.1. Changes since release 1.0.
 
 ### Design
+* The scatter accumulator's block counts, the factorization engine's
+  window count with its triple, low-count flag and copy of MIN_COUNT, and
+  the register port's channel state are triplicated. The port's state
+  covers the write and read states, the valid flags, address, data and
+  strobes taken, the reset release flag and the flags, unit select,
+  timeout count and request of a unit window access. One upset can no
+  longer end a run with a false low count, make a block's count disagree
+  with its sums, or answer, join or repeat a register access. The read
+  data and response codes stay plain.
+* Timing margin of at least 90 ps in synthesis at 1,875 ps, with the clock,
+  constraints and settings unchanged. The ring's window sum adds its low
+  halves by carry select, and its window test compares block numbers
+  without a subtract. The SECDED decoder looks its single-error flag up by
+  syndrome, the RAM wrapper enables a walker read before its wait is known
+  and drops the read that waits, and a macro tiling has one set of read
+  selects for every 16 output bits. Flop RAMs and the record FIFO's output
+  slots take their loads in kept copies of 16 bits each. The score lane
+  forms x - mu in two parts. The factorization engine scales the largest
+  diagonal over two cycles and subtracts by carry select in the mean
+  divider. No latency, cycle or result changes.
 * Segmented statistics: build parameter SEGMENTS (1 to 8, default 4) and
   CTRL.SEGMENTED. Each segment of contiguous pixel slots keeps its own
   region of every ring entry with its own counts and dead flags, its own
@@ -77,6 +97,12 @@ Changes since release 1.0.
   does. Section 11 states the mode a host half keeps and the counts of the
   unused regions after a change to the global mode.
 
+### Flow
+* `.ci/run` installs the pinned Python packages into a virtual environment
+  in `build/`, so that it also runs with a distribution's externally
+  managed python3.
+* The synthesis report lists every endpoint under 90 ps of slack.
+
 ### Verification
 * The model follows the segmented mode. New top-level tests of a scene of
   several materials, per-segment outcomes, mode changes, uploads by
@@ -97,14 +123,24 @@ Changes since release 1.0.
 * Cover points of the per-segment outcomes, segment restarts, mode changes,
   lone swaps, uploads and selects, hit in new coverage runs of the seg_bl4
   build.
+* Unit tests flip every bit of every copy of the new triplicated registers
+  of the scatter accumulator, the factorization engine and the register
+  port while they are in use, and one bit of all three copies, which must
+  be seen.
+* The top-level TMR test flips every bit of every copy of every
+  triplicated register, found at run time, and fails naming any copy bit
+  that it missed. Its host traffic drives AW and W together and apart and
+  holds the B and R responses, and every register of the register file is
+  upset in each phase of a transfer.
 * Mutant copies take the C header, which the register unit tests read.
   Without it every register row was counted as killed by a missing file.
 * Three mutant rows in the new lines of each of the nine units that the
   segmented statistics changed (M72 to M100), drawn only from the lines
   changed since release 1.0. M72, M78, M79, M88 and M91 are proved
   equivalent, and M38 is proved again on the changed score engine.
-* The stats benches share one ring bench, one scatter bench, one helper
-  module and one runner. Repeated steps of the top-level, coefficient and
+* The statistics benches share one bench module, which the ring proofs
+  take too, one helper module and one runner. The unit benches share one
+  class for upsets of one copy of a triplicated register. Repeated steps of the top-level, coefficient and
   ingest tests are shared helpers.
 * CI runs every part on one set of job slots, skips the simulator run of a
   test that a coverage run runs on the same parameters and keeps only the
