@@ -13,8 +13,9 @@ the factorization engine's work RAM, and the control of the record path are
 triplicated. In the segmented mode the swath is split across track into
 segments with statistics, runs and coefficients of their own.
 
-This is release 1.0 with the segmented statistics added (Changelog,
-Unreleased).
+This is release 1.1: release 1.0 with the segmented statistics, the last
+plain registers of wide effect triplicated and 90 ps of timing margin in
+synthesis (Changelog, 1.1).
 
 ## Block diagram
 
@@ -68,7 +69,11 @@ Unreleased).
   scatter accumulator and the coefficient banks, and the read and
   write-back control of every SECDED RAM wrapper, are triplicated, so that
   an upset can neither put a valid codeword at a wrong address nor an older
-  word over a newer one. The control of the record FIFO and of the event
+  word over a newer one. The scatter's block counts, the factorization
+  engine's window count and MIN_COUNT copy, and the register port's
+  channel state (states, address, data and strobes taken, unit access)
+  are triplicated as well, so that no single upset can restart the
+  statistics or make or repeat a register write. The control of the record FIFO and of the event
   writer (pointers, counts, flags, burst tables and AXI handshakes) is
   triplicated too, so that an upset cannot lose, repeat or reorder a record.
 * Segmented statistics (below): up to 8 segments of contiguous pixel slots,
@@ -206,7 +211,7 @@ Targets outside CI:
 | `make pnr` | synthesis and layout of the two layouts below, with their report | 10 min on 3 cores |
 | `make eq` | equivalence of the synthesized default build with the RTL, after `make synth` | about 8 min on 3 threads |
 | `make eq-pnr` | equivalence of both routed netlists with the RTL, after `make pnr` | 2 to 7 min |
-| `make gl-long` | synthesized small build through `test_host_end_to_end` (eight lines) | synthesis, then 5 to 16 min |
+| `make gl-long` | synthesized small build through `test_host_end_to_end` (eight lines) | synthesis, then 5 to 16 min (10 min on release 1.1 beside a CI run) |
 | `make test-long` | default datapath, BLOCK_LINES 2 and WINDOW_BLOCKS 2, through a window fill, on a Verilator model (`make test-long-sim` on the simulator) | 11 min on one core (75 min on the simulator) |
 | `make test-default-window` | default build through its first window fill and swap (73 lines), on a Verilator model (`make test-default-window-sim` on the simulator) | 115 min on one core with other work on the machine |
 | `make test-segment-window` | default datapath with SEGMENTS 4, BLOCK_LINES 4 and WINDOW_BLOCKS 2 through a segmented window fill (13 lines), on a Verilator model | 18 min on one core, compile included, beside another long run |
@@ -223,23 +228,23 @@ reduced build keeps every datapath width (25 x 25 lane multipliers, the
 36 x 36 engine multiplier, 48-bit sums, the 72-bit form) and places SRAM
 macros. No legal build comes near 40,000 cells, because memories under the
 macro limit stay in flops. The figures below were measured by `make pnr`
-on this version, whose reduced build has SEGMENTS 2, in 6 minutes on three
+on release 1.1, whose reduced build has SEGMENTS 2, in 11 minutes on three
 cores beside a CI run, and `make eq-pnr` proves both routed netlists equal
-to the RTL in the strict form (top level in 62 s, engine in 12 s). The
-engine's own synthesis before layout misses the clock by 11.7 ps on the
-form's scale path (known issue 5), and its layout meets it.
+to the RTL in the strict form (top level in 117 s, engine in 22 s). Both
+syntheses before layout have at least 90 ps of setup margin, +97.3 ps for
+the top level and +162.3 ps for the engine.
 
 | Figure | Top level (32 / 12 / 12 / 1 / 2 / 2, SEGMENTS 2) | Factorization engine (D = 64) |
 |---|---|---|
-| Cells after synthesis | 209,572 | 45,948 |
-| Cells after layout | 223,416 | 52,361 |
+| Cells after synthesis | 213,331 | 46,841 |
+| Cells after layout | 225,808 | 52,812 |
 | SRAM macros | 59 | 3 |
-| Setup worst slack and TNS, slow corner | +153.09 ps, 0 | +199.10 ps, 0 |
-| Setup worst slack and TNS, fast corner | +866.80 ps, 0 | +856.54 ps, 0 |
-| Hold worst slack and TNS, slow corner | +36.41 ps, 0 | +43.13 ps, 0 |
-| Hold worst slack and TNS, fast corner | +6.38 ps, 0 | +8.28 ps, 0 |
-| Core area, utilization | 94,491.7 µm², 42.2 % | 42,151.4 µm², 42.0 % |
-| Unrouted nets | 0 of 229,708 | 0 of 53,975 |
+| Setup worst slack and TNS, slow corner | +321.09 ps, 0 | +232.73 ps, 0 |
+| Setup worst slack and TNS, fast corner | +910.58 ps, 0 | +818.20 ps, 0 |
+| Hold worst slack and TNS, slow corner | +35.62 ps, 0 | +36.86 ps, 0 |
+| Hold worst slack and TNS, fast corner | +7.01 ps, 0 | +5.65 ps, 0 |
+| Core area, utilization | 95,506.9 µm², 42.1 % | 42,462.4 µm², 41.7 % |
+| Unrouted nets | 0 of 232,138 | 0 of 54,433 |
 | Router DRC violations | 0 | 0 |
 
 The build of the top level is PIXELS / IN_BANDS / DET_BANDS / LANES /
@@ -278,10 +283,11 @@ on-board statistics.
 | Single-bit upsets in every memory kind, the work RAM included | no output bit or cycle changed | invisible | `make test` |
 | Double-bit upsets in every memory kind | handled as the error table states | as specified | `make test` |
 | Upsets in one copy of the triplicated steering registers of the tables, ring, scatter accumulator, coefficient banks, transposer and row accumulator | no misdirected or lost write in the unit testbenches, every bit of every copy flipped | invisible | `make test` |
+| Upsets in one copy of the scatter's block counts, the engine's window count and MIN_COUNT copy and the register port's channel state | unit testbenches: every bit of every copy flipped while in use (while a block accumulates, at its last slot and as the ring takes the count; between the count's sample and the low-count decision and while it is held, at n equal to MIN_COUNT and one below; in every state of the write, read and unit access channels, with AW and W apart and together and B and R held), every output equal in every cycle to the run without upsets; a flip in all three copies of each register is seen | invisible | `make test` |
 | Upsets in one copy of the record FIFO's triplicated registers | 1,187 flips at random cycles, each of the 102 copy bits 11 or 12 times, with the RAM full at 125 of them and the FIFO empty at 539: every port equal in every cycle to the run without upsets, 1,936 records with 532 dropped; the same bit flipped in all three copies of each of the 10 registers changes the record stream | invisible | `make test` |
 | Upsets in one copy of the event writer's triplicated registers | 6,881 flips over 1,872 copy bits in 36,000 cycles of traffic, with W and AW stalls, B responses due, the ring full, the FIFO full and wrapped bursts: every port equal in every cycle, 11,104 records with 4,531 dropped; a flip in all three copies of each of the 25 registers changes a port | invisible | `make test` |
 | Upsets in one copy of the SECDED RAM wrappers' triplicated read and write-back registers | every copy bit flipped twice, at a random cycle and while its register is in use, under owner and walker traffic with single-bit RAM upsets, in every wrapper configuration: outputs and RAM writes equal in every cycle, RAM content right; a flip in all three copies of each bit is seen | invisible | `make test` |
-| Upsets in one copy of every triplicated register of the design, top level (build tmr) | 209 registers found at run time, 2,805 bits a copy, 6,746 upsets over 12 lines with on-board statistics and host traffic, hitting every register and 2,784 of its 2,805 bits in some copy: every record, summary and register read as the model predicts, at its cycle; a flip in all three copies of a threshold is seen | invisible | `make test` |
+| Upsets in one copy of every triplicated register of the design, top level (build tmr) | 230 registers found at run time, 3,057 bits a copy and 9,171 copy bits, 12,315 upsets 1 to 9 cycles apart over 12 lines with on-board statistics and host traffic (writes with AW and W together and apart, B and R responses held), never two copies of one register within 16 cycles, every bit of every copy flipped by upset 9,189 and every register of the register file in each transfer phase: every record, summary and register read as the model predicts, at its cycle; a flip in all three copies of a threshold is seen | invisible | `make test` |
 | Constrained-random soak, three builds (SEGMENTS 2, 3 and 4), seeds 1 to 3 | 18 stretches between resets, each starting in the global or the segmented mode at random, 169 of 289 lines in the segmented mode, 26 mode changes both ways among upsets, commits, restarts, uploads by segment and resets, two segment restarts (one on the first line of a block), 3,122 records as the model predicts on the tap and in memory, every bit of every record and summary compared, 155 double-bit upsets, every segment register read as the model predicts | every record as predicted | `make test` |
 | Table commits | a commit takes effect at a first beat 3 cycles (mask) or DET_BANDS + 5 cycles (band map) after the CMD write and one line later at one cycle less, at D = 8 and 12 | as specified | `make test` |
 | Run outcomes | every counter and FACT_STATUS as the Inowroclaw-RXD Interface Specification, section 4.6, states for good, low count, pivot, range, abort, three discard causes and stop | as specified | `make test` |
@@ -298,13 +304,13 @@ on-board statistics.
 | Line and branch coverage | 98.6 % lines, 98.7 % branches over 121 runs, the engine at D = 8, 12 and 36 and the range build range_bl16 included; lowest unit rtl/prim at 91.5 % lines, then rtl/seq at 96.4 % | 90 % | `make coverage` |
 | Cover points | 83 points: 81 hit, among them every point of the per-segment outcomes and mode changes, and 2 unreachable by construction (known issue 3) | every point | `make coverage` |
 | Mutants | 84 rows in every unit, 27 of them drawn in the lines of the segmented statistics: 68 killed, 14 proved equivalent by a sequential miter, each proof also finding a planted fault, 2 waived (M08, M10) | all accounted for | `make mutants` |
-| Synthesis, default build (SEGMENTS 4), slow corner | 615,388 cells, 146,550 registers, 542,516 µm² with SRAM macros | | `make synth-check` |
-| Timing at 1,875 ps, static timing of the synthesized netlist, data pins | worst slack +2.0 ps (the ring's window sum, low halves), total negative slack 0 | 0 or more | `make synth-check` |
-| Triplicated registers kept by synthesis | 5,490 bits in each of three copies: ring 2,083, coefficient banks 808, writer 702, sequencer 642, ingest 430, register file 263, scatter accumulator 230, factorization engine 178, transposer 148, record former 6 | every copy | `make synth-check` |
-| Equivalence, synthesized default build with SEGMENTS 4 (606,022 cell and macro instances in the written netlist) | proved in the strict form, from any power-up state with x in the RTL free, in 196 s beside a CI run | exit 0 | `make eq` |
-| Equivalence, routed netlists | both proved in the strict form, top level (SEGMENTS 2) in 62 s, engine in 12 s, beside a CI run | exit 0 | `make eq-pnr` |
+| Synthesis, default build (SEGMENTS 4), slow corner | 620,536 cells, 150,060 registers, 543,106 µm² with SRAM macros | | `make synth-check` |
+| Timing at 1,875 ps, static timing of the synthesized netlist, data pins | worst slack +91.1 ps (the register file's factorization counters), total negative slack 0, no endpoint under +90 ps | 0 or more, with 90 ps of margin | `make synth-check` |
+| Triplicated registers kept by synthesis | 6,610 bits in each of three copies: ring 2,683, coefficient banks 952, writer 720, sequencer 642, ingest 446, register file 397, scatter accumulator 294, factorization engine 268, transposer 202, record former 6 | every copy | `make synth-check` |
+| Equivalence, synthesized default build with SEGMENTS 4 (603,683 cell and macro instances in the written netlist) | proved in the strict form, from any power-up state with x in the RTL free, in 389 s beside a CI run and two long runs, on release 1.1 | exit 0 | `make eq` |
+| Equivalence, routed netlists | both proved in the strict form on release 1.1, top level (SEGMENTS 2) in 117 s, engine in 22 s, beside a CI run | exit 0 | `make eq-pnr` |
 | Gate level, synthesized small build with SEGMENTS 2 (248,011 cells) | from unknown state with the kit's cell models, every control output known from the second reset cycle on; `test_long_line` with cell models written from the Liberty functions, every record at its cycle and in memory | pass | `make gl` |
-| Gate level, eight lines, release 1.0 (258,392 cells) | `test_host_end_to_end` passes with every record at its cycle, 928 s of simulation with other work on the machine; not run on this version | pass | `make gl-long` |
+| Gate level, eight lines, release 1.1 (247,514 cells) | `test_host_end_to_end` with cell models written from the Liberty functions passes with every record at its cycle and a worst score error of 2^-14.09, 578 s of simulation beside a CI run | pass | `make gl-long` |
 | CI time, clean clone, empty HOME, 8 cores | 45 min (2,714 s) in a rehearsal of this version's code, every part on one set of job slots; 58.5 min for the version before the last fixes with a layout and two equivalence checks beside it | near 30 min | `.ci/run` |
 
 The worst setup slack, cells and area of each unit from the same synthesis
@@ -315,18 +321,18 @@ score engine.
 
 | Unit | Slack (ps) | Cells | Area (µm²) |
 |---|---|---|---|
-| score engine (lanes included) | +105.1 | 234,810 | 35,187.0 |
-| scatter accumulator (lanes included) | +194.0 | 61,993 | 9,505.2 |
-| ingest | +179.4 | 31,480 | 7,248.8 |
-| transposer | +398.4 | 7,202 | 162,006.8 |
-| statistics ring | +2.0 | 90,447 | 260,089.0 |
-| coefficient banks | +186.0 | 106,642 | 42,978.4 |
-| record former | +251.7 | 3,556 | 422.5 |
-| event writer | +189.1 | 16,421 | 5,341.5 |
-| error log | +197.4 | 11,374 | 1,560.8 |
-| register file | +145.0 | 7,955 | 1,016.8 |
-| sequencer | +233.1 | 7,944 | 1,043.8 |
-| factorization engine | +143.3 | 46,381 | 16,835.2 |
+| score engine (lanes included) | +132.3 | 225,395 | 34,037.9 |
+| scatter accumulator (lanes included) | +256.1 | 63,175 | 9,598.5 |
+| ingest | +203.3 | 32,313 | 7,314.6 |
+| transposer | +375.0 | 7,979 | 162,097.5 |
+| statistics ring | +127.4 | 93,011 | 260,746.1 |
+| coefficient banks | +156.4 | 110,871 | 43,284.4 |
+| record former | +211.5 | 3,553 | 426.8 |
+| event writer | +215.1 | 19,375 | 5,629.0 |
+| error log | +203.8 | 11,832 | 1,567.6 |
+| register file | +91.1 | 9,121 | 1,166.8 |
+| sequencer | +247.3 | 7,884 | 1,035.5 |
+| factorization engine | +164.8 | 47,447 | 16,967.4 |
 
 ## Known issues
 
@@ -369,50 +375,36 @@ Each item is a missing feature, a missed target or a known weakness.
    the same ring entry, bank RAM or table copy is counted and logged on
    every read until a held word is rewritten (Inowroclaw-RXD Specification,
    section 7).
-5. Synthesis slack moves by up to about 140 ps with small changes elsewhere
-   in the design, and the worst paths have only tens of picoseconds. A
-   change without new logic (the region bases of a ring entry from one
-   package function) moved the default build to -23.7 ps on the write-back
-   path of a segment's mu RAM, whose write enable still carried the walker's
-   read term, and with that term left out to -20.0 ps on the ripple carry
-   of the ring's window sum. The window sum now picks the upper bits of each
-   high half by the carry of its lower bits, and the worst path is the
-   ring's window sum in its low halves. It was at +30.1 ps, and is at
-   +2.0 ps on this version, after changes that leave that path as it was
-   (the ring table's pair errors and the factorization's output step). The
-   synthesis of the
-   reduced layout build missed the clock by 32.7 ps before layout with the
-   segments, on the ring entry RAM's path from a voted macro select through
-   the read multiplexer, the SECDED decode and the walker's wait into the
-   next macro enable, and now meets it by 13.4 ps. The synthesis of the
-   factorization engine alone for its layout misses the clock by 11.7 ps
-   on the form's scale path (a load from the half register), which the
-   per-column W fraction did not touch, and the engine's layout meets the
-   clock by 199.10 ps. Synthesis meets the
-   clock with buffer trees on nets of 16 or more register pins and a 5 %
-   derate in its layout estimate.
+5. Synthesis slack moves by up to about 150 ps with small changes elsewhere
+   in the design, because synthesis takes other structures for unchanged
+   logic. This version has at least 90 ps of margin in each of the three
+   syntheses (`make synth-check` for the default build, `make pnr` for the
+   reduced top level and the engine alone): +91.1 ps, +97.3 ps and
+   +162.3 ps. The default build's worst path is the register file's 32-bit
+   factorization counters, whose increment enable synthesis merges into the
+   carry chain, and it has 1.1 ps to spare. In intermediate builds of this
+   version the same path was seen as low as +28.3 ps, and the reduced
+   build's form scale path at +72.0 ps, so the next change can bring either
+   under the margin again. Synthesis meets the clock with buffer trees on
+   nets of 16 or more register pins and a 5 % derate in its layout
+   estimate.
 6. Some flops stay plain, because one upset there changes one result, like
    any datapath flop, and can neither misplace a stored word nor lose,
    repeat or reorder a record. The factorization engine's datapath, its work
    RAM requests and their address tags can write a wrong work RAM word, and
    the ring's window sums and their read enables can change one window sum,
-   so one run can end with a wrong W, which the next good run replaces. In
-   every RAM wrapper the read data, read valid and uncorrectable flags, the
-   held codeword, the event register and the walker's address and pulse
+   so one run can end with a wrong W, which the next good run replaces. The
+   form step's ring error flags can repeat a collect pass or abort one run.
+   In every RAM wrapper the read data, read valid and uncorrectable flags,
+   the held codeword, the event register and the walker's address and pulse
    stay plain, with the effects that the Inowroclaw-RXD Specification,
-   section 7, lists
-   (one word or one event, never a write to a wrong address). Record data
-   registers in the FIFO and the writer change bits of one record only.
-   Three plain groups have a wider effect. An upset of the engine's window
-   count or its copy of MIN_COUNT during a run can end the run with a false
-   low count, which restarts the statistics (the run's segment alone in the
-   segmented mode). An upset of the scatter accumulator's block count makes
-   one block's count disagree with its sums. An upset of the register
-   port's channel state can answer a request that was not made or repeat
-   the previous write, a CMD write included. The Inowroclaw-RXD Specification,
-   section 7, lists these.
-7. The top level's layout is at 223,416 cells, not near 40,000, and
-   its hold margin at the fast corner is +6.38 ps. The SRAM macros
+   section 7, lists (one word or one event, never a write to a wrong
+   address). Record data registers in the FIFO and the writer change bits
+   of one record only, and the register file's read data and response codes
+   change one response only.
+7. The top level's layout is at 225,808 cells, not near 40,000, and the
+   hold margins at the fast corner are +7.01 ps (top level) and +5.65 ps
+   (engine). The SRAM macros
    have one typical Liberty view, read at both corners.
 8. The engine's abandon path (a statistics restart during a run) cannot be
     reached at the top level, because a run ends before the next line starts.
