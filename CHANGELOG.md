@@ -97,12 +97,6 @@ Release 1.1. Changes since release 1.0.
   does. Section 11 states the mode a host half keeps and the counts of the
   unused regions after a change to the global mode.
 
-### Flow
-* `.ci/run` installs the pinned Python packages into a virtual environment
-  in `build/`, so that it also runs with a distribution's externally
-  managed python3.
-* The synthesis report lists every endpoint under 90 ps of slack.
-
 ### Verification
 * The model follows the segmented mode. New top-level tests of a scene of
   several materials, per-segment outcomes, mode changes, uploads by
@@ -146,6 +140,12 @@ Release 1.1. Changes since release 1.0.
   test that a coverage run runs on the same parameters and keeps only the
   unit coverage builds that add a point. Mutant runs stop at the first
   failing build.
+
+### Flow
+* `.ci/run` installs the pinned Python packages into a virtual environment
+  in `build/`, so that it also runs with a distribution's externally
+  managed python3.
+* The synthesis report lists every endpoint under 90 ps of slack.
 
 ## 1.0
 
