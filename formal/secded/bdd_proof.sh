@@ -31,6 +31,7 @@ if ! yosys -q -l yosys.log -p "
       $rtl/ino_secded_pkg.sv $rtl/ino_secded_enc.sv $rtl/ino_secded_dec.sv \
       $here/secded_miter.sv --top secded_miter
     prep -flatten -top secded_miter
+    bmuxmap
     aigmap
     opt_clean -purge
     write_aiger -map miter.map miter.aig" > /dev/null 2>&1; then

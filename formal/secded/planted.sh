@@ -21,7 +21,7 @@ faults=(
   "double_on_single|ino_secded_dec.sv|1|s/^  assign o_double = (|o_syndrome) \& ~o_single;/  assign o_double = (|o_syndrome);/"
   "column_not_corrected|ino_secded_dec.sv|1|s/data_hit\[column\] = (o_syndrome == MATRIX\[column\]\[CHECK_W-1:0\]);/data_hit[column] = (o_syndrome == MATRIX[column][CHECK_W-1:0]) \&\& column != 100;/"
   "even_column|ino_secded_pkg.sv|2|s/^    return matrix;/    matrix[150] = secded_column_t'(3);\n    return matrix;/"
-  "pair_as_single|ino_secded_dec.sv|2|s/^  assign o_single = (|data_hit) | check_hit;/  assign o_single = (|data_hit) | check_hit | (o_syndrome == (MATRIX[0][CHECK_W-1:0] ^ MATRIX[1][CHECK_W-1:0]));/"
+  "pair_as_single|ino_secded_dec.sv|2|s/^  assign o_single = SINGLE\[o_syndrome\];/  assign o_single = SINGLE[o_syndrome] | (o_syndrome == (MATRIX[0][CHECK_W-1:0] ^ MATRIX[1][CHECK_W-1:0]));/"
   "data_masks_double|ino_secded_dec.sv|2|s/^  assign o_double = (|o_syndrome) \& ~o_single;/  assign o_double = (|o_syndrome) \& ~o_single \& ~(\&data[20:0]);/"
 )
 
