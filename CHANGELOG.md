@@ -126,6 +126,10 @@ Release 1.1. Changes since release 1.0.
   that it missed. Its host traffic drives AW and W together and apart and
   holds the B and R responses, and every register of the register file is
   upset in each phase of a transfer.
+* The suite holds 271 cocotb tests and 55 model tests, against 266 and 55
+  before, and the statistics bench runs 140 test cases, against 134.
+  Coverage stays at 98.6 % of lines and 98.7 % of branches, with 81 of 83
+  cover points hit.
 * Mutant copies take the C header, which the register unit tests read.
   Without it every register row was counted as killed by a missing file.
 * Three mutant rows in the new lines of each of the nine units that the

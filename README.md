@@ -300,8 +300,8 @@ on-board statistics.
 | SECDED RAM wrapper, TMR register, sequencer latency | one access per cycle, write-back cancelled by an owner write, corrected read, also with one bit of one copy of a read or write-back register flipped in any cycle, a bad word reported exactly when it is not held, single upset never seen, fixed start latency at the small, default, odd, min and max builds: unbounded proofs | pass | `make formal` |
 | Scatter chains and ring entry access, segmented statistics | every segment's chain ends the block in the final entry of the pair, and no ring entry RAM sees two accesses in one cycle, with the sequencer's schedule and the mode, restarts and segment restarts free, at 3 slots in 2 segments and 4 slots in 3 segments: unbounded proofs (k-induction, depth 12), each also rejecting a planted fault | pass | `make formal` |
 | Coefficient bank access, segmented statistics | no W or mu RAM takes two of a score or feed read, a run write and a host write in one cycle, and the bank's own checks hold, with the schedule, runs and host writes free under the rules of the Inowroclaw-RXD Test Plan, section 6, at 3 slots in 2 segments and 4 slots in 3 segments: unbounded proofs (k-induction, depth 12) in 7 and 9 s; two planted faults (a write steered to the active half, run writes let through in the host-loaded mode) rejected by each | pass | `make formal` |
-| Formal run | every task passes: 56 proofs (42 solver tasks and 14 BDD widths), 8 cover tasks, the five planted codec faults and the eight planted faults of the segment proofs, each rejected | pass | `make formal` |
-| Line and branch coverage | 98.6 % lines, 98.7 % branches over 121 runs, the engine at D = 8, 12 and 36 and the range build range_bl16 included; lowest unit rtl/prim at 91.5 % lines, then rtl/seq at 96.4 % | 90 % | `make coverage` |
+| Formal run | every task passes: 56 proofs (42 solver tasks and 14 BDD widths), 8 cover tasks, the five planted codec faults and the eight planted faults of the segment proofs, each rejected; on release 1.1 the 14 BDD widths and the codec faults were rerun alone after a fix of the proof script, the rest in the CI rehearsal | pass | `make formal` |
+| Line and branch coverage | 98.6 % lines (4,466 of 4,531), 98.7 % branches (1,230 of 1,246) over 121 runs, the engine at D = 8, 12 and 36 and the range build range_bl16 included; lowest unit rtl/prim at 91.7 % lines, then rtl/seq at 96.4 %; the same figures as before release 1.1 | 90 % | `make coverage` |
 | Cover points | 83 points: 81 hit, among them every point of the per-segment outcomes and mode changes, and 2 unreachable by construction (known issue 3) | every point | `make coverage` |
 | Mutants | 84 rows in every unit, 27 of them drawn in the lines of the segmented statistics: 68 killed, 14 proved equivalent by a sequential miter, each proof also finding a planted fault, 2 waived (M08, M10) | all accounted for | `make mutants` |
 | Synthesis, default build (SEGMENTS 4), slow corner | 620,536 cells, 150,060 registers, 543,106 µm² with SRAM macros | | `make synth-check` |
@@ -311,7 +311,7 @@ on-board statistics.
 | Equivalence, routed netlists | both proved in the strict form on release 1.1, top level (SEGMENTS 2) in 117 s, engine in 22 s, beside a CI run | exit 0 | `make eq-pnr` |
 | Gate level, synthesized small build with SEGMENTS 2 (248,011 cells) | from unknown state with the kit's cell models, every control output known from the second reset cycle on; `test_long_line` with cell models written from the Liberty functions, every record at its cycle and in memory | pass | `make gl` |
 | Gate level, eight lines, release 1.1 (247,514 cells) | `test_host_end_to_end` with cell models written from the Liberty functions passes with every record at its cycle and a worst score error of 2^-14.09, 578 s of simulation beside a CI run | pass | `make gl-long` |
-| CI time, clean clone, empty HOME, 8 cores | 45 min (2,714 s) in a rehearsal of this version's code, every part on one set of job slots; 58.5 min for the version before the last fixes with a layout and two equivalence checks beside it | near 30 min | `.ci/run` |
+| CI time, clean clone, empty HOME, 8 cores | 97 min (623 CPU minutes) in a rehearsal of release 1.1 beside two long runs, a layout and three equivalence checks, load 9 to 14 on 8 cores; not measured alone on this version. The code before release 1.1 took 45 min (2,714 s) alone | near 30 min | `.ci/run` |
 
 The worst setup slack, cells and area of each unit from the same synthesis
 run are listed below (static timing of the synthesized netlist, data pins
@@ -338,11 +338,14 @@ score engine.
 
 Each item is a missing feature, a missed target or a known weakness.
 
-1. CI is within the hour but not near half an hour. A rehearsal of this
-   version's code in a clean clone took 45 minutes (2,714 s) on 8 cores
-   with nothing else running. CI runs every part on one set of job slots, no top-level test twice
-   and only the unit bench builds that add a coverage point. The packing is
-   within a minute of the CPU sum over 8 cores, so only less work can bring
+1. CI is not near half an hour, and on release 1.1 it has not been timed
+   alone. A rehearsal of release 1.1 in a clean clone took 97 minutes
+   (623 CPU minutes) on 8 cores beside two long runs, a layout and three
+   equivalence checks, at a load of 9 to 14. The code before it took 45
+   minutes (2,714 s) alone. If its CPU time did not grow under the load,
+   release 1.1 takes up to about 78 minutes alone, over the hour. CI runs
+   every part on one set of job slots, no top-level test twice and only the
+   unit bench builds that add a coverage point, so only less work can bring
    it down further. The top-level coverage runs have not been checked for
    points of their own (`make coverage-unique` after a full run). The
    simulators' own cost per cycle sets the floor: about 0.25 ms of CPU a
