@@ -105,6 +105,10 @@ Release 1.1. Changes since release 1.0.
   odd build with SEGMENTS 3.
 * The default datapath in the segmented mode through a window fill
   (`make test-segment-window`), on a Verilator model.
+* The default build through its first window fill and swap
+  (`make test-default-window`, 73 lines) passes on the release RTL: 82
+  records bit-exact and at their cycles, 1,023 flags against float64 with
+  no disagreement, worst score error 2^-14.20, 131 min on a Verilator model.
 * Every build of the suite names SEGMENTS, and the existing tests run in
   the global mode on builds with SEGMENTS 2 to 4.
 * Proofs that no W or mu RAM of the coefficient banks takes two accesses in

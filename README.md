@@ -213,7 +213,7 @@ Targets outside CI:
 | `make eq-pnr` | equivalence of both routed netlists with the RTL, after `make pnr` | 2 to 7 min |
 | `make gl-long` | synthesized small build through `test_host_end_to_end` (eight lines) | synthesis, then 5 to 16 min (10 min on release 1.1 beside a CI run) |
 | `make test-long` | default datapath, BLOCK_LINES 2 and WINDOW_BLOCKS 2, through a window fill, on a Verilator model (`make test-long-sim` on the simulator) | 11 min on one core (75 min on the simulator) |
-| `make test-default-window` | default build through its first window fill and swap (73 lines), on a Verilator model (`make test-default-window-sim` on the simulator) | 115 min on one core with other work on the machine |
+| `make test-default-window` | default build through its first window fill and swap (73 lines), on a Verilator model (`make test-default-window-sim` on the simulator) | 131 min on one core with other work on the machine (release 1.1) |
 | `make test-segment-window` | default datapath with SEGMENTS 4, BLOCK_LINES 4 and WINDOW_BLOCKS 2 through a segmented window fill (13 lines), on a Verilator model | 18 min on one core, compile included, beside another long run |
 | `make coverage-long` | coverage with the engine at D = 64 | not measured |
 | `make -C formal secded-every-width` | SECDED single and double flips with free data, BDD proofs at every data width from 4 to 256 bits | 22 min on three jobs |
@@ -272,7 +272,7 @@ on-board statistics.
 | Score error against float64, host-loaded W, condition numbers up to 1e5 | worst 2^-14.1 (small build), 2^-14.4 (default build) | within 2^-10 | `make test` |
 | Flags against float64, pixels more than 1 % from the threshold | 587 compared at D = 8, 12, 36 and 64, no disagreement | all agree | `make test` |
 | Default datapath with on-board statistics (BLOCK_LINES 2, WINDOW_BLOCKS 2) | window fill, three runs and two swaps in 9 lines at LINE_MIN, every record and summary bit-exact and at its cycle, tready high, 3,057 flags against float64 with no disagreement, worst score error 2^-15.16 at loaded condition numbers up to 1.51e3, 651 s on the Verilator model | as specified | `make test-long` |
-| Default build with on-board statistics (BLOCK_LINES 8, WINDOW_BLOCKS 8) | window fill over 72 lines at LINE_MIN, runs at blocks 8 and 9 and their swaps, one line scored with on-board W: 82 records, summaries included, bit-exact and at their cycles, tready high, 1,023 flags against float64 with no disagreement, worst score error 2^-14.20 at a loaded condition number up to 1.21e3, 113 min on the Verilator model beside other work, measured on the RTL just before release 1.1 (after the per-column W fraction); on release 1.1 not yet run to the end (known issue 12) | as specified | `make test-default-window` |
+| Default build with on-board statistics (BLOCK_LINES 8, WINDOW_BLOCKS 8) | window fill over 72 lines at LINE_MIN, runs at blocks 8 and 9 and their swaps, one line scored with on-board W: 82 records, summaries included, bit-exact and at their cycles, tready high, 1,023 flags against float64 with no disagreement, worst score error 2^-14.20 at a loaded condition number up to 1.21e3, 131 min on the Verilator model beside other work (compile 32 min), measured on release 1.1 | as specified | `make test-default-window` |
 | Global mode on builds with SEGMENTS 2 to 4 | every top-level test of the release passes unchanged with CTRL.SEGMENTED clear, on builds with SEGMENTS 2, 3 and 4 | as before | `make test` |
 | Segmented window fill, SEGMENTS 1, 2, 3 and 8 | on-board statistics through a window fill and the swaps of every segment, every record and summary bit-exact and at its cycle, on builds with 16 slots in 1 segment, 16 in 2, 7 in 3 and 8 in 8 (the builds with 8 slots in 4 segments and with 1,024 in 5, RUNS_PER_LINE 3, fill their windows in the tests below); every run start read back at its cycle from FACT_STARTS in run slots 0 to 2 of its line (seg_runs) and on seg_bl4 | as specified | `make test` |
 | Default datapath, segmented mode (SEGMENTS 4, BLOCK_LINES 4, WINDOW_BLOCKS 2) | window fill over 12 lines at LINE_MIN, the runs of segments 0 to 3 in lines 8 to 11 and their swaps, line 12 scored with each segment's on-board W: 25 records, summaries included, bit-exact and at their cycles, every ring word of every region as the model holds it, tready high, worst score error 2^-15.49 over the four segments at loaded condition numbers up to 2.47e3, 1,018 flags against float64 with no disagreement, 18 min on the Verilator model, compile included | as specified | `make test-segment-window` |
@@ -422,9 +422,3 @@ Each item is a missing feature, a missed target or a known weakness.
     and stays outside CI. The gate-level runs other than the start from
     unknown state use cell models written from the Liberty functions,
     because the kit's models are six to seven times slower.
-12. `make test-default-window` has not been run to the end on release 1.1.
-    A run on the release RTL reached line 53 of 73 in 85 minutes with no
-    failure and was stopped there. The same test passed on the RTL just before the
-    release, whose changes since are triplication and timing structure with
-    no change of cycle or result (`make eq` proves the default build's
-    netlist equal to its RTL, and every other test passes).
