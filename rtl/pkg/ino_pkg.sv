@@ -350,7 +350,8 @@ package ino_pkg;
   typedef enum logic [1:0] {
     REC_VOID    = 2'd0,
     REC_PIXEL   = 2'd1,
-    REC_SUMMARY = 2'd2
+    REC_SUMMARY = 2'd2,
+    REC_TARGET  = 2'd3
   } rec_type_e;
 
   typedef struct packed {
@@ -423,5 +424,55 @@ package ino_pkg;
     logic                   err;    // refused
     logic [AXIL_DATA_W-1:0] rdata;
   } host_rsp_t;
+
+  // ==========================================================================
+  // Matched-filter mode
+  // ==========================================================================
+  // A build with TARGETS = 0 instantiates none of the logic below.
+  localparam int MAX_TARGETS  = 8;
+  localparam int TARGET_W     = 3;   // target index in a record
+  localparam int SIG_W        = 32;  // signature, unsigned 16.16 like mu
+  localparam int VM_W         = 24;  // filter coefficient mantissa, signed
+  localparam int EV_W         = 8;   // filter exponent, signed
+  localparam int EV_MIN       = -48;
+  localparam int EV_MAX       = 15;
+  localparam int MF_PROD_W    = VM_W + X_W + 1;  // vm x x, signed
+  localparam int MF_ACC_W     = MF_PROD_W + 6;   // exact sum over 64 bands
+  localparam int MF_CONST_W   = 64;  // c_k, signed, |c_k| < 2^61
+  localparam int MF_F_W       = 64;  // F_k = 2^16 acc_k - c_k, signed
+  localparam int MF_THR_W     = 32;  // thresholds, signed 16.16
+  localparam int MF_THR_FRAC  = 16;
+  localparam int MF_GEN_W     = 8;   // signature generation
+
+  typedef enum logic [1:0] {
+    DETECT_RX    = 2'd0,
+    DETECT_MF    = 2'd1,
+    DETECT_RX_MF = 2'd2
+  } detect_e;
+
+  // mu RAM data bits: mu_b and the coefficients of band b, or a constant
+  function automatic int mu_data_w(input int targets);
+    return (targets == 0) ? MU_W : max2(MU_W + VM_W * targets, MF_CONST_W);
+  endfunction
+
+  // mu RAM words: one a band, then one constant a target
+  function automatic int mu_words(input int det_bands, input int targets);
+    return det_bands + targets;
+  endfunction
+
+  // Signature table words of one copy
+  function automatic int sig_words(input int det_bands, input int targets);
+    return det_bands * max2(targets, 1);
+  endfunction
+
+  typedef struct packed {
+    rec_type_e             rtype;      // 127:126
+    logic [10:0]           line_low;   // 125:115
+    logic [TARGET_W-1:0]   target;     // 114:112
+    rec_status_t           status;     // 111:107
+    logic [PIX_W-1:0]      pixel;      // 106:96
+    logic [31:0]           score;      // 95:64, f_k as binary32
+    logic [TIME_W-1:0]     time_tag;   // 63:0
+  } rec_target_t;
 
 endpackage
