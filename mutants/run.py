@@ -8,7 +8,7 @@ that no longer holds its old text, and a time-out are reported and fail the
 run, because none of them is a kill. A survivor listed in equivalent.tsv
 passes only when a sequential miter of the mutated and the original unit is
 proved by abc for every parameter set given there, and the same proof finds
-the planted fault of that row.
+the planted fault of that row. Such a row tries its proof before its test.
 
 Rows run on a thread pool of their own (--jobs), or one row per process
 under make: --record keeps each row's verdict in the build folder, so that
@@ -230,20 +230,24 @@ def check_one(row, timeout, proof):
                            capture_output=True, text=True, env=child_env(row))
     if build.returncode != 0:
         return row, "no-build", build.stdout[-2000:] + build.stderr[-2000:]
+    # A row with a proof tries it first, since an equivalent mutant would
+    # run its whole test to no end. An unproved row still runs its test.
+    notes = ""
+    if proof is not None:
+        proved, notes = prove_equivalent(row, dest, proof, timeout)
+        if proved:
+            return row, "equivalent", notes
     env = child_env(row)
     try:
         test = subprocess.run(["make", "-s", "-C", str(dest), row["test"]],
                               capture_output=True, text=True, timeout=timeout,
                               env=env)
     except subprocess.TimeoutExpired:
-        return row, "timeout", ""
+        return row, "timeout", notes
     verdict = "killed" if test.returncode != 0 else "survived"
     log = test.stdout[-1500:]
-    if verdict == "survived" and proof is not None:
-        proved, notes = prove_equivalent(row, dest, proof, timeout)
-        log = notes
-        if proved:
-            verdict = "equivalent"
+    if notes:
+        log = f"proof: {notes}\n{log}"
     return row, verdict, log
 
 
