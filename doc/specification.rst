@@ -28,14 +28,18 @@ segments of contiguous pixels, each with its own statistics, window, runs, W
 and mu. The sections before section 11 describe the global mode, in which one
 segment covers the whole swath.
 
+In the matched-filter mode (section 12) every pixel is also scored against up
+to TARGETS target signatures that the host uploads, and a pixel that matches
+a target gives a target record.
+
 1.1 Build parameters
 --------------------
 
 The parameters below are set at build time.
 
-============== ======= ===============================
+============== ======= ============================================================
 Parameter      Default Range
-============== ======= ===============================
+============== ======= ============================================================
 PIXELS         1024    16 to 2048, multiple of 4
 IN_BANDS       256     8 to 256, at least DET_BANDS
 DET_BANDS (D)  64      8 to 64, multiple of 4
@@ -44,7 +48,8 @@ BLOCK_LINES    8       2 to 16
 WINDOW_BLOCKS  8       2 to 8
 FIFO_WORDS     256     event FIFO depth in words of two records
 SEGMENTS       4       1 to 8, see section 11.1
-============== ======= ===============================
+TARGETS        0       0 to 8, not yet a top-level parameter, see section 12.7
+============== ======= ============================================================
 
 1.2 Derived constants
 ---------------------
@@ -1178,3 +1183,226 @@ line carries them. In the segmented mode the summary's window field is the
 window mask of the active segment with the fewest blocks in its mask, the
 lowest such segment on a tie, and a segment whose active half is invalid or
 host-loaded counts as 0 blocks and gives a field of 0.
+
+12 Matched-Filter Mode
+======================
+
+12.1 Function
+-------------
+
+The matched-filter mode looks for known materials. The host uploads up to
+TARGETS target signatures t_k, spectra in detection-band units, and every
+factorization run forms from its own window the matched filter of every
+target slot k,
+
+    v_k = W\ :sup:`T` W a_k / \|W a_k\|\ :sup:`2`,   a_k = t_k - mu,
+
+which it writes with W and mu to the inactive half. Every pixel is scored
+against every target as
+
+    f_k = v_k\ :sup:`T` (x - mu),
+
+which is 1 for a pixel of the pure signature, grows with the abundance of the
+material in the pixel and is near 0 on the background. The RX score d is
+computed in every mode as before. In the segmented mode a pixel's active half
+is that of its own segment (section 11), so each segment forms its own
+filters from its own window.
+
+CTRL.DETECT selects the mode. It is sampled at the first beat of a line, as
+are MF_THRESHOLD_k and MF_EXCL_THRESHOLD_k, like FLAG_THRESHOLD. The modes are
+listed below.
+
+===== ========== ==============================================================
+Value Mode       Record of a pixel
+===== ========== ==============================================================
+0     RX         pixel record under section 4.3, reset value
+1     MF         target record when the pixel passes a target
+2     RX and MF  target record when the pixel passes a target, otherwise a
+                 pixel record under section 4.3
+3     reserved   must not be written
+===== ========== ==============================================================
+
+In modes 1 and 2 target k is valid for a pixel when its bit is set in the
+target mask of the pixel's active half and the pixel is scored with
+statistics. A pixel passes target k when k is valid, the pixel is not masked
+and f_k >= MF_THRESHOLD_k. A pixel that passes any target gives one target
+record, which names the passing target with the largest f_k (the lowest k on
+a tie) and carries that f_k. A pixel never gives two records, so the record
+cycles T_rec(p) and T_SUM of section 3.2 hold in every mode. The flagged count
+of the line summary counts pixel records and target records together.
+
+In modes 1 and 2 a pixel is also excluded from the statistics when
+f_k >= MF_EXCL_THRESHOLD_k for any valid target k. The exclusion rules of
+section 4.3 hold in every mode, and the excluded count of the summary counts
+a pixel once.
+
+12.2 Formats
+------------
+
+The quantities of the mode have the formats below. Every operation is exact
+unless a rounding is stated.
+
+=================================== ==========================================================
+Quantity                            Format
+=================================== ==========================================================
+t_k, signature                      unsigned, 16 integer and 16 fraction bits (SIG_W = 32)
+vm_kb, coefficient                  24-bit signed mantissa (VM_W), value vm_kb x 2\ :sup:`ev_k - 16`
+ev_k, filter exponent               8-bit signed (EV_W), one per target and half, legal
+                                    range EV_MIN = -48 to EV_MAX = 15
+acc_k                               sum over b of vm_kb x x_b, 47-bit signed (MF_ACC_W)
+c_k, constant                       sum over b of vm_kb x mu_b from the stored mantissas,
+                                    64-bit two's complement (MF_CONST_W), \|c_k\| < 2\ :sup:`61`
+F_k                                 2\ :sup:`16` x acc_k - c_k, 64-bit signed (MF_F_W)
+f_k                                 F_k x 2\ :sup:`ev_k - 32`
+MF_THRESHOLD_k, MF_EXCL_THRESHOLD_k 32-bit signed T (MF_THR_W), value T / 2\ :sup:`16`
+f_k in a target record              IEEE-754 binary32, round to nearest even
+Target mask                         TARGETS bits per half
+Signature generation                8-bit unsigned count (MF_GEN_W), wraps
+=================================== ==========================================================
+
+F_k is the sum over b of vm_kb x z_b, with z_b of section 4.1, so
+\|F_k\| < 2\ :sup:`61` for every x and mu, and f_k is the dot product of the
+coefficient values with x - mu.
+
+With TARGETS > 0 the mu RAM of a half holds the coefficients and constants
+beside mu, in D + TARGETS words of max(32 + 24 x TARGETS, 64) data bits laid
+out as below. Bits above the fields are zero. With TARGETS 0 the mu RAM is
+that of section 5.6.
+
+========= ============================ =================================
+Word      Bits                         Field
+========= ============================ =================================
+b < D     31:0                         mu_b
+b < D     32 + 24k + 23 : 32 + 24k     vm_kb, k = 0 to TARGETS - 1
+D + k     63:0                         c_k
+========= ============================ =================================
+
+The target mask, the exponents ev_k and the signature generation of each half
+are kept beside it in triplicated registers. A half written by a run holds
+the generation of the signatures that the run read, and a host half holds the
+generation in force when its upload ends.
+
+The memories that the mode changes or adds are given below for TARGETS 4 at
+the default build, with their check bits.
+
+=============== ===== ================== ==========
+Memory          Count Words x data bits  Code bits
+=============== ===== ================== ==========
+mu bank         8     68 x 128           9
+Signature table 2     256 x 32           7
+=============== ===== ================== ==========
+
+The feed reads D + TARGETS words of the active mu RAM in every slot, so the
+mu walker of section 6.1 keeps ceil((D + TARGETS) / (SC - D - TARGETS)) x SC
+as its full-sweep period, 542 cycles at the default build.
+
+12.3 Scores and decisions
+-------------------------
+
+Each score lane has TARGETS multipliers of its own. As the feed loads band b
+of a pixel, the lane adds vm_kb x x_b to acc_k for every k, and at the end of
+the load it forms F_k = 2\ :sup:`16` x acc_k - c_k. The constant c_k of pixel
+slot q is read from mu word D + k at schedule cycle q x SC + D x WPB + k, and
+for the rule of section 7 this read counts as a mu read of pixel slot q.
+
+The threshold compare is exact. Because ev_k <= 15,
+
+    f_k >= T / 2\ :sup:`16`   exactly when   F_k >= T x 2\ :sup:`16 - ev_k`,
+
+with a left shift of T by 1 to 64 bits. The best target is the passing target
+with the largest f_k, compared exactly across different exponents. For
+F_k > 0 a larger bitlen(\|F_k\|) + ev_k gives a larger f_k, and at equal sums
+the magnitudes left-aligned to 64 bits decide. Negative values are ordered in
+reverse by the same two keys and lie below F_k = 0, which lies below every
+positive value. Equal values leave the lowest k.
+
+The f_k of a target record is the exact value F_k x 2\ :sup:`ev_k - 32`
+rounded once to binary32, to nearest with ties to an even significand. The
+24-bit significand is taken from \|F_k\| and the sign from F_k. Over the legal
+range a nonzero \|f_k\| lies between 2\ :sup:`-80` and 2\ :sup:`46`, so the
+result is always a normal number, and F_k = 0 gives +0.0 (all bits zero).
+
+A pixel scored without statistics, because its half is not valid or a W or
+mu read for it finds an uncorrectable word (sections 4.2 and 7), has zero
+operands, F_k = 0 for every k and no valid target. It passes no target and is
+not excluded by any f_k, and in mode 2 its pixel record follows section 4.3
+with d = 0.
+
+The target record has type 3 and the fields below. The no_stats bit of a
+target record is always 0.
+
+========= ========== ======================================================================
+Bits      Field      Content
+========= ========== ======================================================================
+127:126   type       3
+125:115   line       line number, bits 10:0
+114:112   target     index k of the best passing target
+111       sat        as in the pixel record
+110       uncorr     as in the pixel record
+109       no_stats   0
+108       stale      as in the pixel record
+107       host       as in the pixel record
+106:96    pixel      pixel index
+95:64     score      f_k as IEEE-754 binary32
+63:0      time       time tag of the line
+========= ========== ======================================================================
+
+12.4 Signature table and commit
+-------------------------------
+
+The signatures are kept in a signature table of TARGETS x D words with an
+active and a shadow copy, like the band map. The host writes t_k of band b
+to word k x D + b of the shadow copy and sets the enabled targets in
+TARGET_EN. CMD.SIG_COMMIT takes effect at cycle 0 of the next first line of a
+block, before the first run of that block starts. The copies then swap,
+TARGET_EN with them, and a background copy refreshes the new shadow from the
+new active copy. A status bit shows a commit that waits for its block, and
+the signature generation steps by one with every commit that takes effect.
+Runs read the active copy, so a commit reaches the records through the next
+good run of each segment, and the generation beside the active half shows
+which signatures it holds. A statistics restart, a band-map commit or a
+change of mode leaves the signatures as they are.
+
+12.5 Filter formation
+---------------------
+
+A run forms the filter of every target enabled in TARGET_EN from its own W
+and mu and the signature t_k of the active copy. It computes g_k = W a_k and
+q_k = \|g_k\|\ :sup:`2`, and v_k = W\ :sup:`T` g_k / q_k, rounds v_k to the
+mantissas vm_kb with one exponent ev_k in the legal range, forms c_k exactly
+from the stored mantissas and mu, and writes them with W and mu to the
+inactive half. The steps and their roundings are given in section 10.
+
+12.6 Errors
+-----------
+
+Each per-target outcome below clears the target's bit in the target mask of
+the half that the run writes, is counted for that target and sets the
+target's status. The run's W, mu and RX result and its other targets stand.
+The word errors of the mode follow the table.
+
+======================================================= ==================================================
+Event                                                   Action
+======================================================= ==================================================
+Target not enabled in TARGET_EN                         per-target outcome
+q_k not positive or too small (section 10)              per-target outcome
+ev_k outside EV_MIN to EV_MAX                           per-target outcome
+Uncorrectable signature word read by a run              per-target outcome, logged and counted
+Uncorrectable mu word of the active half                half invalid for the rest of the block, slots
+                                                        from the one that finds it scored without
+                                                        statistics and without targets (section 7)
+Uncorrectable mu word of the inactive half              half invalid and not pending
+Uncorrectable signature word found by the walker        logged and counted once (section 7), and the
+                                                        next run that reads it fails that target
+======================================================= ==================================================
+
+12.7 Build parameter TARGETS
+----------------------------
+
+TARGETS, 0 to 8, sets the number of target slots. A build with TARGETS 0 has
+no matched-filter logic, memory or register and is the block of release 1.1,
+bit for bit and cycle for cycle. The units take TARGETS with a default of 0,
+while the top level does not take it yet, so the block builds with TARGETS 0
+until the mode is integrated. The default is then 4. Ports sized by TARGETS
+are max(TARGETS, 1) bits wide, with the unused bit tied off when TARGETS
+is 0.
