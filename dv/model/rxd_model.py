@@ -8,6 +8,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 import factor_model
+import mf_model
 
 # ============================================================================
 # Formats and fixed latencies
@@ -43,6 +44,7 @@ RESTART_LEAD        = 2
 REC_VOID      = 0
 REC_PIXEL     = 1
 REC_SUMMARY   = 2
+REC_TARGET    = mf_model.REC_TARGET
 
 THR_RESET     = 0xFFFF << 32
 SAT_RESET     = 0x3FFF
@@ -126,9 +128,13 @@ class Build:
         return max(score, scatter, feed)
 
     def bank_read_cycle(self, kind, slot, index):
-        """schedule cycle of the read of W word or mu band `index` for pixel slot `slot`"""
+        """schedule cycle of the read of W word, mu band or constant `index` for
+        pixel slot `slot`"""
         if kind == "W bank":
             return (slot + 1) * self.slot_cycles + index
+        if kind == "mu const":
+            return slot * self.slot_cycles + mf_model.const_read_offset(
+                self.det_bands, self.words_per_band, index)
         assert kind == "mu bank", kind
         return slot * self.slot_cycles + index * self.words_per_band
 
@@ -473,7 +479,54 @@ def decode_record(record):
             "excluded": (record >> 76) & 0xFFF, "flagged": (record >> 64) & 0xFFF,
             "time_tag": f"{record & ((1 << 64) - 1):016x}",
         }
+    if kind == REC_TARGET:
+        return mf_model.decode_target_record(record)
     return {"type": "void" if record == 0 else "bad", "raw": f"{record:032x}"}
+
+
+def mf_line_records(detect, line, time_tag, d, big_f, ev, mask, flag_threshold,
+                    excl_threshold, mf_thresholds, mf_excl_thresholds, masked=None,
+                    sat=None, uncorr=None, stats=None, stale=0, host=0):
+    """records of a line in pixel order, with its flagged and excluded counts
+
+    d and big_f are per pixel; ev, mask and host are per pixel or one for the
+    line. A pixel without statistics has d = 0 and no valid target.
+    """
+    pixels = len(d)
+
+    def per_pixel(value, default):
+        if value is None:
+            return [default] * pixels
+        if isinstance(value, (int, bool, np.integer)):
+            return [value] * pixels
+        return list(value)
+
+    masked, sat, uncorr = (per_pixel(v, False) for v in (masked, sat, uncorr))
+    stats, host = per_pixel(stats, True), per_pixel(host, 0)
+    mask = per_pixel(mask, 0)
+    if ev and isinstance(ev[0], (int, np.integer)):
+        ev = [list(ev)] * pixels
+    records, kinds, excluded = [], [], 0
+    for p in range(pixels):
+        score = d[p] if stats[p] else 0
+        f_row = list(big_f[p]) if stats[p] else [0] * len(big_f[p])
+        kind, k = mf_model.pixel_decision(detect, score, flag_threshold, f_row, ev[p],
+                                          mask[p], stats[p], masked[p], mf_thresholds)
+        kinds.append(kind)
+        host_bit = int(bool(host[p]) and bool(stats[p]))
+        if kind == mf_model.KIND_PIXEL:
+            records.append(pack_pixel_record(line, p, d_to_binary32(score), time_tag,
+                                             int(sat[p]), int(uncorr[p]),
+                                             int(not stats[p]), stale, host_bit))
+        elif kind == mf_model.KIND_TARGET:
+            bits = mf_model.f_to_binary32(f_row[k], ev[p][k])
+            records.append(mf_model.pack_target_record(line, k, p, bits, time_tag,
+                                                       int(sat[p]), int(uncorr[p]), 0,
+                                                       stale, host_bit))
+        excluded += mf_model.pixel_excluded(detect, sat[p], masked[p], uncorr[p],
+                                            stats[p], score, excl_threshold, f_row,
+                                            ev[p], mask[p], mf_excl_thresholds)
+    return records, mf_model.flagged_count(kinds), excluded
 
 
 # ============================================================================
