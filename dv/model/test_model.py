@@ -3,12 +3,15 @@
 # ============================================================================
 
 import struct
+from fractions import Fraction
 
 import numpy as np
 import pytest
 
+import mf_model as mf
 import rx_float
 import rxd_model as rm
+import scene as sc
 from scene import Scene, bil_beats, target_spectrum
 
 SMALL = rm.Build(pixels=16, in_bands=12, det_bands=8, lanes=2,
@@ -960,3 +963,381 @@ def test_bank_word_bad_in_one_segment():
     assert not res.pixel_host.any()
     res = stream.line()
     assert [s for s in range(b.slots) if res.pixel_no_stats[s * b.lanes]] == [first, first + 1]
+
+
+# ============================================================================
+# Matched filter: f_k to binary32
+# ============================================================================
+def nearest_binary32(value):
+    """binary32 bits nearest to an exact Fraction, ties to an even significand"""
+    guess = np.float32(float(value))
+    candidates = {guess, np.nextafter(guess, np.float32(np.inf)),
+                  np.nextafter(guess, np.float32(-np.inf))}
+    best = None
+    for cand in candidates:
+        bits = int(np.array(cand, dtype=np.float32).view(np.uint32))
+        key = (abs(Fraction(float(cand)) - value), bits & 1)
+        if best is None or key < best[0]:
+            best = (key, bits)
+    return best[1]
+
+
+def numpy_binary32(value):
+    """single rounding by numpy, valid where float(value) is exact"""
+    return int(np.array(np.float32(float(value)), dtype=np.float32).view(np.uint32))
+
+
+def test_mf_binary32_against_numpy():
+    rng = np.random.default_rng(31)
+    cases = []
+    for ev in (mf.EV_MIN, -17, -1, 0, mf.EV_MAX):
+        for shift in range(1, 29):
+            for mant in (0x800000, 0x800001, 0xFFFFFF, 0xABCDEF):
+                base = mant << shift
+                half = 1 << (shift - 1)
+                for big_f in (base + half, base + half + 1, base + half - 1,
+                              base + (half << 1) - 1):
+                    cases += [(big_f, ev), (-big_f, ev)]
+    for _ in range(4000):
+        big_f = int(rng.integers(-(1 << 52), 1 << 52))
+        cases.append((big_f, int(rng.integers(mf.EV_MIN, mf.EV_MAX + 1))))
+    for big_f, ev in cases:
+        value = mf.f_value(big_f, ev)
+        assert abs(big_f) < 1 << 53
+        assert mf.f_to_binary32(big_f, ev) == numpy_binary32(value), (big_f, ev)
+    print(f"{len(cases)} values against numpy.float32")
+
+
+def test_mf_binary32_wide_values():
+    rng = np.random.default_rng(32)
+    cases = [(int(v) << int(s), int(e)) for v, s, e in
+             zip(rng.integers(-(1 << 40), 1 << 40, size=3000),
+                 rng.integers(13, 23, size=3000),
+                 rng.integers(mf.EV_MIN, mf.EV_MAX + 1, size=3000))]
+    cases += [(f + 1, ev) for f, ev in cases[:500]]
+    for big_f, ev in cases:
+        assert mf.f_to_binary32(big_f, ev) == nearest_binary32(mf.f_value(big_f, ev))
+
+    # Through float64 this rounds twice, to a tie and then down
+    big_f = (1 << 60) + (1 << 36) + 1
+    once = mf.f_to_binary32(big_f, 0)
+    assert once == nearest_binary32(mf.f_value(big_f, 0))
+    assert once != numpy_binary32(float(mf.f_value(big_f, 0)))
+    assert once == ((127 + 28) << 23) | 1
+
+
+@pytest.mark.parametrize("ev", [mf.EV_MIN, mf.EV_MAX])
+def test_mf_binary32_extremes(ev):
+    assert mf.f_to_binary32(0, ev) == 0
+    for big_f in (1 << 62, -(1 << 62), 1, -1, (1 << 63) - 1, -(1 << 63)):
+        bits = mf.f_to_binary32(big_f, ev)
+        assert bits == nearest_binary32(mf.f_value(big_f, ev))
+        exponent = (bits >> 23) & 0xFF
+        assert 0 < exponent < 0xFF
+    assert mf.f_to_binary32(1 << 62, ev) == (127 + 30 + ev) << 23
+    assert mf.f_to_binary32(-(1 << 62), ev) == (1 << 31) | (127 + 30 + ev) << 23
+    assert mf.f_to_binary32((1 << 63) - 1, ev) == (127 + 31 + ev) << 23
+
+
+# ============================================================================
+# Matched filter: compares and the best target
+# ============================================================================
+def test_mf_threshold_edges():
+    thresholds = [0, 1, -1, 1 << 16, -(1 << 16), 0x7FFFFFFF, -(1 << 31), 12345, -54321]
+    for ev in range(mf.EV_MIN, mf.EV_MAX + 1):
+        for thr in thresholds:
+            edge = thr << (16 - ev)
+            assert mf.f_value(edge, ev) == Fraction(thr, 1 << 16)
+            assert mf.f_at_least(edge, ev, thr)
+            assert not mf.f_at_least(edge - 1, ev, thr)
+            assert mf.f_at_least(edge + 1, ev, thr)
+    rng = np.random.default_rng(33)
+    for _ in range(3000):
+        big_f = int(rng.integers(-(1 << 62), 1 << 62)) >> int(rng.integers(0, 60))
+        ev = int(rng.integers(mf.EV_MIN, mf.EV_MAX + 1))
+        thr = int(rng.integers(-(1 << 31), 1 << 31))
+        exact = mf.f_value(big_f, ev) >= Fraction(thr, 1 << 16)
+        assert mf.f_at_least(big_f, ev, thr) == exact
+
+
+def test_mf_best_target_ties_across_exponents():
+    # 3 x 2^5 x 2^-10 equals 3 x 2^-5: the lower index wins either way round
+    assert mf.best_target([3 << 5, 3], [-10, -5], [True, True]) == 0
+    assert mf.best_target([3, 3 << 5], [-5, -10], [True, True]) == 0
+    assert mf.best_target([-(3 << 5), -3], [-10, -5], [True, True]) == 0
+    assert mf.best_target([1, 3 << 5, 3], [0, -10, -5], [False, True, True]) == 1
+    assert mf.best_target([5, (5 << 7) + 1], [2, -5], [True, True]) == 1
+    assert mf.best_target([0, -1], [0, mf.EV_MIN], [True, True]) == 0
+    assert mf.best_target([-1, 0], [mf.EV_MIN, 0], [True, True]) == 1
+    assert mf.best_target([7, 9], [0, 0], [False, False]) is None
+
+    rng = np.random.default_rng(34)
+    for _ in range(3000):
+        count = int(rng.integers(1, 9))
+        big_f = [int(rng.integers(-(1 << 62), 1 << 62)) >> int(rng.integers(0, 62))
+                 for _ in range(count)]
+        ev = [int(rng.integers(mf.EV_MIN, mf.EV_MAX + 1)) for _ in range(count)]
+        if count > 1 and rng.random() < 0.3:
+            step = int(rng.integers(0, 8))
+            if ev[0] - step >= mf.EV_MIN and abs(big_f[0]) < 1 << 55:
+                big_f[1], ev[1] = big_f[0] << step, ev[0] - step
+        passing = [bool(p) for p in rng.random(count) < 0.7]
+        values = [mf.f_value(f, e) for f, e in zip(big_f, ev)]
+        order = [k for k in range(count) if passing[k]]
+        expect = max(order, key=lambda k: (values[k], -k)) if order else None
+        assert mf.best_target(big_f, ev, passing) == expect
+
+
+# ============================================================================
+# Matched filter: lane, constants and mu words
+# ============================================================================
+def test_mf_lane_exact():
+    rng = np.random.default_rng(35)
+    for det_bands, targets in ((8, 1), (12, 3), (64, 8)):
+        for _ in range(20):
+            x = rng.integers(0, 1 << 16, size=det_bands)
+            mu = rng.integers(0, 1 << 32, size=det_bands, dtype=np.int64)
+            vm = rng.integers(-(1 << 23), 1 << 23, size=(targets, det_bands))
+            consts = mf.mf_consts(vm.tolist(), mu.tolist())
+            big_f = mf.lane_f(x.tolist(), vm.tolist(), consts)
+            for k in range(targets):
+                direct = sum(int(v) * (int(xb) * 65536 - int(m))
+                             for v, xb, m in zip(vm[k], x, mu))
+                assert big_f[k] == direct
+
+    # The widths at D = 64 with every operand at its end
+    low = [[-(1 << 23)] * 64]
+    acc = mf.lane_acc([0xFFFF] * 64, low)[0]
+    assert acc == -(1 << 23) * 0xFFFF * 64 and mf.fits_signed(acc, mf.MF_ACC_W)
+    c = mf.mf_const(low[0], [(1 << 32) - 1] * 64)
+    assert abs(c) < 1 << 61
+    assert mf.lane_f([0] * 64, low, [c]) == [-c]
+
+
+def test_mu_word_layout():
+    assert [mf.mu_data_w(t) for t in (0, 1, 2, 3, 4, 8)] == [32, 64, 80, 104, 128, 224]
+    assert mf.mu_words(64, 4) == 68
+    word = mf.pack_mu_word(0x89ABCDEF, [0x123456, -1, -(1 << 23)], 3)
+    assert word & 0xFFFFFFFF == 0x89ABCDEF
+    assert (word >> 32) & 0xFFFFFF == 0x123456
+    assert (word >> 56) & 0xFFFFFF == 0xFFFFFF
+    assert (word >> 80) & 0xFFFFFF == 0x800000
+    assert word >> 104 == 0
+    assert mf.pack_const_word(-2) == (1 << 64) - 2
+    assert mf.unpack_const_word((1 << 64) - 2) == -2
+
+    rng = np.random.default_rng(36)
+    for targets in range(1, 9):
+        det_bands = 12
+        mu = [int(v) for v in rng.integers(0, 1 << 32, size=det_bands, dtype=np.int64)]
+        vm = rng.integers(-(1 << 23), 1 << 23, size=(targets, det_bands)).tolist()
+        image = mf.mu_ram_image(mu, vm, targets)
+        assert len(image) == det_bands + targets
+        assert all(w >> mf.mu_data_w(targets) == 0 for w in image)
+        assert all(w >> 64 == 0 for w in image[det_bands:])
+        back_mu, back_vm, consts = mf.unpack_mu_ram(image, det_bands, targets)
+        assert back_mu == mu and back_vm == vm and consts == mf.mf_consts(vm, mu)
+        x = rng.integers(0, 1 << 16, size=det_bands).tolist()
+        assert (mf.lane_f_from_mu_words(x, image, det_bands, targets)
+                == mf.lane_f(x, vm, mf.mf_consts(vm, mu)))
+
+
+def test_quantize_filter():
+    rng = np.random.default_rng(37)
+    for scale in (2.0 ** -30, 1e-6, 1e-3, 0.37, 5.0, 3e4):
+        values = rng.standard_normal(16) * scale
+        vm, ev = mf.quantize_filter(values)
+        assert mf.EV_MIN <= ev <= mf.EV_MAX
+        assert all(mf.fits_signed(v, mf.VM_W) for v in vm)
+        if ev > mf.EV_MIN:
+            assert max(abs(v) for v in vm) >= 1 << 22
+        error = np.abs(np.array(vm) * 2.0 ** (ev - 16) - values)
+        assert error.max() <= 2.0 ** (ev - 17)
+    with pytest.raises(ValueError):
+        mf.quantize_filter([1e8])
+
+
+# ============================================================================
+# Matched filter: records and modes
+# ============================================================================
+def test_target_record_layout():
+    record = mf.pack_target_record(0x7FF, 7, 0x7FF, 0xFFFFFFFF, (1 << 64) - 1,
+                                   1, 1, 1, 1, 1)
+    assert record == (1 << 128) - 1
+    assert mf.pack_target_record(0, 0, 0, 0, 0) == 3 << 126
+    fields = {"line": (115, 11), "target": (112, 3), "sat": (111, 1), "uncorr": (110, 1),
+              "no_stats": (109, 1), "stale": (108, 1), "host": (107, 1),
+              "pixel": (96, 11), "f_bits": (64, 32), "time_tag": (0, 64)}
+    for name, (low, width) in fields.items():
+        args = dict(line=0, target=0, pixel=0, f_bits=0, time_tag=0)
+        args[name] = 1
+        assert mf.pack_target_record(**args) == (3 << 126) | (1 << low), name
+    record = mf.pack_target_record(0x1234, 5, 1000, 0x3F800000, 0xDEADBEEF, sat=1,
+                                   stale=1)
+    decoded = rm.decode_record(record)
+    assert decoded["type"] == "target" and decoded["line_low"] == 0x234
+    assert decoded["target"] == 5 and decoded["pixel"] == 1000
+    assert decoded["sat"] == 1 and decoded["stale"] == 1 and decoded["host"] == 0
+    assert decoded["score"] == "3f800000"
+
+
+def one(value):
+    """F_k for f_k = value at ev = 0"""
+    return int(value * (1 << 32))
+
+
+def test_detect_modes():
+    thr, excl = [1 << 15] * 2, [1 << 13] * 2
+    ev = [0, 0]
+    hit = [one(0.75), one(0.9)]
+    weak = [one(0.2), one(0.1)]
+    flag = 100 << 16
+    args = dict(flag_threshold=flag, ev=ev, mask=0b11, stats=True, masked=False,
+                mf_thresholds=thr)
+    # RX mode never looks at f_k
+    assert mf.pixel_decision(mf.DETECT_RX, 0, big_f=hit, **args) == (mf.KIND_NONE, None)
+    assert mf.pixel_decision(mf.DETECT_RX, flag, big_f=hit, **args) == (mf.KIND_PIXEL, None)
+    # MF mode: best target, no pixel records
+    assert mf.pixel_decision(mf.DETECT_MF, flag, big_f=hit, **args) == (mf.KIND_TARGET, 1)
+    assert mf.pixel_decision(mf.DETECT_MF, flag, big_f=weak, **args) == (mf.KIND_NONE, None)
+    # RX and MF: a target record first, otherwise the pixel record
+    assert mf.pixel_decision(mf.DETECT_RX_MF, flag, big_f=hit, **args) == (mf.KIND_TARGET, 1)
+    assert mf.pixel_decision(mf.DETECT_RX_MF, flag, big_f=weak, **args) == (mf.KIND_PIXEL, None)
+    # Mask bits, masked pixels and pixels without statistics
+    assert mf.pixel_decision(mf.DETECT_MF, 0, big_f=hit,
+                             **dict(args, mask=0b01)) == (mf.KIND_TARGET, 0)
+    assert mf.pixel_decision(mf.DETECT_MF, 0, big_f=hit,
+                             **dict(args, masked=True)) == (mf.KIND_NONE, None)
+    assert mf.pixel_decision(mf.DETECT_RX_MF, flag, big_f=hit,
+                             **dict(args, masked=True)) == (mf.KIND_NONE, None)
+    assert mf.pixel_decision(mf.DETECT_MF, 0, big_f=hit,
+                             **dict(args, stats=False)) == (mf.KIND_NONE, None)
+    with pytest.raises(ValueError):
+        mf.pixel_decision(3, 0, big_f=hit, **args)
+
+    # Exclusion by f_k in the MF modes only, for valid targets
+    for detect, expect in ((mf.DETECT_RX, False), (mf.DETECT_MF, True), (mf.DETECT_RX_MF, True)):
+        assert mf.pixel_excluded(detect, False, False, False, True, 0, 1 << 40,
+                                 weak, ev, 0b11, excl) == expect
+    assert not mf.pixel_excluded(mf.DETECT_MF, False, False, False, True, 0, 1 << 40,
+                                 weak, ev, 0b10, excl)
+    assert not mf.pixel_excluded(mf.DETECT_MF, False, False, False, False, 0, 1 << 40,
+                                 weak, ev, 0b11, excl)
+    assert mf.pixel_excluded(mf.DETECT_RX, True, False, False, True, 0, 1 << 40,
+                             weak, ev, 0, excl)
+
+
+def test_mf_line_records_and_counts():
+    # Pixel 0 passes both targets, 1 passes none but flags, 2 is masked,
+    # 3 has no statistics, 4 is only above the exclusion threshold
+    thr, excl = [1 << 15] * 2, [1 << 13] * 2
+    big_f = [[one(0.75), one(0.75) >> 1], [0, 0], [one(2.0), 0], [one(2.0), one(2.0)],
+             [one(0.2), 0]]
+    ev = [0, 1]
+    d = [0, 200 << 16, 200 << 16, 0, 0]
+    common = dict(line=9, time_tag=77, d=d, big_f=big_f, ev=ev, mask=0b11,
+                  flag_threshold=100 << 16, excl_threshold=150 << 16,
+                  mf_thresholds=thr, mf_excl_thresholds=excl,
+                  masked=[0, 0, 1, 0, 0], stats=[1, 1, 1, 0, 1], host=1)
+    records, flagged, excluded = rm.mf_line_records(mf.DETECT_RX_MF, **common)
+    assert flagged == 2 and excluded == 4
+    assert [rm.record_type(r) for r in records] == [rm.REC_TARGET, rm.REC_PIXEL]
+    target = rm.decode_record(records[0])
+    assert target["target"] == 0 and target["pixel"] == 0 and target["host"] == 1
+    assert target["score"] == "3f400000"
+    records, flagged, excluded = rm.mf_line_records(mf.DETECT_MF, **common)
+    assert flagged == 1 and excluded == 4
+    records, flagged, excluded = rm.mf_line_records(mf.DETECT_RX, **common)
+    assert flagged == 1 and excluded == 2
+    assert rm.decode_record(records[0])["pixel"] == 1
+
+
+# ============================================================================
+# Matched filter: accuracy against float64
+# ============================================================================
+def mf_case(cond, det_bands=64, pixels=1024, targets=4, seed=41):
+    bandmap = rm.identity_bandmap(det_bands)
+    scene = sc.mf_scene(pixels, det_bands, bandmap, lines=2, targets=targets,
+                        cond=cond, sigma_max=800.0, level=4000, seed=seed)
+    mean, cov = rx_float.mean_covariance(scene.x[0])
+    return scene, mean, cov, scene.x[1]
+
+
+def model_f(test, half):
+    big_f = [mf.lane_f(row.tolist(), half["vm"], half["consts"]) for row in test]
+    return np.array([[float(mf.f_value(f, e)) for f, e in zip(row, half["ev"])]
+                     for row in big_f])
+
+
+@pytest.mark.parametrize("cond", [1e2, 1e3, 1e4, 1e5])
+def test_mf_accuracy(cond):
+    scene, mean, cov, test = mf_case(cond)
+    loaded = rx_float.condition_number(cov)
+    assert loaded >= 0.5 * cond
+    half = rx_float.host_filters(cov, mean, scene.signatures)
+    assert all(mf.EV_MIN <= e <= mf.EV_MAX for e in half["ev"])
+    fixed = model_f(test, half)
+    exact = rx_float.mf_scores(test, mean, half["filters"])
+    error = np.abs(fixed - exact) / np.maximum(1.0, np.abs(exact))
+    print(f"cond {loaded:.3g}: {error.size} f_k compared, worst error "
+          f"2^{np.log2(error.max()):.2f}, exponents {half['ev']}")
+    assert error.max() <= 2.0 ** -10
+
+    # Implanted abundances come back near their values
+    for line, pixel, k, abundance in scene.abundances:
+        assert abs(exact[pixel, k] - abundance) < 0.1 + 0.1 * abundance
+
+
+def test_mf_float_reference():
+    rng = np.random.default_rng(42)
+    cov = sc.covariance(8, 1e3, 50.0, 5)
+    mean = rng.uniform(1000, 2000, 8)
+    sig = mean + rng.uniform(-300, 300, size=(3, 8))
+    filters = rx_float.matched_filters(cov, mean, sig)
+    inv = np.linalg.inv(cov)
+    for k in range(3):
+        a = sig[k] - mean
+        assert np.allclose(filters[k], inv @ a / (a @ inv @ a), rtol=1e-9)
+        assert abs(filters[k] @ a - 1.0) < 1e-12
+    scores = rx_float.mf_scores(sig, mean, filters)
+    assert np.allclose(np.diag(scores), 1.0, atol=1e-12)
+    assert abs(rx_float.mf_scores(mean[None, :], mean, filters)).max() == 0.0
+
+
+def test_weak_plume_scene():
+    det_bands, pixels = 16, 256
+    low, high = 0.15, 0.4
+    scene = sc.weak_plume_scene(pixels, det_bands, rm.identity_bandmap(det_bands),
+                                lines=2, excl_threshold=low, threshold=high,
+                                cond=1e3, sigma_max=300.0, seed=43)
+    mean, cov = rx_float.mean_covariance(scene.x[0])
+    half = rx_float.host_filters(cov, mean, scene.signatures)
+    plume = [p for line, p, k, a in scene.abundances if line == 1]
+    fixed = model_f(scene.x[1], half)
+    thr = [int(high * 65536)]
+    excl = [int(low * 65536)]
+    big_f = [mf.lane_f(scene.x[1][p].tolist(), half["vm"], half["consts"]) for p in plume]
+    passed = [mf.target_passes(f, half["ev"], 1, True, False, thr)[0] for f in big_f]
+    kept_out = [mf.mf_excluded(mf.DETECT_MF, f, half["ev"], 1, True, excl) for f in big_f]
+    print(f"{len(plume)} plume pixels: {sum(passed)} pass, {sum(kept_out)} excluded, "
+          f"f from {fixed[plume, 0].min():.3f} to {fixed[plume, 0].max():.3f}")
+    assert all(low <= a < high for _, _, _, a in scene.abundances)
+    assert sum(kept_out) >= 0.9 * len(plume)
+    assert sum(passed) <= 0.1 * len(plume)
+
+
+@pytest.mark.parametrize("build, slot, target, first", [
+    (SMALL, 3, 0, 2),
+    (SMALL, 3, 1, 3),
+    (ODD, 4, 0, 4),
+])
+def test_mu_constant_word_bad_mid_line(build, slot, target, first):
+    # A constant word counts as a mu read of its slot, after the band words,
+    # and takes slot q - 1 too while that slot's transform still reads W
+    assert (build.bank_read_cycle("mu const", slot, target)
+            == slot * build.slot_cycles + build.det_bands * build.words_per_band + target)
+    model, scene = host_run(build, 2)
+    model.bank_upset("mu const", slot, target)
+    res, _ = feed(model, scene.beats(0), model.prev_last + build.line_min + 5, 0x6000)
+    lost = [p // build.lanes >= first for p in range(build.pixels)]
+    assert list(res.pixel_no_stats) == lost
