@@ -1255,10 +1255,11 @@ def test_mf_line_records_and_counts():
 # ============================================================================
 # Matched filter: accuracy against float64
 # ============================================================================
-def mf_case(cond, det_bands=64, pixels=1024, targets=4, seed=41):
+def mf_case(cond, contrast=0.6, det_bands=64, pixels=1024, targets=4, seed=41):
     bandmap = rm.identity_bandmap(det_bands)
     scene = sc.mf_scene(pixels, det_bands, bandmap, lines=2, targets=targets,
-                        cond=cond, sigma_max=800.0, level=4000, seed=seed)
+                        cond=cond, sigma_max=800.0, level=4000, contrast=contrast,
+                        seed=seed)
     mean, cov = rx_float.mean_covariance(scene.x[0])
     return scene, mean, cov, scene.x[1]
 
@@ -1269,9 +1270,11 @@ def model_f(test, half):
                      for row in big_f])
 
 
+@pytest.mark.parametrize("contrast", [0.6, 0.01])
 @pytest.mark.parametrize("cond", [1e2, 1e3, 1e4, 1e5])
-def test_mf_accuracy(cond):
-    scene, mean, cov, test = mf_case(cond)
+def test_mf_accuracy(cond, contrast):
+    # A faint signature needs larger coefficients and exponents
+    scene, mean, cov, test = mf_case(cond, contrast)
     loaded = rx_float.condition_number(cov)
     assert loaded >= 0.5 * cond
     half = rx_float.host_filters(cov, mean, scene.signatures)
@@ -1279,11 +1282,13 @@ def test_mf_accuracy(cond):
     fixed = model_f(test, half)
     exact = rx_float.mf_scores(test, mean, half["filters"])
     error = np.abs(fixed - exact) / np.maximum(1.0, np.abs(exact))
-    print(f"cond {loaded:.3g}: {error.size} f_k compared, worst error "
+    print(f"cond {loaded:.3g}, contrast {contrast}: {error.size} f_k compared, worst error "
           f"2^{np.log2(error.max()):.2f}, exponents {half['ev']}")
     assert error.max() <= 2.0 ** -10
 
     # Implanted abundances come back near their values
+    if contrast < 0.1:
+        return
     for line, pixel, k, abundance in scene.abundances:
         assert abs(exact[pixel, k] - abundance) < 0.1 + 0.1 * abundance
 
