@@ -50,3 +50,9 @@ lint_off -rule UNUSEDSIGNAL -file "*/rtl/prim/ino_ram_sp.sv" -match "*'i_rst_n'*
 // Check bits of a read are kept only for the write-back, which RAMs built
 // without it leave out
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/prim/ino_edac_ram.sv" -match "*'read_check'*"
+
+// Matched-filter formats of the signature table and the score lanes, which
+// no unit of a build without targets reads
+lint_off -rule UNUSEDPARAM -file "*/rtl/pkg/ino_pkg.sv" -match "*'SIG_W'*"
+lint_off -rule UNUSEDPARAM -file "*/rtl/pkg/ino_pkg.sv" -match "*'MF_ACC_W'*"
+lint_off -rule UNUSEDPARAM -file "*/rtl/pkg/ino_pkg.sv" -match "*'MF_GEN_W'*"

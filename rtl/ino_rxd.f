@@ -26,6 +26,7 @@ coef/ino_coef_bank.sv
 score/ino_score_lane.sv
 score/ino_score_engine.sv
 record/ino_fp32_conv.sv
+record/ino_mf_target.sv
 record/ino_record_former.sv
 stats/ino_scatter_lane.sv
 stats/ino_scatter_accum.sv

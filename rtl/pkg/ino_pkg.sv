@@ -450,6 +450,17 @@ package ino_pkg;
     DETECT_RX_MF = 2'd2
   } detect_e;
 
+  // Order key of f_k in the record former: class, biased exponent and the
+  // fraction of |F_k| left-aligned, both inverted for a negative f_k
+  localparam int MF_KEY_W     = 2 + 8 + MF_F_W - 1;
+
+  // Matched-filter values of a line, sampled at its first beat
+  typedef struct packed {
+    detect_e                                detect;
+    logic [MAX_TARGETS-1:0][MF_THR_W-1:0]   thr;
+    logic [MAX_TARGETS-1:0][MF_THR_W-1:0]   excl_thr;
+  } mf_line_t;
+
   // mu RAM data bits: mu_b and the coefficients of band b, or a constant
   function automatic int mu_data_w(input int targets);
     return (targets == 0) ? MU_W : max2(MU_W + VM_W * targets, MF_CONST_W);

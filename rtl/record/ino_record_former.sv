@@ -8,7 +8,8 @@ module ino_record_former
   parameter int PIXELS    = 1024,
   parameter int DET_BANDS = 64,
   parameter int LANES     = 4,
-  parameter int SEGMENTS  = 4
+  parameter int SEGMENTS  = 4,
+  parameter int TARGETS   = 0
 ) (
   input  logic                          i_clk,
   input  logic                          i_rst_n,
@@ -22,6 +23,12 @@ module ino_record_former
   input  pix_status_t [LANES-1:0]       i_lane_stat,
   input  logic [LANES-1:0]              i_lane_no_stats,
   input  logic [LANES-1:0]              i_lane_pix,
+
+  // Matched filter by lane, and of the line
+  input  logic [LANES-1:0][max2(TARGETS, 1)-1:0][MF_F_W-1:0] i_lane_mf,
+  input  logic [LANES-1:0][max2(TARGETS, 1)-1:0]             i_lane_target_valid,
+  input  logic [LANES-1:0][max2(TARGETS, 1)-1:0][EV_W-1:0]   i_lane_ev,
+  input  mf_line_t                                          i_mf_line,
 
   // Bank status by segment
   input  logic [MAX_SEGMENTS-1:0]       i_seg_valid,
@@ -220,14 +227,16 @@ module ino_record_former
   // ==========================================================================
   // Thresholds
   // ==========================================================================
+  logic s1_rx_flag;
+  logic s1_mf_over;
   logic s1_flag;
   logic s1_over;
   logic s1_incl;
   logic s1_excl;
 
   always_comb begin
-    s1_flag = s1_pix_r & (s1_d_r >= i_ctx.line.flag_thr) & ~s1_stat_r.masked;
-    s1_over = ~s1_no_stats_r & (s1_d_r >= i_ctx.line.excl_thr);
+    s1_rx_flag = s1_pix_r & (s1_d_r >= i_ctx.line.flag_thr) & ~s1_stat_r.masked;
+    s1_over = (~s1_no_stats_r & (s1_d_r >= i_ctx.line.excl_thr)) | s1_mf_over;
     s1_incl = s1_pix_r & ~(s1_stat_r.sat | s1_stat_r.masked | s1_stat_r.uncorr | s1_over);
     s1_excl = ~s1_incl;
   end
@@ -298,6 +307,148 @@ module ino_record_former
     pixel_rec.pixel    = s3_index_r;
     pixel_rec.score    = score;
     pixel_rec.time_tag = i_ctx.line.time_tag;
+  end
+
+  // ==========================================================================
+  // Matched filter
+  // ==========================================================================
+  logic [REC_W-1:0] flag_rec;
+
+  if (TARGETS == 0) begin : g_rx_only
+    logic unused_mf;
+
+    assign s1_flag    = s1_rx_flag;
+    assign s1_mf_over = 1'b0;
+    assign flag_rec   = pixel_rec;
+    assign unused_mf  = ^{i_lane_mf, i_lane_target_valid, i_lane_ev, i_mf_line};
+  end else begin : g_mf
+    // Lane select
+    logic [TARGETS-1:0][MF_F_W-1:0] sel_mf;
+    logic [TARGETS-1:0][EV_W-1:0]   sel_ev;
+    logic [TARGETS-1:0]             sel_target_valid;
+
+    always_comb begin
+      sel_mf           = '0;
+      sel_ev           = '0;
+      sel_target_valid = '0;
+      for (int k = 0; k < LANES; k++) begin
+        if (i_lane_d_valid[k]) begin
+          sel_mf           = sel_mf | i_lane_mf[k];
+          sel_ev           = sel_ev | i_lane_ev[k];
+          sel_target_valid = sel_target_valid | i_lane_target_valid[k];
+        end
+      end
+    end
+
+    logic [TARGETS-1:0] s1_target_valid_r;
+
+    always_ff @(posedge i_clk) begin
+      s1_target_valid_r <= sel_target_valid;
+    end
+
+    // Threshold compares in s1, order keys at s2, binary32 at s3
+    logic [TARGETS-1:0]               over;
+    logic [TARGETS-1:0]               excl_over;
+    logic [TARGETS-1:0][MF_KEY_W-1:0] key;
+    logic [TARGETS-1:0][31:0]         value_float;
+
+    for (genvar t = 0; t < TARGETS; t++) begin : g_target
+      ino_mf_target u_target (
+        .i_clk      (i_clk),
+        .i_value    (sel_mf[t]),
+        .i_exp      (sel_ev[t]),
+        .i_thr      (i_mf_line.thr[t]),
+        .i_excl_thr (i_mf_line.excl_thr[t]),
+        .o_over     (over[t]),
+        .o_excl_over(excl_over[t]),
+        .o_key      (key[t]),
+        .o_float    (value_float[t])
+      );
+    end
+
+    if (TARGETS < MAX_TARGETS) begin : g_thr_unused
+      logic unused_thr;
+
+      assign unused_thr = ^{i_mf_line.thr[MAX_TARGETS-1:TARGETS],
+                            i_mf_line.excl_thr[MAX_TARGETS-1:TARGETS]};
+    end
+
+    // Decisions
+    logic               rx_on;
+    logic               mf_on;
+    logic [TARGETS-1:0] s1_pass;
+    logic               s1_hit;
+
+    always_comb begin
+      rx_on      = i_mf_line.detect != DETECT_MF;
+      mf_on      = i_mf_line.detect != DETECT_RX;
+      s1_pass    = {TARGETS{mf_on & s1_pix_r & ~s1_stat_r.masked}} & s1_target_valid_r & over;
+      s1_hit     = |s1_pass;
+      s1_mf_over = mf_on & (|(s1_target_valid_r & excl_over));
+    end
+
+    assign s1_flag = s1_hit | (rx_on & s1_rx_flag);
+
+    // Best target: the largest f_k, the lowest k on a tie
+    logic               s2_target_r;
+    logic               s3_target_r;
+    logic [TARGETS-1:0] s2_pass_r;
+    logic [TARGETS-1:0] s3_win_r;
+    logic [TARGETS-1:0] win;
+
+    always_comb begin
+      for (int k = 0; k < TARGETS; k++) begin
+        win[k] = s2_pass_r[k];
+        for (int j = 0; j < TARGETS; j++) begin
+          if (j < k && s2_pass_r[j] && (key[j] >= key[k])) begin
+            win[k] = 1'b0;
+          end
+          if (j > k && s2_pass_r[j] && (key[j] > key[k])) begin
+            win[k] = 1'b0;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        s2_target_r <= 1'b0;
+        s3_target_r <= 1'b0;
+      end else begin
+        s2_target_r <= s1_valid_r & s1_hit;
+        s3_target_r <= s2_target_r;
+      end
+      s2_pass_r <= s1_pass;
+      s3_win_r  <= win;
+    end
+
+    // Target record
+    logic [TARGET_W-1:0] target_index;
+    logic [31:0]         target_float;
+    rec_target_t         target_rec;
+
+    always_comb begin
+      target_index = '0;
+      target_float = '0;
+      for (int k = 0; k < TARGETS; k++) begin
+        if (s3_win_r[k]) begin
+          target_index = target_index | TARGET_W'(k);
+          target_float = target_float | value_float[k];
+        end
+      end
+    end
+
+    always_comb begin
+      target_rec.rtype    = REC_TARGET;
+      target_rec.line_low = i_ctx.line_num[10:0];
+      target_rec.target   = target_index;
+      target_rec.status   = s3_status_r;
+      target_rec.pixel    = s3_index_r;
+      target_rec.score    = target_float;
+      target_rec.time_tag = i_ctx.line.time_tag;
+    end
+
+    assign flag_rec = s3_target_r ? target_rec : pixel_rec;
   end
 
   // ==========================================================================
@@ -423,7 +574,7 @@ module ino_record_former
     if (sum_valid_r) begin
       o_rec_data = sum_rec_r;
     end else if (s3_flag_r) begin
-      o_rec_data = pixel_rec;
+      o_rec_data = flag_rec;
     end else begin
       o_rec_data = '0;
     end
@@ -434,6 +585,10 @@ module ino_record_former
   // ==========================================================================
   if (SEGMENTS < 1 || SEGMENTS > MAX_SEGMENTS) begin : g_segments_range
     $error("SEGMENTS %0d outside 1 to %0d", SEGMENTS, MAX_SEGMENTS);
+  end
+
+  if (TARGETS < 0 || TARGETS > MAX_TARGETS) begin : g_targets_range
+    $error("TARGETS %0d outside 0 to %0d", TARGETS, MAX_TARGETS);
   end
 
   if (SUM_DET < PICK_CYCLES + 2) begin : g_pick_late
@@ -489,6 +644,23 @@ module ino_record_former
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s1_valid_r |-> (rec_seg == seen_seg_r) || (rec_seg == seen_seg_r + 1'b1))
   else $error("record segment %0d after segment %0d", rec_seg, seen_seg_r);
+
+  if (TARGETS > 0) begin : g_mf_checks
+    // A valid target comes with an exponent in range
+    for (genvar t = 0; t < TARGETS; t++) begin : g_exp
+      a_exp_range :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        any_valid && g_mf.sel_target_valid[t]
+        |-> ($signed(g_mf.sel_ev[t]) >= $signed(EV_W'(EV_MIN)))
+        && ($signed(g_mf.sel_ev[t]) <= $signed(EV_W'(EV_MAX))))
+      else $error("target %0d valid with exponent %0d", t, $signed(g_mf.sel_ev[t]));
+    end
+
+    a_one_target :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      g_mf.s3_target_r |-> $onehot(g_mf.s3_win_r) && s3_flag_r)
+    else $error("target record without exactly one best target");
+  end
 `endif
 
 endmodule
