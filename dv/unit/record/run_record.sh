@@ -24,4 +24,13 @@ for shape in "16 8 4 4" "20 12 3 3" "16 8 1 8" "24 8 8 2" "36 16 5 3" "64 64 4 1
     -G SEGMENTS="$segments"
 done
 
+# Matched-filter builds: one target, four on three lanes and on one lane,
+# eight on eight lanes
+for shape in "16 8 4 4 1" "20 12 3 3 4" "16 8 1 8 4" "24 8 8 2 8"; do
+  read -r pixels bands lanes segments targets <<< "$shape"
+  run "record_p${pixels}_d${bands}_l${lanes}_s${segments}_t${targets}" ino_record_former \
+    record.f test_record_former -G PIXELS="$pixels" -G DET_BANDS="$bands" \
+    -G LANES="$lanes" -G SEGMENTS="$segments" -G TARGETS="$targets"
+done
+
 finish
