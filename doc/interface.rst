@@ -59,6 +59,7 @@ Type      Record
 0         void (all other bits zero)
 1         pixel record
 2         line summary
+3         target record
 ========= ======================================
 
 3.1 Pixel record
@@ -100,7 +101,35 @@ Bits      Field      Content
 107:100   window     live blocks of the run that made the active bank, 0 for a host or invalid bank
 99:88     saturated  saturated pixels of the line
 87:76     excluded   pixels left out of the statistics
-75:64     flagged    flagged pixels of the line
+75:64     flagged    flagged pixels of the line, with pixel or target record
+63:0      time       time tag of the line
+========= ========== ======================================================================
+
+3.3 Target record
+-----------------
+
+A build with TARGETS > 0 writes a target record in the matched-filter modes
+(CTRL.DETECT 1 and 2) for every pixel that passes at least one target. It
+takes the place of the pixel record, so a pixel never gives two records and
+its record still leaves at T_rec(p). The record names the passing target
+with the largest f_k = F_k x 2\ :sup:`ev_k - 32`, the lowest k when values
+are equal, and carries that f_k rounded to nearest even. In this range the
+value is always a normal number or zero. The status bits are those of the
+pixel record. Its fields are given below.
+
+========= ========== ======================================================================
+Bits      Field      Content
+========= ========== ======================================================================
+127:126   type       3
+125:115   line       line number, bits 10:0
+114:112   target     target index k
+111       sat        as in the pixel record
+110       uncorr     as in the pixel record
+109       no_stats   as in the pixel record
+108       stale      as in the pixel record
+107       host       as in the pixel record
+106:96    pixel      pixel index
+95:64     value      f_k as IEEE-754 binary32
 63:0      time       time tag of the line
 ========= ========== ======================================================================
 

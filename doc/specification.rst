@@ -331,6 +331,21 @@ accepted line gives one summary record. Corrected single-bit errors appear in
 no record. The layouts are given in the Inowroclaw-RXD Interface
 Specification, section 3.
 
+In a build with TARGETS > 0 the record former receives, with each d, the
+values F_k, the target-valid mask and the exponents ev_k of the pixel's
+half, and takes CTRL.DETECT and the thresholds MF_THRESHOLD_k and
+MF_EXCL_THRESHOLD_k with the line. In the matched-filter modes (1 and 2) a
+pixel passes target k when k is valid, the pixel is not masked and
+floor(F_k / 2\ :sup:`16 - ev_k`) >= MF_THRESHOLD_k, which is the exact
+form of f_k >= MF_THRESHOLD_k / 2\ :sup:`16`. A pixel that passes a target
+gives a target record for the largest passing f_k, compared exactly across
+exponents, instead of a pixel record. In mode 1 no pixel record is written,
+and in mode 2 a pixel that passes no target gives the usual pixel record
+when d passes. A valid target with f_k at or above MF_EXCL_THRESHOLD_k
+excludes the pixel from the statistics in both modes, in addition to the
+rules of mode 0. The compares, the choice and the rounding are pipelined
+within RECF_LAT and EXCL_LAT, so no record, include or summary cycle moves.
+
 5.5 Scatter accumulator and statistics ring
 -------------------------------------------
 
