@@ -38,7 +38,7 @@ module ino_mf_target
   localparam logic [1:0] CLASS_POS  = 2'd2;
 
   // ==========================================================================
-  // Stage 1: threshold shift, magnitude and leading zeros
+  // Stage 1: threshold shift and leading zeros
   // ==========================================================================
   // f >= T / 2^16 is F >= T x 2^(16 - ev), and for an integer T that is
   // floor(F / 2^(16 - ev)) >= T. The shift runs 1 to 64, taken as a fixed
@@ -53,14 +53,13 @@ module ino_mf_target
 
   // Leading zeros of the ones' complement magnitude, which is |F| - 1 for a
   // negative F. The count comes out one short only for a power of two, and
-  // the normalize stage catches that in its carry bit.
+  // the normalize stage catches that in its carry bit. The increment to |F|
+  // waits for stage 2, because the lane select already fills this cycle.
   logic              sign;
   logic [MF_F_W-1:0] ones;
-  logic [MF_F_W-1:0] magnitude;
 
-  assign sign      = i_value[MF_F_W-1];
-  assign ones      = i_value ^ {MF_F_W{sign}};
-  assign magnitude = ones + MF_F_W'(sign);
+  assign sign = i_value[MF_F_W-1];
+  assign ones = i_value ^ {MF_F_W{sign}};
 
   logic [MF_F_W-1:0]              tree_zero [LEVELS+1];
   logic [MF_F_W-1:0][AMOUNT_W-1:0] tree_count[LEVELS+1];
@@ -88,7 +87,7 @@ module ino_mf_target
   end
 
   logic [MF_F_W-1:0] quotient_r;
-  logic [MF_F_W-1:0] magnitude_r;
+  logic [MF_F_W-1:0] ones_r;
   logic [LZ_W-1:0]   lead_zeros_r;
   logic [EV_W-1:0]   exp_r;
   logic              sign_r;
@@ -96,7 +95,7 @@ module ino_mf_target
 
   always_ff @(posedge i_clk) begin
     quotient_r   <= quotient;
-    magnitude_r  <= magnitude;
+    ones_r       <= ones;
     lead_zeros_r <= tree_zero[LEVELS][0] ? LZ_W'(MF_F_W) : {1'b0, tree_count[LEVELS][0]};
     exp_r        <= i_exp;
     sign_r       <= sign;
@@ -124,11 +123,13 @@ module ino_mf_target
 
   // A power of two lands in the carry bit with a zero fraction below it. The
   // exponent is formed modulo 256, which holds every result in range.
+  logic [MF_F_W-1:0] magnitude;
   logic [NORM_W-1:0] norm;
   logic [EXP_W-1:0]  biased;
 
-  assign norm   = {1'b0, magnitude_r} << lead_zeros_r;
-  assign biased = EXP_W'(EXP_BASE) + exp_r - EXP_W'(lead_zeros_r) + EXP_W'(norm[NORM_W-1]);
+  assign magnitude = ones_r + MF_F_W'(sign_r);
+  assign norm      = {1'b0, magnitude} << lead_zeros_r;
+  assign biased    = EXP_W'(EXP_BASE) + exp_r - EXP_W'(lead_zeros_r) + EXP_W'(norm[NORM_W-1]);
 
   logic [MF_KEY_W-1:0] key_r;
   logic [FRAC_W-1:0]   frac_r;
