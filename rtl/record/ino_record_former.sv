@@ -236,9 +236,9 @@ module ino_record_former
 
   always_comb begin
     s1_rx_flag = s1_pix_r & (s1_d_r >= i_ctx.line.flag_thr) & ~s1_stat_r.masked;
-    s1_over = (~s1_no_stats_r & (s1_d_r >= i_ctx.line.excl_thr)) | s1_mf_over;
-    s1_incl = s1_pix_r & ~(s1_stat_r.sat | s1_stat_r.masked | s1_stat_r.uncorr | s1_over);
-    s1_excl = ~s1_incl;
+    s1_over    = (~s1_no_stats_r & (s1_d_r >= i_ctx.line.excl_thr)) | s1_mf_over;
+    s1_incl    = s1_pix_r & ~(s1_stat_r.sat | s1_stat_r.masked | s1_stat_r.uncorr | s1_over);
+    s1_excl    = ~s1_incl;
   end
 
   always_ff @(posedge i_clk) begin
