@@ -50,3 +50,13 @@ lint_off -rule UNUSEDSIGNAL -file "*/rtl/prim/ino_ram_sp.sv" -match "*'i_rst_n'*
 // Check bits of a read are kept only for the write-back, which RAMs built
 // without it leave out
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/prim/ino_edac_ram.sv" -match "*'read_check'*"
+
+// Matched-filter formats of the package, for units that the top level does
+// not instantiate yet
+lint_off -rule UNUSEDPARAM -file "*/rtl/pkg/ino_pkg.sv" -match "*'SIG_W'*"
+lint_off -rule UNUSEDPARAM -file "*/rtl/pkg/ino_pkg.sv" -match "*'EV_W'*"
+lint_off -rule UNUSEDPARAM -file "*/rtl/pkg/ino_pkg.sv" -match "*'EV_MIN'*"
+lint_off -rule UNUSEDPARAM -file "*/rtl/pkg/ino_pkg.sv" -match "*'EV_MAX'*"
+lint_off -rule UNUSEDPARAM -file "*/rtl/pkg/ino_pkg.sv" -match "*'MF_ACC_W'*"
+lint_off -rule UNUSEDPARAM -file "*/rtl/pkg/ino_pkg.sv" -match "*'MF_F_W'*"
+lint_off -rule UNUSEDPARAM -file "*/rtl/pkg/ino_pkg.sv" -match "*'MF_THR_FRAC'*"
