@@ -38,6 +38,7 @@ writer/ino_event_writer.sv
 regs/ino_regs_decode.sv
 regs/ino_regs_window.sv
 regs/ino_regs_config.sv
+regs/ino_regs_mf_status.sv
 regs/ino_regs_status.sv
 regs/ino_regs.sv
 factor/ino_factor_mul.sv

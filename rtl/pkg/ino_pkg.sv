@@ -450,6 +450,14 @@ package ino_pkg;
     DETECT_RX_MF = 2'd2
   } detect_e;
 
+  // Matched-filter line context, sampled at the first beat. Thresholds of
+  // targets from TARGETS up are zero.
+  typedef struct packed {
+    detect_e                              detect;
+    logic [MAX_TARGETS-1:0][MF_THR_W-1:0] thr;       // MF_THRESHOLD_k
+    logic [MAX_TARGETS-1:0][MF_THR_W-1:0] excl_thr;  // MF_EXCL_THRESHOLD_k
+  } mf_ctx_t;
+
   // mu RAM data bits: mu_b and the coefficients of band b, or a constant
   function automatic int mu_data_w(input int targets);
     return (targets == 0) ? MU_W : max2(MU_W + VM_W * targets, MF_CONST_W);

@@ -13,7 +13,9 @@ module ino_regs
     parameter  int BLOCK_LINES   = 8,
     parameter  int WINDOW_BLOCKS = 8,
     parameter  int SEGMENTS      = 4,
+    parameter  int TARGETS       = 0,
     localparam int STRB_W        = AXIL_DATA_W / 8,
+    localparam int TW            = max2(TARGETS, 1),
     localparam int OUTCOME_W     = 4,
     localparam int CAUSE_W       = 3
 ) (
@@ -129,36 +131,61 @@ module ino_regs
     input logic [  CAUSE_W-1:0] i_fact_cause,
     input logic [SEGMENT_W-1:0] i_fact_seg,
 
+    // Matched filter, unused and zero when TARGETS = 0
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                                       i_line_first,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output mf_ctx_t                                    o_mf_ctx,
+    output logic                                       o_sig_commit,
+    output host_req_t                                  o_sig_req,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  host_rsp_t                                  i_sig_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                       i_sig_pending,
+    input  logic      [    MF_GEN_W-1:0]               i_sig_gen,
+    input  logic                                       i_sig_err,
+    input  logic      [MAX_SEGMENTS-1:0][      TW-1:0] i_seg_targets,
+    input  logic      [MAX_SEGMENTS-1:0][MF_GEN_W-1:0] i_seg_gen,
+    input  logic      [          TW-1:0]               i_tgt_disabled,
+    input  logic      [          TW-1:0]               i_tgt_low_q,
+    input  logic      [          TW-1:0]               i_tgt_range,
+    input  logic      [          TW-1:0]               i_tgt_sig_uncorr,
+
     output logic o_irq
 );
 
   // Window access timeout, cycles
   localparam int TIMEOUT = 64;
+  localparam int UNITS = (TARGETS > 0) ? MAX_WINDOWS : WINDOWS;
 
   // ==========================================================================
   // Declarations
   // ==========================================================================
-  logic                        alive_r;
+  logic                                      alive_r;
 
-  logic                        wr_window;
-  logic      [    WINDOWS-1:0] wr_select;
-  logic      [AXIL_ADDR_W-1:0] wr_offset;
-  logic      [AXIL_DATA_W-1:0] wr_data;
-  logic                        rd_window;
-  logic      [    WINDOWS-1:0] rd_select;
-  logic      [AXIL_ADDR_W-1:0] rd_offset;
-  logic      [      IRQ_W-1:0] irq_enable;
-  logic      [      IRQ_W-1:0] irq_clear;
+  logic                                      wr_window;
+  logic      [      UNITS-1:0]               wr_select;
+  logic      [AXIL_ADDR_W-1:0]               wr_offset;
+  logic      [AXIL_DATA_W-1:0]               wr_data;
+  logic                                      rd_window;
+  logic      [      UNITS-1:0]               rd_select;
+  logic      [AXIL_ADDR_W-1:0]               rd_offset;
+  logic      [      IRQ_W-1:0]               irq_enable;
+  logic      [      IRQ_W-1:0]               irq_clear;
 
-  logic                        win_start;
-  logic                        win_grant_rd;
-  logic                        win_grant_wr;
-  logic                        win_busy;
-  logic                        win_done;
-  logic                        win_err;
-  logic      [AXIL_DATA_W-1:0] win_rdata;
-  host_req_t [    WINDOWS-1:0] win_req;
-  host_rsp_t [    WINDOWS-1:0] win_rsp;
+  logic                                      win_start;
+  logic                                      win_grant_rd;
+  logic                                      win_grant_wr;
+  logic                                      win_busy;
+  logic                                      win_done;
+  logic                                      win_err;
+  logic      [AXIL_DATA_W-1:0]               win_rdata;
+  host_req_t [      UNITS-1:0]               win_req;
+  host_rsp_t [      UNITS-1:0]               win_rsp;
+
+  logic      [   DETECT_W-1:0]               detect;
+  logic      [         TW-1:0][MF_THR_W-1:0] mf_thr;
+  logic      [         TW-1:0][MF_THR_W-1:0] mf_excl_thr;
 
   // ==========================================================================
   // Write channel, configuration and commands
@@ -166,7 +193,8 @@ module ino_regs
   ino_regs_config #(
       .PIXELS   (PIXELS),
       .DET_BANDS(DET_BANDS),
-      .SEGMENTS (SEGMENTS)
+      .SEGMENTS (SEGMENTS),
+      .TARGETS  (TARGETS)
   ) u_config (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -208,7 +236,11 @@ module ino_regs
       .o_mask_commit   (o_mask_commit),
       .o_upload_done   (o_upload_done),
       .o_writer_clear  (o_writer_clear),
-      .o_log_clear     (o_log_clear)
+      .o_log_clear     (o_log_clear),
+      .o_detect        (detect),
+      .o_mf_thr        (mf_thr),
+      .o_mf_excl_thr   (mf_excl_thr),
+      .o_sig_commit    (o_sig_commit)
   );
 
   // ==========================================================================
@@ -221,7 +253,8 @@ module ino_regs
       .LANES        (LANES),
       .BLOCK_LINES  (BLOCK_LINES),
       .WINDOW_BLOCKS(WINDOW_BLOCKS),
-      .SEGMENTS     (SEGMENTS)
+      .SEGMENTS     (SEGMENTS),
+      .TARGETS      (TARGETS)
   ) u_status (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -294,6 +327,18 @@ module ino_regs
       .i_fact_outcome   (i_fact_outcome),
       .i_fact_cause     (i_fact_cause),
       .i_fact_seg       (i_fact_seg),
+      .i_detect         (detect),
+      .i_mf_thr         (mf_thr),
+      .i_mf_excl_thr    (mf_excl_thr),
+      .i_sig_pending    (i_sig_pending),
+      .i_sig_gen        (i_sig_gen),
+      .i_sig_err        (i_sig_err),
+      .i_seg_targets    (i_seg_targets),
+      .i_seg_gen        (i_seg_gen),
+      .i_tgt_disabled   (i_tgt_disabled),
+      .i_tgt_low_q      (i_tgt_low_q),
+      .i_tgt_range      (i_tgt_range),
+      .i_tgt_sig_uncorr (i_tgt_sig_uncorr),
       .o_irq            (o_irq)
   );
 
@@ -306,7 +351,7 @@ module ino_regs
   assign win_start    = win_grant_rd | win_grant_wr;
 
   ino_regs_window #(
-      .WINDOWS(WINDOWS),
+      .WINDOWS(UNITS),
       .TIMEOUT(TIMEOUT)
   ) u_window (
       .i_clk   (i_clk),
@@ -336,6 +381,45 @@ module ino_regs
   assign win_rsp[WIN_LOG]     = i_log_rsp;
 
   // ==========================================================================
+  // Matched-filter window and line context
+  // ==========================================================================
+  if (TARGETS > 0) begin : g_mf
+    mf_ctx_t ctx_r;
+    mf_ctx_t ctx_nxt;
+
+    assign o_sig_req        = win_req[WIN_SIG];
+    assign win_rsp[WIN_SIG] = i_sig_rsp;
+
+    always_comb begin
+      ctx_nxt        = '0;
+      ctx_nxt.detect = detect_e'(detect);
+      for (int k = 0; k < TARGETS; k++) begin
+        ctx_nxt.thr[k]      = mf_thr[k];
+        ctx_nxt.excl_thr[k] = mf_excl_thr[k];
+      end
+    end
+
+    // Sampled with the first beat, as the ingest samples FLAG_THRESHOLD
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        ctx_r        <= '0;
+        ctx_r.detect <= DETECT_RX;
+        for (int k = 0; k < TARGETS; k++) begin
+          ctx_r.thr[k]      <= MF_THR_RESET;
+          ctx_r.excl_thr[k] <= MF_THR_RESET;
+        end
+      end else if (i_line_first) begin
+        ctx_r <= ctx_nxt;
+      end
+    end
+
+    assign o_mf_ctx = ctx_r;
+  end else begin : g_no_mf
+    assign o_sig_req = '0;
+    assign o_mf_ctx  = '0;
+  end
+
+  // ==========================================================================
   // Reset release
   // ==========================================================================
   ino_tmr_reg #(
@@ -360,6 +444,8 @@ module ino_regs
   a_window_done :
   assert property (win_done |-> u_status.rd_state_r == RD_WINDOW ||
                    u_config.wr_state_r == WR_WINDOW);
+  a_mf_ctx_held :
+  assert property (!$past(i_line_first) |-> $stable(o_mf_ctx));
 `endif
 
 endmodule

@@ -9,7 +9,10 @@ module ino_regs_config
     parameter  int PIXELS    = 1024,
     parameter  int DET_BANDS = 64,
     parameter  int SEGMENTS  = 4,
-    localparam int STRB_W    = AXIL_DATA_W / 8
+    parameter  int TARGETS   = 0,
+    localparam int STRB_W    = AXIL_DATA_W / 8,
+    localparam int TW        = max2(TARGETS, 1),
+    localparam int UNITS     = (TARGETS > 0) ? MAX_WINDOWS : WINDOWS
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -31,7 +34,7 @@ module ino_regs_config
 
     // Window engine
     output logic                   o_win_want,
-    output logic [    WINDOWS-1:0] o_win_select,
+    output logic [      UNITS-1:0] o_win_select,
     output logic [AXIL_ADDR_W-1:0] o_win_addr,
     output logic [AXIL_DATA_W-1:0] o_win_wdata,
     input  logic                   i_win_grant,
@@ -63,7 +66,13 @@ module ino_regs_config
     output logic o_mask_commit,
     output logic o_upload_done,
     output logic o_writer_clear,
-    output logic o_log_clear
+    output logic o_log_clear,
+
+    // Matched-filter configuration, zero when TARGETS = 0
+    output logic [DETECT_W-1:0]               o_detect,
+    output logic [      TW-1:0][MF_THR_W-1:0] o_mf_thr,
+    output logic [      TW-1:0][MF_THR_W-1:0] o_mf_excl_thr,
+    output logic                              o_sig_commit
 );
 
   // ==========================================================================
@@ -121,6 +130,11 @@ module ino_regs_config
   logic      [          SEGMENT_W-1:0] upload_seg_q;
   logic      [              CMD_W-1:0] cmd_r;
 
+  logic      [           DETECT_W-1:0] detect_q;
+  logic                                detect_refused;
+  logic                                mf_hit;
+  logic      [        AXIL_DATA_W-1:0] mf_old;
+
   // ==========================================================================
   // Address decode
   // ==========================================================================
@@ -128,6 +142,7 @@ module ino_regs_config
       .PIXELS   (PIXELS),
       .DET_BANDS(DET_BANDS),
       .SEGMENTS (SEGMENTS),
+      .TARGETS  (TARGETS),
       .WRITE    (1'b1)
   ) u_decode (
       .i_addr  (aw_addr_r),
@@ -250,7 +265,7 @@ module ino_regs_config
   end
 
   assign o_win_want   = wr_window;
-  assign o_win_select = wr_decode.select;
+  assign o_win_select = wr_decode.select[UNITS-1:0];
   assign o_win_addr   = wr_decode.offset;
   assign o_win_wdata  = w_data_r;
 
@@ -270,7 +285,7 @@ module ino_regs_config
   // Old value of the addressed RW register, for partial strobes
   always_comb begin
     unique case (aw_addr_r)
-      REG_CTRL:        wr_merge = merge(32'(ctrl_q), w_data_r, w_strb_r);
+      REG_CTRL:        wr_merge = merge(32'({detect_q, ctrl_q}), w_data_r, w_strb_r);
       REG_SAT_LEVEL:   wr_merge = merge(32'(sat_q), w_data_r, w_strb_r);
       REG_FLAG_THR_LO: wr_merge = merge(flag_lo_q, w_data_r, w_strb_r);
       REG_FLAG_THR_HI: wr_merge = merge(32'(flag_hi_q), w_data_r, w_strb_r);
@@ -283,7 +298,7 @@ module ino_regs_config
       REG_RING_TAIL:   wr_merge = merge(tail_q, w_data_r, w_strb_r);
       REG_IRQ_ENABLE:  wr_merge = merge(32'(irq_enable_q), w_data_r, w_strb_r);
       REG_UPLOAD_SEG:  wr_merge = merge(32'(upload_seg_q), w_data_r, w_strb_r);
-      default:         wr_merge = merge('0, w_data_r, w_strb_r);
+      default:         wr_merge = merge(mf_old, w_data_r, w_strb_r);
     endcase
   end
 
@@ -296,18 +311,19 @@ module ino_regs_config
     wr_error = 1'b0;
     if (!wr_decode.window) begin
       unique case (aw_addr_r)
-        REG_CTRL, REG_CMD, REG_SAT_LEVEL, REG_FLAG_THR_LO, REG_FLAG_THR_HI,
+        REG_CMD, REG_SAT_LEVEL, REG_FLAG_THR_LO, REG_FLAG_THR_HI,
         REG_EXCL_THR_LO, REG_EXCL_THR_HI, REG_LOAD_SHIFT, REG_MIN_COUNT,
         REG_RING_BASE, REG_RING_SIZE, REG_RING_TAIL, REG_IRQ_STATUS,
         REG_IRQ_ENABLE:
         wr_error = 1'b0;
+        REG_CTRL: wr_error = detect_refused;
         REG_UPLOAD_SEG: wr_error = upload_seg_refused;
-        default: wr_error = 1'b1;
+        default: wr_error = ~mf_hit;
       endcase
     end
   end
 
-  assign wr_ctrl       = wr_local & (aw_addr_r == REG_CTRL);
+  assign wr_ctrl       = wr_local & (aw_addr_r == REG_CTRL) & ~detect_refused;
   assign wr_cmd        = wr_local & (aw_addr_r == REG_CMD);
   assign wr_sat_level  = wr_local & (aw_addr_r == REG_SAT_LEVEL);
   assign wr_flag_lo    = wr_local & (aw_addr_r == REG_FLAG_THR_LO);
@@ -511,6 +527,97 @@ module ino_regs_config
   assign o_log_clear      = cmd_r[5];
 
   // ==========================================================================
+  // Matched-filter registers
+  // ==========================================================================
+  if (TARGETS > 0) begin : g_mf
+    logic [TW-1:0][MF_THR_W-1:0] thr_q;
+    logic [TW-1:0][MF_THR_W-1:0] excl_q;
+    logic [TW-1:0]               thr_hit;
+    logic [TW-1:0]               excl_hit;
+
+    // DETECT 3 is reserved, so a CTRL write that holds it is refused whole
+    assign detect_refused = (wr_merge[CTRL_DETECT+:DETECT_W] == DETECT_W'(3));
+
+    ino_tmr_reg #(
+        .WIDTH      (DETECT_W),
+        .RESET_VALUE(DETECT_RX)
+    ) u_detect (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (wr_ctrl),
+        .i_d    (wr_merge[CTRL_DETECT+:DETECT_W]),
+        .o_q    (detect_q)
+    );
+
+    // Thresholds
+    for (genvar k = 0; k < TARGETS; k++) begin : g_target
+      assign thr_hit[k]  = (aw_addr_r == REG_MF_THR + AXIL_ADDR_W'(4 * k));
+      assign excl_hit[k] = (aw_addr_r == REG_MF_EXCL_THR + AXIL_ADDR_W'(4 * k));
+
+      ino_tmr_reg #(
+          .WIDTH      (MF_THR_W),
+          .RESET_VALUE(MF_THR_RESET)
+      ) u_thr (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_en   (wr_local & thr_hit[k]),
+          .i_d    (wr_merge),
+          .o_q    (thr_q[k])
+      );
+
+      ino_tmr_reg #(
+          .WIDTH      (MF_THR_W),
+          .RESET_VALUE(MF_THR_RESET)
+      ) u_excl_thr (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_en   (wr_local & excl_hit[k]),
+          .i_d    (wr_merge),
+          .o_q    (excl_q[k])
+      );
+    end
+
+    assign mf_hit = |{thr_hit, excl_hit};
+
+    always_comb begin
+      mf_old = '0;
+      for (int k = 0; k < TARGETS; k++) begin
+        if (thr_hit[k]) begin
+          mf_old = thr_q[k];
+        end
+        if (excl_hit[k]) begin
+          mf_old = excl_q[k];
+        end
+      end
+    end
+
+    // Commit strobe, voted like the other commands
+    ino_tmr_reg #(
+        .WIDTH      (1),
+        .RESET_VALUE(1'b0)
+    ) u_sig_commit (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (1'b1),
+        .i_d    (wr_cmd & w_strb_r[0] & w_data_r[CMD_SIG_COMMIT]),
+        .o_q    (o_sig_commit)
+    );
+
+    assign o_detect      = detect_q;
+    assign o_mf_thr      = thr_q;
+    assign o_mf_excl_thr = excl_q;
+  end else begin : g_no_mf
+    assign detect_refused = 1'b0;
+    assign detect_q       = '0;
+    assign mf_hit         = 1'b0;
+    assign mf_old         = '0;
+    assign o_detect       = '0;
+    assign o_mf_thr       = '0;
+    assign o_mf_excl_thr  = '0;
+    assign o_sig_commit   = 1'b0;
+  end
+
+  // ==========================================================================
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
@@ -533,6 +640,13 @@ module ino_regs_config
   a_upload_seg_refused_kept :
   assert property (wr_local && aw_addr_r == REG_UPLOAD_SEG && upload_seg_refused |=> $stable(
       upload_seg_q
+  ));
+  a_detect_not_reserved :
+  assert property (detect_q != DETECT_W'(3));
+  a_detect_refused_answered :
+  assert property (wr_local && aw_addr_r == REG_CTRL && detect_refused
+                   |=> o_s_axil_bvalid && o_s_axil_bresp == RESP_SLVERR && $stable(
+      ctrl_q
   ));
   a_upload_seg_refused_answered :
   assert property (wr_local && aw_addr_r == REG_UPLOAD_SEG && upload_seg_refused

@@ -9,6 +9,7 @@ module ino_regs_decode
     parameter int PIXELS    = 1024,
     parameter int DET_BANDS = 64,
     parameter int SEGMENTS  = 4,
+    parameter int TARGETS   = 0,
     parameter bit WRITE     = 1'b0
 ) (
     input  logic    [AXIL_ADDR_W-1:0] i_addr,
@@ -17,6 +18,7 @@ module ino_regs_decode
 
   localparam int MASK_WORDS = ceil_div(PIXELS, 32);
   localparam int TRI = tri_entries(DET_BANDS);
+  localparam int SIG_WORDS = DET_BANDS * TARGETS;
 
   function automatic logic in_range(input logic [AXIL_ADDR_W-1:0] addr,
                                     input logic [AXIL_ADDR_W-1:0] base, input int words);
@@ -56,6 +58,16 @@ module ino_regs_decode
       o_decode.write_only = ~WRITE;
       o_decode.select[WIN_COEF] = 1'b1;
       o_decode.offset = i_addr;
+    end else if (TARGETS > 0 && i_addr == REG_TARGET_EN) begin
+      o_decode.window = 1'b1;
+      o_decode.select[WIN_SIG] = 1'b1;
+      o_decode.offset = SIG_WIN_TARGET_EN;
+    end else if (TARGETS > 0 && i_addr >= MF_BASE && i_addr < MF_END) begin
+      o_decode.local_reg = 1'b1;
+    end else if (TARGETS > 0 && in_range(i_addr, SIG_BASE, SIG_WORDS)) begin
+      o_decode.window = 1'b1;
+      o_decode.select[WIN_SIG] = 1'b1;
+      o_decode.offset = i_addr - SIG_BASE;
     end else if (i_addr < LOG_BASE) begin
       o_decode.local_reg = 1'b1;
     end
@@ -75,12 +87,18 @@ module ino_regs_decode
     else $fatal(1, "ino_regs_decode: mu window overlaps the W window");
     assert (int'(W_BASE) + 4 * TRI <= 2 ** AXIL_ADDR_W)
     else $fatal(1, "ino_regs_decode: W window passes the end of the map");
+    assert (int'(SIG_BASE) + 4 * SIG_WORDS <= int'(MU_BASE))
+    else $fatal(1, "ino_regs_decode: signature window overlaps the mu window");
+    assert (4 * SIG_WORDS <= int'(SIG_WIN_TARGET_EN))
+    else $fatal(1, "ino_regs_decode: signature words reach TARGET_EN in the window");
   end
 
   // Segment status words
   initial begin
     assert (SEGMENTS >= 1 && SEGMENTS <= MAX_SEGMENTS)
     else $fatal(1, "ino_regs_decode: SEGMENTS out of range");
+    assert (TARGETS >= 0 && TARGETS <= MAX_TARGETS)
+    else $fatal(1, "ino_regs_decode: TARGETS out of range");
   end
 `endif
 

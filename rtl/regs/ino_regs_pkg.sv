@@ -42,6 +42,15 @@ package ino_regs_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_UPLOAD_SEG    = 16'h0404;
   localparam logic [AXIL_ADDR_W-1:0] REG_SEG_STATUS    = 16'h0500;
 
+  // Matched-filter block, mapped when TARGETS > 0
+  localparam logic [AXIL_ADDR_W-1:0] MF_BASE           = 16'h0600;
+  localparam logic [AXIL_ADDR_W-1:0] MF_END            = 16'h0700;
+  localparam logic [AXIL_ADDR_W-1:0] REG_SIG_STATUS    = 16'h0600;
+  localparam logic [AXIL_ADDR_W-1:0] REG_TARGET_EN     = 16'h0604;
+  localparam logic [AXIL_ADDR_W-1:0] REG_MF_THR        = 16'h0620;
+  localparam logic [AXIL_ADDR_W-1:0] REG_MF_EXCL_THR   = 16'h0640;
+  localparam logic [AXIL_ADDR_W-1:0] REG_MF_COUNTERS   = 16'h0680;
+
   // Window bases and ends (exclusive)
   localparam logic [AXIL_ADDR_W-1:0] LOG_BASE          = 16'h0100;
   localparam logic [AXIL_ADDR_W-1:0] LOG_END           = 16'h0400;
@@ -49,6 +58,7 @@ package ino_regs_pkg;
   localparam logic [AXIL_ADDR_W-1:0] MASK_BASE         = 16'h1400;
   localparam logic [AXIL_ADDR_W-1:0] DIAG_BASE         = 16'h2000;
   localparam logic [AXIL_ADDR_W-1:0] DIAG_END          = 16'h2600;
+  localparam logic [AXIL_ADDR_W-1:0] SIG_BASE          = 16'h3800;
   localparam logic [AXIL_ADDR_W-1:0] MU_BASE           = 16'h4000;
   localparam logic [AXIL_ADDR_W-1:0] W_BASE            = 16'h8000;
 
@@ -61,6 +71,12 @@ package ino_regs_pkg;
   localparam int WIN_COEF    = 2;
   localparam int WIN_DIAG    = 3;
   localparam int WIN_LOG     = 4;
+  localparam int WIN_SIG     = 5;  // TARGETS > 0 only
+  localparam int MAX_WINDOWS = 6;
+
+  // Signature table window: shadow word k x DET_BANDS + b at byte offset
+  // 4 (k x DET_BANDS + b), TARGET_EN above the largest table
+  localparam logic [AXIL_ADDR_W-1:0] SIG_WIN_TARGET_EN = 16'h0800;
 
   // ==========================================================================
   // Fields and values
@@ -74,6 +90,18 @@ package ino_regs_pkg;
   localparam int CTRL_W        = 3;
   localparam int LIVE_W        = 4;
   localparam int BASE_LSB      = 4;
+
+  // Matched-filter fields, counters per target at REG_MF_COUNTERS + 16k
+  localparam int DETECT_W         = 2;
+  localparam int CTRL_DETECT      = 3;
+  localparam int CMD_SIG_COMMIT   = 6;
+  localparam int MF_OUTCOMES      = 4;
+  localparam int MF_OUTCOME_W     = $clog2(MF_OUTCOMES);
+  localparam int MFCNT_DISABLED   = 0;
+  localparam int MFCNT_LOW_Q      = 1;
+  localparam int MFCNT_RANGE      = 2;
+  localparam int MFCNT_SIG_UNCORR = 3;
+  localparam logic [MF_THR_W-1:0] MF_THR_RESET = 32'h7FFF_FFFF;
 
   localparam logic [31:0] ID_VALUE = 32'h494E_5244;
 
@@ -162,11 +190,17 @@ package ino_regs_pkg;
     logic              valid;
   } seg_status_t;
 
+  // SEG_STATUS_g, high half of the word, zero when TARGETS = 0
+  typedef struct packed {
+    logic [MF_GEN_W-1:0]    generation;  // signatures of the active half
+    logic [MAX_TARGETS-1:0] targets;     // target mask of the active half
+  } seg_mf_status_t;
+
   typedef struct packed {
     logic                   local_reg;   // handled in the register file
     logic                   window;      // forwarded to a unit
     logic                   write_only;  // reads as zero
-    logic [WINDOWS-1:0]     select;
+    logic [MAX_WINDOWS-1:0] select;
     logic [AXIL_ADDR_W-1:0] offset;      // offset inside the window
   } decode_t;
 

@@ -14,7 +14,10 @@ module ino_regs_status
     parameter  int BLOCK_LINES   = 8,
     parameter  int WINDOW_BLOCKS = 8,
     parameter  int SEGMENTS      = 4,
-    localparam int OUTCOME_W     = $bits(fact_outcome_e)
+    parameter  int TARGETS       = 0,
+    localparam int OUTCOME_W     = $bits(fact_outcome_e),
+    localparam int TW            = max2(TARGETS, 1),
+    localparam int UNITS         = (TARGETS > 0) ? MAX_WINDOWS : WINDOWS
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -33,7 +36,7 @@ module ino_regs_status
 
     // Window engine
     output logic                   o_win_want,
-    output logic [    WINDOWS-1:0] o_win_select,
+    output logic [      UNITS-1:0] o_win_select,
     output logic [AXIL_ADDR_W-1:0] o_win_addr,
     input  logic                   i_win_grant,
     input  logic                   i_win_done,
@@ -108,6 +111,22 @@ module ino_regs_status
     input logic [  CAUSE_W-1:0] i_fact_cause,
     input logic [SEGMENT_W-1:0] i_fact_seg,
 
+    // Matched filter, unused when TARGETS = 0
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [    DETECT_W-1:0]               i_detect,
+    input logic [          TW-1:0][MF_THR_W-1:0] i_mf_thr,
+    input logic [          TW-1:0][MF_THR_W-1:0] i_mf_excl_thr,
+    input logic                                  i_sig_pending,
+    input logic [    MF_GEN_W-1:0]               i_sig_gen,
+    input logic                                  i_sig_err,
+    input logic [MAX_SEGMENTS-1:0][      TW-1:0] i_seg_targets,
+    input logic [MAX_SEGMENTS-1:0][MF_GEN_W-1:0] i_seg_gen,
+    input logic [          TW-1:0]               i_tgt_disabled,
+    input logic [          TW-1:0]               i_tgt_low_q,
+    input logic [          TW-1:0]               i_tgt_range,
+    input logic [          TW-1:0]               i_tgt_sig_uncorr,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     output logic o_irq
 );
 
@@ -122,48 +141,55 @@ module ino_regs_status
   localparam logic [31:0] REC_VALUE = 32'(rec_base(DET_BANDS, LANES));
   localparam logic [31:0] LMIN_VALUE = 32'(line_min(PIXELS, DET_BANDS, LANES));
   localparam int RUNS_PER_LINE = runs_per_line(PIXELS, DET_BANDS, LANES);
-  localparam logic [31:0] BUILD2 = {24'd0, 4'(RUNS_PER_LINE), 4'(SEGMENTS)};
+  localparam logic [31:0] BUILD2 = {20'd0, 4'(TARGETS), 4'(RUNS_PER_LINE), 4'(SEGMENTS)};
 
   // ==========================================================================
   // Declarations
   // ==========================================================================
-  rd_state_e                       rd_state_r;
-  rd_state_e                       rd_state_nxt;
-  logic        [      STATE_W-1:0] rd_state_q;
-  logic                            ar_take;
-  logic        [  WORD_ADDR_W-1:0] ar_word_q;
-  logic        [  AXIL_ADDR_W-1:0] ar_addr_r;
-  logic        [  AXIL_DATA_W-1:0] rdata_r;
-  logic        [              1:0] rresp_r;
-  decode_t                         rd_decode;
-  logic                            rd_window;
-  logic        [  AXIL_DATA_W-1:0] local_rdata;
-  logic                            local_rvalid;
+  rd_state_e                          rd_state_r;
+  rd_state_e                          rd_state_nxt;
+  logic           [      STATE_W-1:0] rd_state_q;
+  logic                               ar_take;
+  logic           [  WORD_ADDR_W-1:0] ar_word_q;
+  logic           [  AXIL_ADDR_W-1:0] ar_addr_r;
+  logic           [  AXIL_DATA_W-1:0] rdata_r;
+  logic           [              1:0] rresp_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  decode_t                            rd_decode;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                               rd_window;
+  logic           [  AXIL_DATA_W-1:0] local_rdata;
+  logic                               local_rvalid;
 
-  logic        [        IRQ_W-1:0] irq_status_r;
-  logic        [        IRQ_W-1:0] irq_status_nxt;
-  logic        [        IRQ_W-1:0] irq_set;
-  logic                            irq_r;
-  logic                            writer_err_r;
-  logic                            table_err_r;
-  logic                            low_count_r;
-  logic                            pivot_event;
-  logic        [    OUTCOME_W-1:0] outcome_r;
-  logic        [      CAUSE_W-1:0] cause_r;
+  logic           [        IRQ_W-1:0] irq_status_r;
+  logic           [        IRQ_W-1:0] irq_status_nxt;
+  logic           [        IRQ_W-1:0] irq_set;
+  logic                               irq_r;
+  logic                               writer_err_r;
+  logic                               table_err_r;
+  logic                               low_count_r;
+  logic                               pivot_event;
+  logic           [    OUTCOME_W-1:0] outcome_r;
+  logic           [      CAUSE_W-1:0] cause_r;
 
-  logic        [             31:0] count_r        [     COUNTERS];
-  logic        [     COUNTERS-1:0] count_inc;
-  logic        [             31:0] fact_count_r   [FACT_COUNTERS];
-  logic        [FACT_COUNTERS-1:0] fact_count_inc;
-  logic        [              3:0] counter_index;
-  logic        [ FACT_INDEX_W-1:0] fact_index;
-  logic        [     STATUS_W-1:0] status;
+  logic           [             31:0] count_r        [     COUNTERS];
+  logic           [     COUNTERS-1:0] count_inc;
+  logic           [             31:0] fact_count_r   [FACT_COUNTERS];
+  logic           [FACT_COUNTERS-1:0] fact_count_inc;
+  logic           [              3:0] counter_index;
+  logic           [ FACT_INDEX_W-1:0] fact_index;
+  logic           [     STATUS_W-1:0] status;
 
-  logic        [    SEGMENT_W-1:0] fact_seg_r;
-  logic        [    OUTCOME_W-1:0] seg_outcome_r  [     SEGMENTS];
-  seg_status_t                     seg_status     [ MAX_SEGMENTS];
-  logic                            seg_read;
-  logic        [    SEGMENT_W-1:0] seg_index;
+  logic           [    SEGMENT_W-1:0] fact_seg_r;
+  logic           [    OUTCOME_W-1:0] seg_outcome_r  [     SEGMENTS];
+  seg_status_t                        seg_status     [ MAX_SEGMENTS];
+  seg_mf_status_t                     seg_mf_status  [ MAX_SEGMENTS];
+  logic           [     DETECT_W-1:0] detect;
+  logic                               mf_read;
+  logic                               mf_rvalid;
+  logic           [  AXIL_DATA_W-1:0] mf_rdata;
+  logic                               seg_read;
+  logic           [    SEGMENT_W-1:0] seg_index;
 
   // ==========================================================================
   // Interrupts
@@ -268,6 +294,53 @@ module ino_regs_status
   end
 
   // ==========================================================================
+  // Matched filter
+  // ==========================================================================
+  if (TARGETS > 0) begin : g_mf
+    for (genvar g = 0; g < MAX_SEGMENTS; g++) begin : g_seg
+      if (g < SEGMENTS) begin : g_used
+        always_comb begin
+          seg_mf_status[g]                      = '0;
+          seg_mf_status[g].generation           = i_seg_gen[g];
+          seg_mf_status[g].targets[TARGETS-1:0] = i_seg_targets[g];
+        end
+      end else begin : g_unused
+        assign seg_mf_status[g] = '0;
+      end
+    end
+
+    ino_regs_mf_status #(
+        .TARGETS(TARGETS)
+    ) u_mf_status (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_addr          (ar_addr_r),
+        .o_rvalid        (mf_rvalid),
+        .o_rdata         (mf_rdata),
+        .i_mf_thr        (i_mf_thr),
+        .i_mf_excl_thr   (i_mf_excl_thr),
+        .i_sig_pending   (i_sig_pending),
+        .i_sig_gen       (i_sig_gen),
+        .i_sig_err       (i_sig_err),
+        .i_tgt_disabled  (i_tgt_disabled),
+        .i_tgt_low_q     (i_tgt_low_q),
+        .i_tgt_range     (i_tgt_range),
+        .i_tgt_sig_uncorr(i_tgt_sig_uncorr)
+    );
+
+    assign mf_read = (ar_addr_r >= MF_BASE) && (ar_addr_r < MF_END);
+    assign detect  = i_detect;
+  end else begin : g_no_mf
+    for (genvar g = 0; g < MAX_SEGMENTS; g++) begin : g_seg
+      assign seg_mf_status[g] = '0;
+    end
+    assign mf_read   = 1'b0;
+    assign mf_rvalid = 1'b0;
+    assign mf_rdata  = '0;
+    assign detect    = '0;
+  end
+
+  // ==========================================================================
   // Counters
   // ==========================================================================
   always_comb begin
@@ -331,6 +404,7 @@ module ino_regs_status
       .PIXELS   (PIXELS),
       .DET_BANDS(DET_BANDS),
       .SEGMENTS (SEGMENTS),
+      .TARGETS  (TARGETS),
       .WRITE    (1'b0)
   ) u_decode (
       .i_addr  (ar_addr_r),
@@ -386,7 +460,10 @@ module ino_regs_status
     end else if (ar_addr_r >= REG_FACT_COUNTERS && ar_addr_r < REG_FACT_STATUS) begin
       local_rdata = fact_count_r[fact_index];
     end else if (seg_read) begin
-      local_rdata = 32'(seg_status[seg_index]);
+      local_rdata = {seg_mf_status[seg_index], seg_status[seg_index]};
+    end else if (mf_read) begin
+      local_rvalid = mf_rvalid;
+      local_rdata  = mf_rdata;
     end else begin
       unique case (ar_addr_r)
         REG_ID:          local_rdata = ID_VALUE;
@@ -396,7 +473,7 @@ module ino_regs_status
         REG_REC_BASE:    local_rdata = REC_VALUE;
         REG_LINE_MIN:    local_rdata = LMIN_VALUE;
         REG_BUILD2:      local_rdata = BUILD2;
-        REG_CTRL:        local_rdata = 32'({i_segmented, i_host_mode, i_enable});
+        REG_CTRL:        local_rdata = 32'({detect, i_segmented, i_host_mode, i_enable});
         REG_CMD:         local_rdata = '0;
         REG_STATUS:      local_rdata = 32'(status);
         REG_SAT_LEVEL:   local_rdata = 32'(i_sat_level);
@@ -487,7 +564,7 @@ module ino_regs_status
   end
 
   assign o_win_want   = rd_window;
-  assign o_win_select = rd_decode.select;
+  assign o_win_select = rd_decode.select[UNITS-1:0];
   assign o_win_addr   = rd_decode.offset;
 
   // ==========================================================================
@@ -518,6 +595,8 @@ module ino_regs_status
                    int'(seg_index) >= SEGMENTS |=> rresp_r == RESP_SLVERR);
 
   initial begin
+    assert ($bits(seg_status_t) + $bits(seg_mf_status_t) == AXIL_DATA_W)
+    else $fatal(1, "ino_regs_status: SEG_STATUS halves do not fill the word");
     assert (RUNS_PER_LINE < 16)
     else $fatal(1, "ino_regs_status: RUNS_PER_LINE does not fit BUILD2");
   end

@@ -817,6 +817,20 @@ module ino_rxd_top
     .i_ring_head      (ring_head),
     .i_fact_outcome   (fact_outcome),
     .i_fact_cause     (fact_cause),
+    .i_line_first     (1'b0),
+    .o_mf_ctx         (),
+    .o_sig_commit     (),
+    .o_sig_req        (),
+    .i_sig_rsp        ('0),
+    .i_sig_pending    (1'b0),
+    .i_sig_gen        ('0),
+    .i_sig_err        (1'b0),
+    .i_seg_targets    ('0),
+    .i_seg_gen        ('0),
+    .i_tgt_disabled   ('0),
+    .i_tgt_low_q      ('0),
+    .i_tgt_range      ('0),
+    .i_tgt_sig_uncorr ('0),
     .o_irq            (o_irq)
   );
 
