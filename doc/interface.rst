@@ -125,7 +125,7 @@ flight. Reads of unmapped addresses return 0 with SLVERR. Writes to
 read-only registers have no effect and return SLVERR. Reads of CMD and of
 the write-only upload windows return 0 with OKAY. The byte strobes are
 merged into the registers of the register file, but a write to a unit window
-(W_EXP, BANDMAP_b, MASK_w, DIAG_SEL, MU_b, W_e) passes the whole data word,
+(W_EXP, BANDMAP_b, MASK_w, DIAG_SEL, MU_b, W_e, TARGET_EN, SIG_k_b) passes the whole data word,
 so the bytes that are not strobed are written as the master drives them.
 Host software must therefore write these windows as whole words. An access
 to a unit window that is not answered within 64 cycles ends with SLVERR.
@@ -147,9 +147,9 @@ Offset     Name           Access Reset        Fields
 0x000C     SLOT_CYCLES    RO     build        SC
 0x0010     REC_BASE       RO     build        REC_BASE
 0x0014     LINE_MIN       RO     build        LINE_MIN
-0x0018     BUILD2         RO     build        [3:0] SEGMENTS, [7:4] RUNS_PER_LINE
-0x0020     CTRL           RW     0            [0] ENABLE, [1] HOST_MODE, [2] SEGMENTED
-0x0024     CMD            WO     ---          write-one pulses: [0] STATS_RESTART, [1] BANDMAP_COMMIT, [2] MASK_COMMIT, [3] UPLOAD_DONE, [4] WRITER_CLEAR, [5] LOG_CLEAR
+0x0018     BUILD2         RO     build        [3:0] SEGMENTS, [7:4] RUNS_PER_LINE, [11:8] TARGETS
+0x0020     CTRL           RW     0            [0] ENABLE, [1] HOST_MODE, [2] SEGMENTED, [4:3] DETECT, see 4.7
+0x0024     CMD            WO     ---          write-one pulses: [0] STATS_RESTART, [1] BANDMAP_COMMIT, [2] MASK_COMMIT, [3] UPLOAD_DONE, [4] WRITER_CLEAR, [5] LOG_CLEAR, [6] SIG_COMMIT
 0x0028     STATUS         RO     ---          see 4.3
 0x0030     SAT_LEVEL      RW     0x3FFF       [15:0]
 0x0034     FLAG_THR_LO    RW     0            d bits 31:0
@@ -190,12 +190,19 @@ Offset     Name           Access Reset        Fields
 0x0400     W_EXP          RW     0            host upload exponent, signed [7:0]
 0x0404     UPLOAD_SEG     RW     0            [2:0] segment of the next host upload
 0x0500     SEG_STATUS_g   RO     ---          segment g at 0x0500 + 4g, for g < SEGMENTS, see 4.3
+0x0600     MF block       ---    ---          matched-filter registers, see 4.7
 0x1000     BANDMAP_b      RW     identity     shadow entry b at 0x1000 + 4b: [7:0] first input band, [9:8] width - 1
 0x1400     MASK_w         RW     0            shadow word w at 0x1400 + 4w: bit i masks pixel 32w + i
 0x2000     RING_DIAG      ---    ---          ring diagnostic window, see 4.5
+0x3800     SIG_k_b        RW     ---          shadow signature of target k, band b at 0x3800 + 4(k x DET_BANDS + b), see 4.7
 0x4000     MU_b           WO     ---          host mu of band b at 0x4000 + 4b, 16.16
 0x8000     W_e            WO     ---          host W entry e at 0x8000 + 4e, [23:0]
 ========== ============== ====== ============ =================================================
+
+TARGETS is the number of matched-filter target slots of the build, 0 to 8.
+A build with TARGETS 0 has no matched-filter register. There CTRL bits 4:3
+and CMD bit 6 are ignored and read as 0, and the MF block and SIG_k_b are
+unmapped.
 
 RUNS_PER_LINE is floor(LINE_MIN / FACTOR_CYCLES), the number of
 factorization run slots in a line. CTRL.SEGMENTED selects the segmented mode,
@@ -267,7 +274,12 @@ Bits   Field        Meaning
                     window of the current block and not dead in the segment
 15:12  OUTCOME      outcome code of the segment's last run (4.6), 0 when none
                     since reset
+23:16  TARGETS      target mask of the segment's active half, bit k for target k,
+                    0 above TARGETS - 1
+31:24  GENERATION   signature generation the active half was formed from
 ====== ============ ==============================================================
+
+Bits 31:16 read 0 in a build with TARGETS 0.
 
 4.4 Interrupts
 --------------
@@ -389,6 +401,61 @@ FACT_DISCARDS, FACT_STOPS and FACT_ABANDONS, modulo 2\ :sup:`32`, from the
 cycle after an outcome until the next run start. RANGE_FAILS is not added,
 since PIVOT_FAILS includes it.
 
+4.7 Matched-filter registers
+----------------------------
+
+The registers below are mapped in builds with TARGETS 1 to 8. Index k runs
+over the target slots 0 to TARGETS - 1, and every word of a higher k is
+unmapped, as are the words of the MF block that the table does not list.
+
+============== ====================== ====== ============ ==========================================================
+Offset         Name                   Access Reset        Fields
+============== ====================== ====== ============ ==========================================================
+0x0600         SIG_STATUS             RO     0            [0] PENDING, [1] TABLE_ERR, [15:8] GENERATION
+0x0604         TARGET_EN              RW     0            [TARGETS-1:0] shadow enable of each target, in the signature table
+0x0620 + 4k    MF_THRESHOLD_k         RW     0x7FFFFFFF   flag threshold of target k, signed 16.16
+0x0640 + 4k    MF_EXCL_THRESHOLD_k    RW     0x7FFFFFFF   exclusion threshold of target k, signed 16.16
+0x0680 + 16k   MF_NOT_ENABLED_k       RO     0            runs that found target k not enabled
+0x0684 + 16k   MF_LOW_Q_k             RO     0            runs whose q_k was too small or not positive
+0x0688 + 16k   MF_RANGE_k             RO     0            runs whose filter exponent of target k was out of range
+0x068C + 16k   MF_SIG_UNCORR_k        RO     0            runs that read an uncorrectable signature word of target k
+0x3800 + 4i    SIG_k_b                RW     ---          shadow signature word i = k x DET_BANDS + b, unsigned 16.16
+============== ====================== ====== ============ ==========================================================
+
+CTRL.DETECT selects the detector: 0 RX (the detector of release 1.1), 1
+matched filter, 2 RX and matched filter. The value 3 is reserved. A CTRL
+write whose DETECT field holds 3 after the byte strobes is refused with
+SLVERR, and CTRL keeps all its fields. DETECT, MF_THRESHOLD_k and
+MF_EXCL_THRESHOLD_k are sampled together in the handshake cycle of a line's
+first beat, like FLAG_THR, and hold for that line. A write accepted in that
+cycle or later is used from the next line on. The reset thresholds are the
+largest signed value, which no f_k reaches.
+
+The signature words and TARGET_EN are the shadow copy of the signature table
+and are reached through its window, so they take whole data words and are
+refused with SLVERR while the table is busy. Reads return the shadow. A
+signature word is an unsigned 16.16 value in detection-band units, like
+MU_b. CMD.SIG_COMMIT swaps the shadow and active copies, with TARGET_EN, at
+schedule cycle 0 of the next first line of a block, before that block's
+first factorization run. A restart or a change of CTRL.DETECT or
+CTRL.SEGMENTED leaves both copies as they are.
+
+The SIG_STATUS fields are listed below.
+
+====== ============ ==============================================================
+Bits   Field        Meaning
+====== ============ ==============================================================
+0      PENDING      a commit waits for the first line of a block
+1      TABLE_ERR    an uncorrectable signature word was read, until the next commit
+15:8   GENERATION   commits that have taken effect since reset, modulo 256
+====== ============ ==============================================================
+
+Each factorization run reports one outcome for every target slot whose filter
+it does not form, and the slot's counter increments in that cycle. The slot's
+bit of the half's target mask is then clear, and the RX result of the run
+stands. The per-target counters wrap and are cleared by reset only, like the
+other counters.
+
 5 Memory Ring Protocol
 ======================
 
@@ -476,6 +543,8 @@ CTRL.SEGMENTED change seen by a line that is dropped    the mode in force is unc
 CTRL.SEGMENTED change and STATS_RESTART at one line     one restart line, in the new mode
 UPLOAD_DONE before a CTRL.SEGMENTED change              the host bank of that upload is invalidated at the restart line of the change, and a host bank whose UPLOAD_DONE follows the CTRL write is kept
 UPLOAD_SEG change while an upload is open               refused with SLVERR, the register and the upload's segment are unchanged
+CTRL write with DETECT 3                                refused with SLVERR, every CTRL field is unchanged
+DETECT or MF threshold write in a first-beat cycle      the line of that first beat keeps the old value, and the next line sees the new one
 UPLOAD_SEG write just before the first upload write     the upload takes the new segment, because the register port takes one write at a time
 HOST_MODE set while a run writes the inactive bank      the remaining writes and the end of the run are ignored, the bank stays invalid, FACT_STOPS counts
 HOST_MODE, an open upload or a pending bank at step 5   the run result is discarded without a failure, FACT_DISCARDS counts (Inowroclaw-RXD Specification, section 10.9)

@@ -87,7 +87,21 @@
 #define INO_RING_DIAG_DEAD(e)         (0x2180u + 4u * (uint32_t)(e))
 #define INO_RING_DIAG_SEG_COUNT(e, g) (0x2400u + 32u * (uint32_t)(e) + 4u * (uint32_t)(g))
 
+/* Matched filter, mapped when BUILD2.TARGETS is not 0: target k < TARGETS,
+ * band b < DET_BANDS = d, outcome counter c of target k */
+#define INO_SIG_STATUS                 0x0600u
+#define INO_TARGET_EN                  0x0604u
+#define INO_MF_THRESHOLD(k)            (0x0620u + 4u * (uint32_t)(k))
+#define INO_MF_EXCL_THRESHOLD(k)       (0x0640u + 4u * (uint32_t)(k))
+#define INO_MF_COUNT(k, c)             (0x0680u + 16u * (uint32_t)(k) + 4u * (uint32_t)(c))
+#define INO_MF_NOT_ENABLED(k)          (0x0680u + 16u * (uint32_t)(k))
+#define INO_MF_LOW_Q(k)                (0x0684u + 16u * (uint32_t)(k))
+#define INO_MF_RANGE(k)                (0x0688u + 16u * (uint32_t)(k))
+#define INO_MF_SIG_UNCORR(k)           (0x068Cu + 16u * (uint32_t)(k))
+#define INO_SIG(k, b, d)               (0x3800u + 4u * ((uint32_t)(k) * (uint32_t)(d) + (uint32_t)(b)))
+
 #define INO_SEGMENTS_MAX        8u
+#define INO_TARGETS_MAX         8u
 
 #define INO_ID_VALUE            0x494E5244u
 
@@ -118,11 +132,18 @@
 #define INO_BUILD2_SEGMENTS_SHIFT      0u
 #define INO_BUILD2_RUNS_PER_LINE_MASK  0x000000F0u
 #define INO_BUILD2_RUNS_PER_LINE_SHIFT 4u
+#define INO_BUILD2_TARGETS_MASK        0x00000F00u
+#define INO_BUILD2_TARGETS_SHIFT       8u
 
 /* CTRL */
 #define INO_CTRL_ENABLE                (1u << 0)
 #define INO_CTRL_HOST_MODE             (1u << 1)
 #define INO_CTRL_SEGMENTED             (1u << 2)
+#define INO_CTRL_DETECT_MASK           0x00000018u
+#define INO_CTRL_DETECT_SHIFT          3u
+#define INO_DETECT_RX                  0u
+#define INO_DETECT_MF                  1u
+#define INO_DETECT_RX_MF               2u
 
 /* CMD, write 1 to pulse */
 #define INO_CMD_STATS_RESTART          (1u << 0)
@@ -131,6 +152,7 @@
 #define INO_CMD_UPLOAD_DONE            (1u << 3)
 #define INO_CMD_WRITER_CLEAR           (1u << 4)
 #define INO_CMD_LOG_CLEAR              (1u << 5)
+#define INO_CMD_SIG_COMMIT             (1u << 6)
 
 /* STATUS */
 #define INO_STATUS_READY               (1u << 0)
@@ -197,6 +219,20 @@
 #define INO_SEG_LIVE_BLOCKS_SHIFT      8u
 #define INO_SEG_OUTCOME_MASK           0x0000F000u
 #define INO_SEG_OUTCOME_SHIFT          12u
+#define INO_SEG_TARGETS_MASK           0x00FF0000u
+#define INO_SEG_TARGETS_SHIFT          16u
+#define INO_SEG_GENERATION_MASK        0xFF000000u
+#define INO_SEG_GENERATION_SHIFT       24u
+
+/* SIG_STATUS */
+#define INO_SIG_PENDING                (1u << 0)
+#define INO_SIG_TABLE_ERR              (1u << 1)
+#define INO_SIG_GENERATION_MASK        0x0000FF00u
+#define INO_SIG_GENERATION_SHIFT       8u
+
+/* MF_THRESHOLD_k, MF_EXCL_THRESHOLD_k: signed 16.16, and the reset value */
+#define INO_MF_THR_FRAC                16u
+#define INO_MF_THR_RESET               0x7FFFFFFFu
 
 /* Ring diagnostic window: entry word, DIAG_SEL and DIAG_STATUS */
 #define INO_DIAG_STATE_MASK            0xC0000000u
