@@ -2,7 +2,7 @@
 # ============================================================================
 # run.sh : register file unit tests over segment counts
 # ============================================================================
-# Usage: dv/unit/regs/run.sh [PIXELS:IN_BANDS:DET_BANDS:LANES:BLOCK_LINES:WINDOW_BLOCKS:SEGMENTS ...]
+# Usage: dv/unit/regs/run.sh [PIXELS:IN_BANDS:DET_BANDS:LANES:BLOCK_LINES:WINDOW_BLOCKS:SEGMENTS[:TARGETS] ...]
 set -euo pipefail
 
 here="$(cd "$(dirname "$0")" && pwd)"
@@ -13,19 +13,28 @@ build_root="$root/build/regs"
 # and BLOCK_LINES x RUNS_PER_LINE (3 run slots a line in the last build)
 builds=("$@")
 if [[ ${#builds[@]} -eq 0 ]]; then
-  builds=(20:13:12:3:3:3:3 20:13:12:3:3:3:1 1024:256:64:4:8:8:4 1024:16:8:1:4:2:8)
+  builds=(20:13:12:3:3:3:3 20:13:12:3:3:3:1 1024:256:64:4:8:8:4 1024:16:8:1:4:2:8
+          20:13:12:3:3:3:3:4 20:13:12:3:3:3:1:1 1024:256:64:4:8:8:4:8)
 fi
 
 failed=0
 for b in "${builds[@]}"; do
-  IFS=: read -r pixels in_bands bands lanes block window segments <<< "$b"
+  IFS=: read -r pixels in_bands bands lanes block window segments targets <<< "$b"
+  targets="${targets:-0}"
   echo "== register file PIXELS=$pixels IN_BANDS=$in_bands DET_BANDS=$bands LANES=$lanes" \
-    "BLOCK_LINES=$block WINDOW_BLOCKS=$window SEGMENTS=$segments"
+    "BLOCK_LINES=$block WINDOW_BLOCKS=$window SEGMENTS=$segments TARGETS=$targets"
+  dir="p${pixels}_d${bands}_l${lanes}_s${segments}"
+  modules=test_regs,test_port_upsets
+  if [[ "$targets" != 0 ]]; then
+    dir="${dir}_t${targets}"
+    modules=test_regs,test_regs_mf,test_port_upsets
+  fi
   INO_ROOT="$root" "$root/tools/run-cocotb.sh" \
-    -b "$build_root/p${pixels}_d${bands}_l${lanes}_s${segments}" \
-    -t tb_ino_regs -f "$here/tb.f" -m test_regs,test_port_upsets -p "$here" \
+    -b "$build_root/$dir" \
+    -t tb_ino_regs -f "$here/tb.f" -m "$modules" -p "$here" \
     -G "PIXELS=$pixels" -G "IN_BANDS=$in_bands" -G "DET_BANDS=$bands" -G "LANES=$lanes" \
     -G "BLOCK_LINES=$block" -G "WINDOW_BLOCKS=$window" -G "SEGMENTS=$segments" \
+    -G "TARGETS=$targets" \
     | grep -E "run-cocotb" || failed=1
   if [[ -n "${STOP_AT_FAILURE:-}" && "$failed" != 0 ]]; then
     exit 1

@@ -16,6 +16,7 @@ ${INO_ROOT}/rtl/prim/ino_tmr_reg.sv
 ${INO_ROOT}/rtl/regs/ino_regs_decode.sv
 ${INO_ROOT}/rtl/regs/ino_regs_window.sv
 ${INO_ROOT}/rtl/regs/ino_regs_config.sv
+${INO_ROOT}/rtl/regs/ino_regs_mf_status.sv
 ${INO_ROOT}/rtl/regs/ino_regs_status.sv
 ${INO_ROOT}/rtl/regs/ino_regs.sv
 ${INO_ROOT}/dv/unit/regs/tb_ino_regs.sv

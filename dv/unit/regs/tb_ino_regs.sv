@@ -11,7 +11,8 @@ module tb_ino_regs
     parameter int LANES = 3,
     parameter int BLOCK_LINES = 3,
     parameter int WINDOW_BLOCKS = 3,
-    parameter int SEGMENTS = 3
+    parameter int SEGMENTS = 3,
+    parameter int TARGETS = 0
 ) (
     input  logic                   clk,
     input  logic                   rst_n,
@@ -128,8 +129,31 @@ module tb_ino_regs
     output logic                   writer_clear,
     output logic                   log_clear,
     output logic                   irq,
+    input  logic                   line_first,
+    output logic [            1:0] mf_detect,
+    output logic [          255:0] mf_thr,
+    output logic [          255:0] mf_excl_thr,
+    output logic                   sig_commit,
+    output logic                   sig_req,
+    output logic                   sig_we,
+    output logic [AXIL_ADDR_W-1:0] sig_addr,
+    output logic [AXIL_DATA_W-1:0] sig_wdata,
+    input  logic                   sig_ack,
+    input  logic                   sig_err,
+    input  logic [AXIL_DATA_W-1:0] sig_rdata,
+    input  logic                   sig_pending,
+    input  logic [            7:0] sig_gen,
+    input  logic                   sig_table_err,
+    input  logic [           63:0] seg_targets,
+    input  logic [           63:0] seg_gen,
+    input  logic [            7:0] tgt_disabled,
+    input  logic [            7:0] tgt_low_q,
+    input  logic [            7:0] tgt_range,
+    input  logic [            7:0] tgt_sig_uncorr,
     input  logic                   checks_off
 );
+
+  localparam int TW = (TARGETS > 0) ? TARGETS : 1;
 
   host_req_t bandmap_host_req;
   host_rsp_t bandmap_host_rsp;
@@ -141,6 +165,14 @@ module tb_ino_regs
   host_rsp_t diag_host_rsp;
   host_req_t log_host_req;
   host_rsp_t log_host_rsp;
+  host_req_t sig_host_req;
+  host_rsp_t sig_host_rsp;
+  mf_ctx_t   mf_ctx;
+  logic [MAX_SEGMENTS-1:0][TW-1:0] seg_targets_used;
+
+  for (genvar g = 0; g < MAX_SEGMENTS; g++) begin : g_seg
+    assign seg_targets_used[g] = seg_targets[8*g+:TW];
+  end
 
   ino_regs #(
       .PIXELS(PIXELS),
@@ -149,7 +181,8 @@ module tb_ino_regs
       .LANES(LANES),
       .BLOCK_LINES(BLOCK_LINES),
       .WINDOW_BLOCKS(WINDOW_BLOCKS),
-      .SEGMENTS(SEGMENTS)
+      .SEGMENTS(SEGMENTS),
+      .TARGETS(TARGETS)
   ) u_regs (
       .i_clk(clk),
       .i_rst_n(rst_n),
@@ -240,8 +273,31 @@ module tb_ino_regs
       .i_fact_outcome(fact_outcome),
       .i_fact_cause(fact_cause),
       .i_fact_seg(fact_seg),
+      .i_line_first(line_first),
+      .o_mf_ctx(mf_ctx),
+      .o_sig_commit(sig_commit),
+      .o_sig_req(sig_host_req),
+      .i_sig_rsp(sig_host_rsp),
+      .i_sig_pending(sig_pending),
+      .i_sig_gen(sig_gen),
+      .i_sig_err(sig_table_err),
+      .i_seg_targets(seg_targets_used),
+      .i_seg_gen(seg_gen),
+      .i_tgt_disabled(tgt_disabled[TW-1:0]),
+      .i_tgt_low_q(tgt_low_q[TW-1:0]),
+      .i_tgt_range(tgt_range[TW-1:0]),
+      .i_tgt_sig_uncorr(tgt_sig_uncorr[TW-1:0]),
       .o_irq(irq)
   );
+
+  assign mf_detect   = mf_ctx.detect;
+  assign mf_thr      = mf_ctx.thr;
+  assign mf_excl_thr = mf_ctx.excl_thr;
+  assign sig_req   = sig_host_req.req;
+  assign sig_we    = sig_host_req.we;
+  assign sig_addr  = sig_host_req.addr;
+  assign sig_wdata = sig_host_req.wdata;
+  assign sig_host_rsp = '{ack: sig_ack, err: sig_err, rdata: sig_rdata};
 
   assign bandmap_req   = bandmap_host_req.req;
   assign bandmap_we    = bandmap_host_req.we;

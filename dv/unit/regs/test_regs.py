@@ -70,6 +70,10 @@ ST_SEGMENTED    = 1 << 15
 SEG_FLAGS       = ("valid", "host", "stale", "pending", "bank", "filled")  # SEG_STATUS bits 0 to 5
 SEG_INPUTS      = tuple(f"seg_{name}" for name in SEG_FLAGS) + ("seg_live",)
 DIAG_SEL        = 0x2100
+MF_INPUTS       = ("line_first", "sig_ack", "sig_err", "sig_rdata", "sig_pending", "sig_gen",
+                   "sig_table_err", "seg_targets", "seg_gen", "tgt_disabled", "tgt_low_q",
+                   "tgt_range", "tgt_sig_uncorr")
+CTRL_DETECT     = 3  # CTRL bits 4:3 when TARGETS > 0
 HEADER          = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "..", "sw",
                                "ino_rxd_regs.h")
 
@@ -80,14 +84,32 @@ HEADER          = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..",
 def build(dut):
     p = {name: int(getattr(dut, name).value) for name in
          ("PIXELS", "IN_BANDS", "DET_BANDS", "LANES", "BLOCK_LINES", "WINDOW_BLOCKS",
-          "SEGMENTS")}
+          "SEGMENTS", "TARGETS")}
     b = rm.Build(pixels=p["PIXELS"], in_bands=p["IN_BANDS"], det_bands=p["DET_BANDS"],
                  lanes=p["LANES"], block_lines=p["BLOCK_LINES"],
                  window_blocks=p["WINDOW_BLOCKS"])
     p.update(TRI=b.tri, SC=b.slot_cycles, REC_BASE=b.rec_base, LINE_MIN=b.line_min,
              MASK_WORDS=rm.ceil_div(b.pixels, 32),
              RUNS_PER_LINE=b.line_min // b.factor_cycles)
+    p["BUILD2"] = p["SEGMENTS"] | p["RUNS_PER_LINE"] << 4 | p["TARGETS"] << 8
     return p
+
+
+def ctrl_mask(p):
+    """Bits of CTRL that a build stores: DETECT only with targets."""
+    return 0x1F if p["TARGETS"] else 0x7
+
+
+def ctrl_refused(p, value):
+    """A CTRL write that holds the reserved DETECT value 3 is refused."""
+    return p["TARGETS"] > 0 and (value >> CTRL_DETECT) & 0x3 == 3
+
+
+def rw_value(p, offset, value):
+    """A random RW value that the register takes, DETECT 3 turned into 2."""
+    if offset == REG_CTRL and ctrl_refused(p, value):
+        value &= ~(1 << (CTRL_DETECT + 0))
+    return value
 
 
 # ============================================================================
@@ -111,7 +133,7 @@ class Env:
         cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
         dut.rst_n.value = 0
         for name in (STATUS_BITS + PULSES + SEG_INPUTS
-                     + ("mode", "fact_outcome", "fact_cause", "fact_seg")):
+                     + ("mode", "fact_outcome", "fact_cause", "fact_seg") + MF_INPUTS):
             getattr(dut, name).value = 0
         for name in ("line_period", "busy_cycles", "ring_head"):
             getattr(dut, name).value = 0
@@ -342,7 +364,7 @@ async def test_reset_values(dut):
     expected.update({offset: reset for offset, (reset, _) in RW_REGS.items()})
     expected.update({offset: 0 for offset in COUNTERS.values()})
     expected.update({0x94: 0, 0x98: 0, REG_FACT_STATUS: 0})
-    expected.update({REG_BUILD2: p["SEGMENTS"] | p["RUNS_PER_LINE"] << 4, REG_UPLOAD_SEG: 0})
+    expected.update({REG_BUILD2: p["BUILD2"], REG_UPLOAD_SEG: 0})
     expected.update({REG_SEG_STATUS + 4 * g: 0 for g in range(p["SEGMENTS"])})
     for offset, value in expected.items():
         data, resp = await env.read(offset)
@@ -360,9 +382,12 @@ async def test_read_write_access(dut):
     """RW registers, strobes, RO and unmapped addresses, command pulses."""
     env = Env(dut)
     await env.start()
+    p = build(dut)
     values = {}
     for offset, (_, mask) in RW_REGS.items():
-        value = random.getrandbits(32)
+        if offset == REG_CTRL:
+            mask = ctrl_mask(p)
+        value = rw_value(p, offset, random.getrandbits(32))
         assert await env.write(offset, value) == OKAY
         values[offset] = value & mask
     for offset, value in values.items():
@@ -370,7 +395,7 @@ async def test_read_write_access(dut):
 
     # outputs follow the registers
     assert int(dut.enable.value) == values[0x20] & 1
-    assert int(dut.host_mode.value) == values[0x20] >> 1
+    assert int(dut.host_mode.value) == (values[0x20] >> 1) & 1
     assert int(dut.flag_thr.value) == values[0x38] << 32 | values[0x34]
     assert int(dut.excl_thr.value) == values[0x40] << 32 | values[0x3C]
     assert int(dut.ring_base.value) == values[0x50]
@@ -854,8 +879,9 @@ async def test_build2(dut):
     env = Env(dut)
     await env.start()
     p = build(dut)
-    value = p["SEGMENTS"] | p["RUNS_PER_LINE"] << 4
-    dut._log.info("SEGMENTS %d, RUNS_PER_LINE %d", p["SEGMENTS"], p["RUNS_PER_LINE"])
+    value = p["BUILD2"]
+    dut._log.info("SEGMENTS %d, RUNS_PER_LINE %d, TARGETS %d", p["SEGMENTS"],
+                  p["RUNS_PER_LINE"], p["TARGETS"])
     assert await env.read(REG_BUILD2) == (value, OKAY)
     assert await env.write(REG_BUILD2, 0xFFFFFFFF) == SLVERR
     assert await env.read(REG_BUILD2) == (value, OKAY)
@@ -866,10 +892,12 @@ async def test_ctrl_segmented(dut):
     """CTRL.SEGMENTED reaches its output, takes byte strobes and outvotes an upset copy."""
     env = Env(dut)
     await env.start()
+    p = build(dut)
     assert int(dut.segmented.value) == 0
     for value in (CTRL_SEGMENTED, CTRL_SEGMENTED | 1, 0x3, 0x0, 0xFFFFFFFF, 0xFFFFFFFB):
+        value = rw_value(p, REG_CTRL, value)
         assert await env.write(REG_CTRL, value) == OKAY
-        assert await env.read(REG_CTRL) == (value & 0x7, OKAY), hex(value)
+        assert await env.read(REG_CTRL) == (value & ctrl_mask(p), OKAY), hex(value)
         assert int(dut.segmented.value) == (value >> 2) & 1
         assert int(dut.enable.value) == value & 1
         assert int(dut.host_mode.value) == (value >> 1) & 1
@@ -1136,7 +1164,7 @@ async def test_global_reads_unchanged(dut):
     quiet[REG_FACT_STATUS] = (OUTCOME_CODES["fact_run_done"], OKAY)
     for offset in offsets:
         assert await env.read(offset) == quiet[offset], hex(offset)
-    assert await env.read(REG_BUILD2) == (p["SEGMENTS"] | p["RUNS_PER_LINE"] << 4, OKAY)
+    assert await env.read(REG_BUILD2) == (p["BUILD2"], OKAY)
 
 
 @cocotb.test()
@@ -1210,7 +1238,7 @@ async def test_c_header(dut):
     # build constants
     fields = {"INO_BUILD0": ("DET_BANDS", "LANES", "BLOCK_LINES", "WINDOW_BLOCKS"),
               "INO_BUILD1": ("PIXELS", "IN_BANDS"),
-              "INO_BUILD2": ("SEGMENTS", "RUNS_PER_LINE")}
+              "INO_BUILD2": ("SEGMENTS", "RUNS_PER_LINE", "TARGETS")}
     for register, names in fields.items():
         data, resp = await env.read(h[register])
         assert resp == OKAY, register
@@ -1322,3 +1350,53 @@ async def test_tmr_commands(dut):
         await ClockCycles(dut.clk, 2)
         pulses[name] += 1
         assert env.pulses == pulses, name
+
+
+# ============================================================================
+# Matched-filter block by build
+# ============================================================================
+@cocotb.test()
+async def test_targets_map(dut):
+    """A build without targets leaves the matched-filter block, DETECT and SIG_COMMIT
+    unmapped, and a build with targets maps no word past its last target."""
+    env = Env(dut)
+    await env.start()
+    p = build(dut)
+    t, d = p["TARGETS"], p["DET_BANDS"]
+    assert (p["BUILD2"] >> 8) & 0xF == t
+    assert await env.read(REG_BUILD2) == (p["BUILD2"], OKAY)
+    if t == 0:
+        unmapped = [0x0600, 0x0604, 0x0620, 0x063C, 0x0640, 0x065C, 0x0680, 0x06FC, 0x3800,
+                    0x3FFC]
+    else:
+        unmapped = ([0x0620 + 4 * k for k in range(t, 8)] + [0x0640 + 4 * k for k in range(t, 8)]
+                    + [0x0680 + 16 * k for k in range(t, 8)])
+        if t * d < 512:  # the largest table ends at the mu window
+            unmapped.append(0x3800 + 4 * t * d)
+    requests = {name: len(log) for name, log in env.requests.items()}
+    for addr in unmapped:
+        assert await env.read(addr) == (0, SLVERR), hex(addr)
+        assert await env.write(addr, 0xFFFFFFFF) == SLVERR, hex(addr)
+    assert {name: len(log) for name, log in env.requests.items()} == requests
+
+    # the high half of SEG_STATUS follows the target inputs only with targets
+    dut.seg_targets.value = (1 << 64) - 1
+    dut.seg_gen.value = (1 << 64) - 1
+    await RisingEdge(dut.clk)
+    high = ((1 << t) - 1) << 16 | 0xFF << 24 if t else 0
+    for g in range(p["SEGMENTS"]):
+        assert await env.read(REG_SEG_STATUS + 4 * g) == (high, OKAY), g
+    dut.seg_targets.value = 0
+    dut.seg_gen.value = 0
+
+    # without targets DETECT is no field of CTRL and CMD bit 6 gives nothing
+    if t == 0:
+        assert await env.write(REG_CTRL, 0x1F) == OKAY
+        assert await env.read(REG_CTRL) == (0x7, OKAY)
+        dut.line_first.value = 1
+        assert await env.write(0x24, 0x40) == OKAY
+        dut.line_first.value = 0
+        await ClockCycles(dut.clk, 3)
+        assert all(count == 0 for count in env.pulses.values()), env.pulses
+        assert int(dut.sig_commit.value) == 0 and int(dut.mf_detect.value) == 0
+        assert int(dut.mf_thr.value) == 0 and int(dut.mf_excl_thr.value) == 0
