@@ -428,8 +428,8 @@ write whose DETECT field holds 3 after the byte strobes is refused with
 SLVERR, and CTRL keeps all its fields. DETECT, MF_THRESHOLD_k and
 MF_EXCL_THRESHOLD_k are sampled together in the handshake cycle of a line's
 first beat, like FLAG_THR, and hold for that line. A write accepted in that
-cycle or later is used from the next line on. The reset thresholds are the
-largest signed value, which no f_k reaches.
+cycle or later is used from the next line on. The thresholds reset to the
+largest value of the format, just below 32768.
 
 The signature words and TARGET_EN are the shadow copy of the signature table
 and are reached through its window, so they take whole data words and are
