@@ -454,12 +454,13 @@ package ino_pkg;
   // fraction of |F_k| left-aligned, both inverted for a negative f_k
   localparam int MF_KEY_W     = 2 + 8 + MF_F_W - 1;
 
-  // Matched-filter values of a line, sampled at its first beat
+  // Matched-filter line context, sampled at the first beat. Thresholds of
+  // targets from TARGETS up are zero.
   typedef struct packed {
-    detect_e                                detect;
-    logic [MAX_TARGETS-1:0][MF_THR_W-1:0]   thr;
-    logic [MAX_TARGETS-1:0][MF_THR_W-1:0]   excl_thr;
-  } mf_line_t;
+    detect_e                              detect;
+    logic [MAX_TARGETS-1:0][MF_THR_W-1:0] thr;       // MF_THRESHOLD_k
+    logic [MAX_TARGETS-1:0][MF_THR_W-1:0] excl_thr;  // MF_EXCL_THRESHOLD_k
+  } mf_ctx_t;
 
   // mu RAM data bits: mu_b and the coefficients of band b, or a constant
   function automatic int mu_data_w(input int targets);

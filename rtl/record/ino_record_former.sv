@@ -28,7 +28,7 @@ module ino_record_former
   input  logic [LANES-1:0][max2(TARGETS, 1)-1:0][MF_F_W-1:0] i_lane_mf,
   input  logic [LANES-1:0][max2(TARGETS, 1)-1:0]             i_lane_target_valid,
   input  logic [LANES-1:0][max2(TARGETS, 1)-1:0][EV_W-1:0]   i_lane_ev,
-  input  mf_line_t                                          i_mf_line,
+  input  mf_ctx_t                                           i_mf_line,
 
   // Bank status by segment
   input  logic [MAX_SEGMENTS-1:0]       i_seg_valid,
