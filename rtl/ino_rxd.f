@@ -23,6 +23,7 @@ seq/ino_seq_segments.sv
 seq/ino_sequencer.sv
 coef/ino_coef_seg.sv
 coef/ino_coef_bank.sv
+sig/ino_sig_table.sv
 score/ino_score_lane.sv
 score/ino_score_engine.sv
 record/ino_fp32_conv.sv
