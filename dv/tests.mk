@@ -6,7 +6,7 @@
 top_job  = $(firstword $(subst =, ,$(1)))
 top_need = $(word 2,$(subst =, ,$(1)))
 
-UNITS := prim ingest transposer seq score coef record stats writer regs
+UNITS := prim ingest transposer seq score coef record stats writer regs sig
 
 UNIT_RUN_prim       := dv/unit/prim/run_prim.sh $(BUILD)/prim
 UNIT_RUN_ingest     := dv/unit/ingest/run.sh $(BUILD)/ingest
@@ -20,6 +20,7 @@ UNIT_RUN_writer     := INO_ROOT=$(ROOT) $(SIM_COCOTB) -b $(BUILD)/writer/sim \
                        -t tb_ino_event_writer -f dv/unit/writer/tb.f \
                        -m test_event_writer -p $(ROOT)/dv/unit/writer -G FIFO_WORDS=16
 UNIT_RUN_regs       := dv/unit/regs/run.sh
+UNIT_RUN_sig        := dv/unit/sig/run.sh $(BUILD)/sig
 
 # ============================================================================
 # Unit builds run under coverage
