@@ -15,7 +15,8 @@ SBY_fifo   := fifo/fifo.sby
 SBY_seq    := seq/sequencer.sby
 SBY_writer := writer/writer.sby
 SBY_seg    := seg/seg.sby
-PARTS      := seq tmr edac fifo writer secded seg
+SBY_sig    := sig/sig.sby
+PARTS      := seq tmr edac fifo writer secded seg sig
 
 tasks_of = $(shell sed -n '/^\[tasks\]/,/^$$/p' $(FORM)/$(SBY_$(1)) | sed '1d;/^$$/d')
 
@@ -28,18 +29,18 @@ PROOFS := $(foreach part,$(PARTS),$(addprefix $(part)/,$(call tasks_of,$(part)))
 EVERY_WIDTH := $(filter-out $(BDD),$(foreach width,$(shell seq 4 256), \
                  secded/w$(width)_single_bdd secded/w$(width)_double_bdd))
 
-.PHONY: all list secded-every-width $(PROOFS) $(BDD) $(EVERY_WIDTH) secded/planted seg/planted
+.PHONY: all list secded-every-width $(PROOFS) $(BDD) $(EVERY_WIDTH) secded/planted seg/planted sig/planted
 
 # A failed or undecided task exits non-zero, and so fails the target.
 # ABC hangs under a long TMPDIR, so the runs use /tmp.
 all:
-	@$(MAKE) -s -j$(NPROC) -f $(FORM)/Makefile $(PROOFS) $(BDD) secded/planted seg/planted
+	@$(MAKE) -s -j$(NPROC) -f $(FORM)/Makefile $(PROOFS) $(BDD) secded/planted seg/planted sig/planted
 
 secded-every-width:
 	@$(MAKE) -s -j$(NPROC) -f $(FORM)/Makefile $(BDD) $(EVERY_WIDTH)
 
 list:
-	@printf '%s\n' $(PROOFS) $(BDD) secded/planted seg/planted
+	@printf '%s\n' $(PROOFS) $(BDD) secded/planted seg/planted sig/planted
 
 $(PROOFS):
 	@mkdir -p $(BUILD)
@@ -82,4 +83,13 @@ seg/planted:
 	  status=$$?; \
 	  printf '%-28s %5ss  %s\n' $@ $$(( $$(date +%s) - start )) \
 	    "$$(grep -c ': rejected' $(BUILD)/seg_planted.log) of 8 faults rejected"; \
+	  exit $$status
+
+sig/planted:
+	@mkdir -p $(BUILD)
+	@start=$$(date +%s); \
+	  TMPDIR=/tmp $(FORM)/sig/planted.sh $(BUILD)/sig_planted > $(BUILD)/sig_planted.log 2>&1; \
+	  status=$$?; \
+	  printf '%-28s %5ss  %s\n' $@ $$(( $$(date +%s) - start )) \
+	    "$$(grep -c ': rejected' $(BUILD)/sig_planted.log) of 2 faults rejected"; \
 	  exit $$status
