@@ -389,6 +389,43 @@ FACT_DISCARDS, FACT_STOPS and FACT_ABANDONS, modulo 2\ :sup:`32`, from the
 cycle after an outcome until the next run start. RANGE_FAILS is not added,
 since PIVOT_FAILS includes it.
 
+4.7 Signature table
+-------------------
+
+Builds with TARGETS of 1 or more have a signature table, a window of its own
+on the register port whose shadow words and target enables the host writes
+before CMD[6] SIG_COMMIT. The window is laid out as below, with byte offsets
+from the start of the window.
+
+=================== ============== ====== ======= ==================================================
+Offset              Name           Access Reset   Description
+=================== ============== ====== ======= ==================================================
+4 (k x D + b)       SIG_k_b        RW     0       shadow signature of target k, band b, unsigned 16.16
+0x1000              TARGET_EN      RW     0       shadow enables, bit k for target k, zero above TARGETS
+=================== ============== ====== ======= ==================================================
+
+Accesses to other offsets are refused with SLVERR. Writes to SIG_k_b and
+TARGET_EN are refused with SLVERR, and change nothing, from the cycle of
+CMD.SIG_COMMIT until SIG_BUSY falls after the swap, and SIG_k_b accesses are
+refused during the reset sweep. Reads are always answered. A read between
+the swap and the end of the background copy can return the word of the
+previous table. A read of an uncorrectable word returns SLVERR.
+
+The table reports in STATUS with the bits below, which read 0 when TARGETS
+is 0.
+
+======= ============ ===================================================================
+Bits    Name         Meaning
+======= ============ ===================================================================
+16      SIG_PENDING  a signature commit waits for the first line of a block
+17      SIG_BUSY     the background copy refreshes the shadow table after a swap
+18      SIG_ERR      a run read an uncorrectable signature word, until a commit takes effect
+31:24   SIG_GEN      signature generation, incremented by every commit that takes effect
+======= ============ ===================================================================
+
+The copies log events as memory 7, the band map, with instances 2 and 3, so
+that the error counters and the log keep the layout of release 1.1.
+
 5 Memory Ring Protocol
 ======================
 
@@ -462,6 +499,10 @@ Table commit in the cycle of a first beat               the commit takes effect 
 Table commit 1 to N - 1 cycles ahead of a first beat    the commit takes effect at the following first beat
 MASK_COMMIT and BANDMAP_COMMIT in one write             each table meets its own lead, so a write 3 to DET_BANDS + 4 cycles ahead of a first beat swaps the mask there and the band map at the following first beat
 Table write while the table is busy                     refused with SLVERR, the table is unchanged
+Signature write from SIG_COMMIT to the end of the copy  refused with SLVERR, the shadow table and TARGET_EN are unchanged
+SIG_COMMIT while a signature commit waits               the same commit, one swap and one generation step
+SIG_COMMIT in the cycle of the signature swap           joins the commit that takes effect, since the shadow cannot change while it waits
+SIG_COMMIT while SIG_BUSY is set                        waits for the first line of a block after the copy ends
 Band-map commit while the band map is busy              refused, BANDMAP_REFUSED set, the table is unchanged
 Mask commit while the mask is busy                      ignored, the table is unchanged
 Host bank write in the cycle of a swap                  the write goes to the bank that is inactive after the swap

@@ -1178,3 +1178,26 @@ line carries them. In the segmented mode the summary's window field is the
 window mask of the active segment with the fewest blocks in its mask, the
 lowest such segment on a tie, and a segment whose active half is invalid or
 host-loaded counts as 0 blocks and gives a field of 0.
+
+Signature table
+---------------
+
+The signature table holds the target signatures in TARGETS x D words of
+SIG_W bits, word k x D + b for band b of target k. As with the band map,
+there is an active and a shadow copy, each a SECDED RAM with write-back,
+both cleared by a reset sweep and read by their walkers in idle cycles. The
+host writes the shadow copy and the shadow TARGET_EN. CMD.SIG_COMMIT is
+held as a request, and a commit while one waits is the same commit. The
+request takes effect in cycle 0 of the next first line of a block while no
+background copy runs: the copies change roles together with TARGET_EN, the
+generation count increments modulo 2\ :sup:`MF_GEN_W`, and a background copy
+then refreshes the shadow from the new active copy. Host writes are refused
+from the commit until the copy ends, so no write is lost to the copy.
+
+A factorization run reads one word of the active copy in any cycle and gets
+it two cycles later with its uncorrectable flag. Runs are never delayed. The
+copy pauses for a run read or a waiting host access, a host access waits for
+a copy write, and the walkers take the cycles left. A run read of an
+uncorrectable word sets the table error status until a commit takes effect.
+The copy select, the write steering, the request and the generation count
+are triplicated. A restart or a mode change leaves the table as it is.
