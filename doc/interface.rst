@@ -424,7 +424,10 @@ Bits    Name         Meaning
 ======= ============ ===================================================================
 
 The copies log events as memory 7, the band map, with instances 2 and 3, so
-that the error counters and the log keep the layout of release 1.1.
+that the error counters and the log keep the layout of release 1.1. An
+uncorrectable word that the background copy reads is logged and written to
+the shadow as read, with a new check code, so the host must rewrite it
+before the next commit.
 
 5 Memory Ring Protocol
 ======================
