@@ -306,6 +306,16 @@ async def test_double_upset(dut):
     table = env.random_table()
     await env.write_table(table)
     await env.commit_and_swap()
+    # A host read of an uncorrectable shadow word is refused
+    shadow = env.model.shadow
+    other = env.rng.randrange(env.words)
+    flip(dut, shadow, other, [2, 5])
+    env.model.bad.add((shadow, other))
+    err, _ = await env.host(4 * other)
+    assert err == 1, "uncorrectable shadow word read without SLVERR"
+    assert not env.model.err, "host read set the table error"
+    await env.host(4 * other, True, table[other])
+
     word = env.rng.randrange(env.words)
     active = env.model.active
     flip(dut, active, word, [0, 1])
