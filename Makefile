@@ -50,7 +50,7 @@ include $(ROOT)/tools/gl.mk
 gflags = $(foreach p,$(BUILD_$(1)),-G $(p))
 vflags = $(foreach p,$(BUILD_$(1)),-G$(p))
 
-.PHONY: all ci lint lint-verilator lint-slang test test-model test-units \
+.PHONY: all ci lint lint-verilator lint-slang lint-units test test-model test-units \
         test-top elab mutants compile-check formal formal-ci synth coverage clean
 
 all: ci
@@ -77,7 +77,7 @@ ci:
 # ============================================================================
 # Lint
 # ============================================================================
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-units
 
 lint-verilator: $(addprefix lint-verilator-,$(BUILDS))
 lint-slang: $(addprefix lint-slang-,$(BUILDS))
@@ -90,6 +90,20 @@ lint-verilator-%:
 lint-slang-%:
 	@echo "lint: slang, build $*"
 	@slang -q -F $(RTL_F) --top $(TOP) $(call gflags,$*)
+
+# Units not yet in the top level, each over its own builds
+LINT_UNIT_BUILDS := sig:TARGETS=1:DET_BANDS=8 sig:TARGETS=3:DET_BANDS=12 sig:TARGETS=8:DET_BANDS=64
+
+lint-units:
+	@for build in $(LINT_UNIT_BUILDS); do \
+	  unit=$${build%%:*}; params=$$(echo $${build#*:} | tr ':' ' '); \
+	  echo "lint: unit $$unit, $$params"; \
+	  verilator --lint-only -Wall --timing $(ROOT)/lint/waivers.vlt $(ROOT)/lint/units.vlt \
+	    -F $(ROOT)/dv/unit/$$unit/$$unit.f --top-module ino_$${unit}_table \
+	    $$(for p in $$params; do printf -- '-G%s ' $$p; done) || exit 1; \
+	  slang -q -F $(ROOT)/dv/unit/$$unit/$$unit.f --top ino_$${unit}_table \
+	    $$(for p in $$params; do printf -- '-G %s ' $$p; done) || exit 1; \
+	done
 
 compile-check:
 	@slang -q -F $(RTL_F) --top $(TOP) $(call gflags,small)

@@ -452,6 +452,14 @@ module ino_sig_table
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
+  if (TARGETS < 1 || TARGETS > MAX_TARGETS) begin : g_bad_targets
+    $error("TARGETS must be 1 to %0d", MAX_TARGETS);
+  end
+
+  if (4 * WORDS > int'(TARGET_EN_ADDR)) begin : g_bad_window
+    $error("signature table overlaps TARGET_EN");
+  end
+
   for (genvar j = 0; j < 2; j++) begin : g_chk_port
     a_one_access :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_users[j] <= 3'd1)
