@@ -485,6 +485,38 @@ bit of the half's target mask is then clear, and the RX result of the run
 stands. The per-target counters wrap and are cleared by reset only, like the
 other counters.
 
+4.8 Signature table window
+--------------------------
+
+Builds with TARGETS of 1 or more have a signature table, a window of its own
+at SIG_BASE (0x3800) on the register port, whose shadow words and target
+enables the host writes before CMD.SIG_COMMIT. TARGET_EN at 0x0604 is the
+same register. The window is laid out as below, with byte offsets
+from the start of the window.
+
+=================== ============== ====== ======= ==================================================
+Offset              Name           Access Reset   Description
+=================== ============== ====== ======= ==================================================
+4 (k x D + b)       SIG_k_b        RW     0       shadow signature of target k, band b, unsigned 16.16
+0x0800              TARGET_EN      RW     0       shadow enables, bit k for target k, zero above TARGETS
+=================== ============== ====== ======= ==================================================
+
+Accesses to other offsets are refused with SLVERR. Writes to SIG_k_b and
+TARGET_EN are refused with SLVERR, and change nothing, from the cycle of
+CMD.SIG_COMMIT until the background copy ends after the swap, and SIG_k_b accesses are
+refused during the reset sweep. Reads are always answered. A read between
+the swap and the end of the background copy can return the word of the
+previous table. A read of an uncorrectable word returns SLVERR.
+
+The pending flag, the error flag and the generation of the table are read in
+SIG_STATUS (section 4.7).
+
+The copies log events as memory 7, the band map, with instances 2 and 3, so
+that the error counters and the log keep the layout of release 1.1. An
+uncorrectable word that the background copy reads is logged and written to
+the shadow as read, with a new check code, so the host must rewrite it
+before the next commit.
+
 5 Memory Ring Protocol
 ======================
 
@@ -558,6 +590,10 @@ Table commit in the cycle of a first beat               the commit takes effect 
 Table commit 1 to N - 1 cycles ahead of a first beat    the commit takes effect at the following first beat
 MASK_COMMIT and BANDMAP_COMMIT in one write             each table meets its own lead, so a write 3 to DET_BANDS + 4 cycles ahead of a first beat swaps the mask there and the band map at the following first beat
 Table write while the table is busy                     refused with SLVERR, the table is unchanged
+Signature write from SIG_COMMIT to the end of the copy  refused with SLVERR, the shadow table and TARGET_EN are unchanged
+SIG_COMMIT while a signature commit waits               the same commit, one swap and one generation step
+SIG_COMMIT in the cycle of the signature swap           joins the commit that takes effect, since the shadow cannot change while it waits
+SIG_COMMIT while SIG_BUSY is set                        waits for the first line of a block after the copy ends
 Band-map commit while the band map is busy              refused, BANDMAP_REFUSED set, the table is unchanged
 Mask commit while the mask is busy                      ignored, the table is unchanged
 Host bank write in the cycle of a swap                  the write goes to the bank that is inactive after the swap

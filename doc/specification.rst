@@ -1378,6 +1378,19 @@ good run of each segment, and the generation beside the active half shows
 which signatures it holds. A statistics restart, a band-map commit or a
 change of mode leaves the signatures as they are.
 
+Host writes to the shadow copy and TARGET_EN are refused from the commit
+until the background copy ends, so no write is lost to the copy. Both copies
+are SECDED RAMs with write-back, cleared by a reset sweep and swept by their
+walkers in idle cycles.
+
+A factorization run reads one word of the active copy in any cycle and gets
+it two cycles later with its uncorrectable flag. Runs are never delayed. The
+background copy pauses for a run read or a waiting host access, a host access
+waits for a copy write, and the walkers take the cycles left. A run read of
+an uncorrectable word sets the table error status until a commit takes
+effect. The copy select, the write steering, the request and the generation
+count are triplicated.
+
 12.5 Filter formation
 ---------------------
 
