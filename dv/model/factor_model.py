@@ -246,3 +246,207 @@ def window_sums(pixels):
     s_packed = [sum(p[i] * p[j] for p in pixels)
                 for i in range(det_bands) for j in range(i + 1)]
     return len(pixels), s, s_packed
+
+
+# ============================================================================
+# Filter step
+# ============================================================================
+TARGETS_MAX = 8
+SIG_W       = 32
+VM_W        = 24
+EV_MIN      = -48
+EV_MAX      = 15
+U_HEAD      = 15   # uq below 2^30, one bit inside the Lq range
+X_HEAD      = 30   # xq below 2^30 likewise
+MUL_W       = 36
+VP_W        = 24   # packed mantissa of a v word, signed
+VE_W        = 8    # packed exponent of a v word, signed
+Q_MIN_BITS  = 31   # q below 2^30 is too small for the reciprocal
+RECIP_SHIFT = 30   # Y = Rq^2 >> 30
+EV_BIAS     = 15
+CONST_W     = 64
+
+OUTCOME_GOOD     = 'good'
+OUTCOME_DISABLED = 'disabled'
+OUTCOME_SIG      = 'signature'
+OUTCOME_SMALL    = 'small'
+OUTCOME_RANGE    = 'range'
+
+
+@dataclass
+class TargetResult:
+    outcome: str
+    vm: list = field(default_factory=list)
+    ev: int = 0
+    c: int = 0
+    # Intermediate values for checks
+    sa: int = 0
+    a: list = field(default_factory=list, repr=False)
+    uq: list = field(default_factory=list, repr=False)
+    q: int = 0
+    hq: int = 0
+    y: int = 0
+    sx: int = 0
+    xq: list = field(default_factory=list, repr=False)
+    words: list = field(default_factory=list, repr=False)
+    top: int = 0
+
+
+@dataclass
+class FilterResult:
+    targets: list
+    mask: int
+
+    @property
+    def vm(self):
+        return [t.vm for t in self.targets]
+
+    @property
+    def ev(self):
+        return [t.ev for t in self.targets]
+
+    @property
+    def c(self):
+        return [t.c for t in self.targets]
+
+    @property
+    def outcomes(self):
+        return [t.outcome for t in self.targets]
+
+
+def pack_v(mant, expo):
+    """v word: exponent in bits 31:24, mantissa in bits 23:0"""
+    return ((expo & 0xFF) << VP_W) | (mant & ((1 << VP_W) - 1))
+
+
+def unpack_v(word):
+    mant = word & ((1 << VP_W) - 1)
+    expo = word >> VP_W
+    if mant >= 1 << (VP_W - 1):
+        mant -= 1 << VP_W
+    if expo >= 1 << (VE_W - 1):
+        expo -= 1 << VE_W
+    return mant, expo
+
+
+def norm_shift(value, width):
+    """right shift that leaves |value| below 2^(width - 1)"""
+    return max(0, bitlen(abs(value)) - (width - 1))
+
+
+def lq_divide(nj, j, lq_res):
+    """((N >> (g_j + 11)) x R_j) >> 34 with its range check, as in column j"""
+    nm = shr(nj, lq_res.g[j] + NM_BIAS)
+    v = (nm * lq_res.r[j]) >> PROD_SHIFT
+    return v, fits_signed(nm, MUL_W) and fits_signed(v, WORK_W)
+
+
+def filter_target(res, det_bands, sig, sig_bad=False):
+    """v = C^-1 a / (a^T C^-1 a) of one signature, as the engine computes it"""
+    lq, g, mu = res.lq, res.g, res.mu
+    gmin = min(g)
+    bound = bitlen(res.wq_max) - gmin - F_BIAS
+    tr = TargetResult(outcome=OUTCOME_GOOD)
+    over = False
+
+    # Difference and its scale
+    a = [int(t) - m for t, m in zip(sig, mu)]
+    sa = bound + bitlen(sum(abs(v) for v in a)) - U_HEAD
+    tr.a, tr.sa = a, sa
+
+    # Forward substitution: one more row of the Cholesky
+    uq = [0] * det_bands
+    for j in range(det_bands):
+        nj = shr(a[j], sa - AM_FRAC) - sum(uq[k] * lq[tri_index(j, k)] for k in range(j))
+        uq[j], ok = lq_divide(nj, j, res)
+        over |= not ok
+    tr.uq = uq
+
+    # Norm and reciprocal
+    q = sum(v * v for v in uq)
+    tr.q = q
+    small = bitlen(q) < Q_MIN_BITS
+    if not small:
+        tr.hq = 2 * ((bitlen(q) - P_TARGET) // 2)
+        rq = rsqrt(q >> tr.hq)
+        tr.y = (rq * rq) >> RECIP_SHIFT
+
+    # Back substitution with the transpose of Lq, from the last band
+    sx = X_HEAD - bound - bitlen(sum(abs(v) for v in uq))
+    xq = [0] * det_bands
+    for j in reversed(range(det_bands)):
+        nj = shr(uq[j], -(LQ_FRAC + sx)) \
+            - sum(lq[tri_index(i, j)] * xq[i] for i in range(j + 1, det_bands))
+        xq[j], ok = lq_divide(nj, j, res)
+        over |= not ok
+    tr.sx, tr.xq = sx, xq
+
+    # Reciprocal applied, packed as a v word
+    words = []
+    top = 0
+    for j in range(det_bands):
+        p = xq[j] * tr.y
+        s = norm_shift(p, VP_W)
+        words.append(pack_v(p >> s, s))
+        if p != 0:
+            top = max(top, s)
+    tr.words, tr.top = words, top
+    ev = top - EV_BIAS - sa - sx - tr.hq
+
+    if sig_bad:
+        tr.outcome = OUTCOME_SIG
+    elif small:
+        tr.outcome = OUTCOME_SMALL
+    elif over or not EV_MIN <= ev <= EV_MAX:
+        tr.outcome = OUTCOME_RANGE
+    if tr.outcome != OUTCOME_GOOD:
+        tr.vm = [0] * det_bands
+        return tr
+
+    # Mantissas and constant
+    vm = []
+    for word in words:
+        mp, s = unpack_v(word)
+        vm.append(mp >> (top - s))
+    c = sum(v * m for v, m in zip(vm, mu))
+    if not fits_signed(c, CONST_W - 2):
+        raise ValueError("constant exceeds 62 bits")
+    tr.vm, tr.ev, tr.c = vm, ev, c
+    return tr
+
+
+def filter_step(res, det_bands, sigs, target_en, sig_bad=None):
+    """Every target slot of a run; sigs[k] holds D words of 16.16"""
+    targets = []
+    mask = 0
+    for k, sig in enumerate(sigs):
+        bad = bool(sig_bad and sig_bad[k])
+        tr = filter_target(res, det_bands, sig, bad)
+        if not (target_en >> k) & 1:
+            tr = TargetResult(outcome=OUTCOME_DISABLED, vm=[0] * det_bands,
+                              sa=tr.sa, a=tr.a, uq=tr.uq, q=tr.q)
+        if tr.outcome == OUTCOME_GOOD:
+            mask |= 1 << k
+        targets.append(tr)
+    return FilterResult(targets=targets, mask=mask)
+
+
+def mu_words(res, filt, det_bands):
+    """Bank mu words: mu_b with the coefficients of band b, then c_k"""
+    words = []
+    for b in range(det_bands):
+        word = res.mu[b]
+        for k, tr in enumerate(filt.targets):
+            word |= (tr.vm[b] & ((1 << VM_W) - 1)) << (32 + VM_W * k)
+        words.append(word)
+    for tr in filt.targets:
+        words.append(tr.c & ((1 << CONST_W) - 1))
+    return words
+
+
+def filter_score(vm, ev, c, pixel):
+    """f of a binned pixel through the lane formula, as a Fraction"""
+    from fractions import Fraction
+    acc = sum(v * int(x) for v, x in zip(vm, pixel))
+    big_f = (acc << 16) - c
+    return Fraction(big_f) * Fraction(2) ** (ev - 32)

@@ -382,3 +382,139 @@ def test_extreme_saturated_window():
     res = fm.factorize(count, s, packed, 8, 4, 1)
     assert res.status == "ok"
     check_ranges(res, 8)
+
+
+# ============================================================================
+# Filter step
+# ============================================================================
+FILTER_CONDS = [(1e2, 14), (1e4, 20), (1e5, 24)]
+SIG_ONE      = 1 << 16
+
+
+def filter_window(det_bands, cond, load_shift):
+    rng = np.random.default_rng(det_bands * 100 + int(math.log10(cond)))
+    pixels = window_pixels(rng, det_bands, 4096, cond)
+    n, s, packed = sums_of(pixels)
+    res = fm.factorize(n, s, packed, det_bands, load_shift, 16)
+    assert res.status == "ok"
+    return rng, pixels, s, res
+
+
+def signature_words(values):
+    return [int(v) for v in np.clip(np.rint(np.asarray(values) * SIG_ONE), 0, (1 << 32) - 1)]
+
+
+def reference_filter(cov, mean, sig):
+    """float64 matched filter of the loaded covariance"""
+    a = np.asarray(sig, dtype=np.float64) / SIG_ONE - mean
+    lower = cholesky(cov, lower=True)
+    u = solve_triangular(lower, a, lower=True)
+    return solve_triangular(lower.T, u, lower=False) / (u @ u)
+
+
+def model_scores(tr, pixels):
+    return np.array([float(fm.filter_score(tr.vm, tr.ev, tr.c, p)) for p in pixels])
+
+
+def filter_error(tr, v_ref, mean, pixels):
+    f_ref = (pixels.astype(np.float64) - mean) @ v_ref
+    f_out = model_scores(tr, pixels)
+    return np.max(np.abs(f_out - f_ref) / np.maximum(1.0, np.abs(f_ref)))
+
+
+def check_target_ranges(tr, det_bands):
+    assert all(fm.fits_signed(v, 32) for v in tr.uq + tr.xq)
+    assert fm.bitlen(tr.q) <= 70 and fm.bitlen(tr.q) >= 31
+    assert (1 << 30) <= tr.y < (1 << 32)
+    assert all(fm.fits_signed(v, fm.VM_W) for v in tr.vm)
+    assert max(fm.bitlen(abs(v)) for v in tr.vm) == fm.VM_W - 1
+    assert abs(tr.c) < 1 << 61
+    assert fm.EV_MIN <= tr.ev <= fm.EV_MAX
+
+
+@pytest.mark.parametrize("det_bands", [8, 12, 64])
+@pytest.mark.parametrize("cond, load_shift", FILTER_CONDS)
+def test_filter_against_float(det_bands, cond, load_shift):
+    rng, pixels, s, res = filter_window(det_bands, cond, load_shift)
+    cov = loaded_covariance(res, det_bands)
+    loaded_cond = np.linalg.cond(cov)
+    assert cond / 2 < loaded_cond < cond * 2
+    mean = np.asarray(s, dtype=np.float64) / res.n
+    eig, vec = np.linalg.eigh(cov)
+
+    # Random, weakest and strongest eigenvector, and the mean itself
+    sigs = [pixels[rng.integers(len(pixels))] + rng.normal(0.0, 2000.0, det_bands),
+            mean + 3.0 * math.sqrt(eig[0]) * vec[:, 0],
+            mean + 3.0 * math.sqrt(eig[-1]) * vec[:, -1],
+            mean + 5.0 * math.sqrt(eig[det_bands // 2]) * vec[:, det_bands // 2]]
+    sigs = [signature_words(v) for v in sigs] + [list(res.mu)]
+    filt = fm.filter_step(res, det_bands, sigs, 0x1F)
+    assert filt.outcomes == ["good"] * 4 + ["small"]
+    assert filt.mask == 0xF and filt.targets[4].q == 0
+
+    # Background pixels, the signatures and pixels between them
+    worst, count, worst_far = 0.0, 0, 0.0
+    far = rng.integers(0, 65536, size=(64, det_bands))
+    for k, tr in enumerate(filt.targets[:4]):
+        check_target_ranges(tr, det_bands)
+        v_ref = reference_filter(cov, mean, sigs[k])
+        sig = np.asarray(sigs[k], dtype=np.float64) / SIG_ONE
+        back = pixels[rng.choice(len(pixels), 256, replace=False)]
+        mixed = [back[:64] + beta * (sig - mean) for beta in (0.25, 0.5, 1.0)]
+        probes = np.vstack([back] + mixed + [sig[None, :]])
+        probes = np.clip(np.rint(probes), 0, SAMPLE_MAX).astype(np.int64)
+        worst = max(worst, filter_error(tr, v_ref, mean, probes))
+        worst_far = max(worst_far, filter_error(tr, v_ref, mean, far))
+        count += len(probes)
+    print(f"\nfilter D={det_bands} cond={loaded_cond:.3g}: worst error 2^{math.log2(worst):.2f} "
+          f"over {count} scores, uniform pixels 2^{math.log2(worst_far):.2f}")
+    assert worst <= SCORE_TOL, worst
+
+
+def test_filter_outcomes():
+    _, _, _, res = filter_window(8, 1e2, 14)
+    sig = signature_words(np.asarray(res.mu) / SIG_ONE + 500.0)
+    filt = fm.filter_step(res, 8, [sig, sig, sig, list(res.mu)], 0b1101, [0, 0, 1, 0])
+    assert filt.outcomes == ["good", "disabled", "signature", "small"]
+    assert filt.mask == 0b0001
+    for tr in filt.targets[1:]:
+        assert tr.vm == [0] * 8 and tr.c == 0 and tr.ev == 0
+    assert filt.targets[0].vm == fm.filter_target(res, 8, sig).vm
+
+
+def test_filter_largest_exponent(monkeypatch):
+    """One-LSB signatures give the largest ev, still inside EV_MAX"""
+    _, _, _, res = filter_window(64, 1e5, 24)
+    tops = []
+    for b in range(64):
+        sig = list(res.mu)
+        sig[b] += 1
+        tr = fm.filter_target(res, 64, sig)
+        assert tr.outcome == "good"
+        tops.append((tr.ev, b))
+    ev, b = max(tops)
+    assert ev <= fm.EV_MAX - 3
+    print(f"\nlargest ev of a one-LSB signature: {ev}")
+
+    # The range check itself, with the limit moved below that exponent
+    sig = list(res.mu)
+    sig[b] += 1
+    monkeypatch.setattr(fm, "EV_MAX", ev - 1)
+    filt = fm.filter_step(res, 64, [sig], 1)
+    assert filt.outcomes == ["range"] and filt.mask == 0
+
+
+def test_filter_mu_words():
+    _, _, _, res = filter_window(12, 1e2, 14)
+    sigs = [signature_words(np.asarray(res.mu) / SIG_ONE + d) for d in (300.0, -700.0)]
+    filt = fm.filter_step(res, 12, sigs, 0b11)
+    words = fm.mu_words(res, filt, 12)
+    assert len(words) == 14
+    for b in range(12):
+        assert words[b] & 0xFFFFFFFF == res.mu[b]
+        for k in range(2):
+            field = (words[b] >> (32 + 24 * k)) & 0xFFFFFF
+            assert field - ((field >> 23) << 24) == filt.vm[k][b]
+        assert words[b] >> 80 == 0
+    for k in range(2):
+        assert words[12 + k] - ((words[12 + k] >> 63) << 64) == filt.c[k]
