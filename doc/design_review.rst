@@ -165,7 +165,7 @@ test or run that covers the fix.
        bank and wrapping block numbers allowed two readings.
      - low
      - The Inowroclaw-RXD Specification states each, in sections 10.1,
-       10.9, 5.5 and 9.
+       10.10, 5.5 and 9.
      - run-end cycle checks of every factorization unit test, test_pivot_failure_midstream, test_stats_restart_midstream (top)
 
 2 Segmented Statistics

@@ -349,7 +349,7 @@ Code Outcome   Condition                                                       C
 
 After a repeated pass of steps 1 and 2 every cycle above moves by P + 1. The
 effects on the banks and the stale flag are those of the Inowroclaw-RXD
-Specification, section 10.9.
+Specification, section 10.10.
 
 In the segmented mode each run belongs to one segment. Its outcome is counted
 as above, and the bank effects, the pending bank of a DISCARD and the stale
@@ -478,7 +478,7 @@ UPLOAD_DONE before a CTRL.SEGMENTED change              the host bank of that up
 UPLOAD_SEG change while an upload is open               refused with SLVERR, the register and the upload's segment are unchanged
 UPLOAD_SEG write just before the first upload write     the upload takes the new segment, because the register port takes one write at a time
 HOST_MODE set while a run writes the inactive bank      the remaining writes and the end of the run are ignored, the bank stays invalid, FACT_STOPS counts
-HOST_MODE, an open upload or a pending bank at step 5   the run result is discarded without a failure, FACT_DISCARDS counts (Inowroclaw-RXD Specification, section 10.9)
+HOST_MODE, an open upload or a pending bank at step 5   the run result is discarded without a failure, FACT_DISCARDS counts (Inowroclaw-RXD Specification, section 10.10)
 Register access in the first cycle after reset          accepted at the end of that cycle and answered normally
 Register access during the table sweep                  accepted, table writes are refused while busy
 Sensor beat in the first cycle after reset              not accepted: tready stays low until the sweep ends

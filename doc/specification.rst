@@ -64,7 +64,7 @@ LANE_D              W_WORDS + D/4 + 10                                       546
 REC_BASE            10 + 2 x SC + 3 + LANE_D + 3                             1,646
 SCAT_OFF            3 + LANE_D + LANES + 4                                   557
 SCHED_CYCLES        (SLOTS + 2) x SC + SCAT_OFF + 8                          140,401
-FACTOR_CYCLES       floor(D\ :sup:`3` / 3) + 16 x T + 4096                   124,757
+FACTOR_CYCLES       floor(D\ :sup:`3` / 3) + 16T + 4096 + TARGETS x Phi(D)   124,757
 LINE_MIN            max(SCHED_CYCLES, FACTOR_CYCLES)                         140,401
 RUNS_PER_LINE       floor(LINE_MIN / FACTOR_CYCLES)                          1
 ENTRY_WORDS         SEGMENTS x RING_WORDS                                    2,144
@@ -84,7 +84,9 @@ six cycles of latency) and the transposer port (WPB words of every band
 plus the feed latency). The lane multipliers take MUL_LAT = 4 cycles, so
 the score-lane slack is MUL_LAT + 2 = 6 cycles and the norm pipeline in
 LANE_D is MUL_LAT + 6 = 10 cycles. FACTOR_CYCLES is the budget that the
-factorization engine must meet, including one restart.
+factorization engine must meet, including one restart, and Phi(D) is the
+length that every target slot adds to a run (section 10.9). The defaults
+are those of TARGETS 0.
 
 The following table gives the constants for the builds that the tests use.
 
@@ -381,7 +383,7 @@ The banks swap at cycle 0 of the first line of a block when the inactive bank
 is pending, and the swap clears the flag. The stale flag is kept apart from
 the valid flag, so a bank that turns invalid keeps its stale flag, and the
 records carry the active bank's flag whether or not that bank is valid
-(section 10.9).
+(section 10.10).
 
 5.7 Event writer
 ----------------
@@ -527,7 +529,7 @@ Uncorrectable W or mu word in the active bank    bank invalid for the rest of th
 Uncorrectable W or mu word in the inactive bank  bank invalid and not pending, so it is not swapped in
 Uncorrectable word in a complete ring entry      entry dead, dropped from every window with its count
 Uncorrectable word in the accumulating entry     the block is dead
-Uncorrectable ring word read by a run            entry dead, the run restarts its collect step once (section 10.9)
+Uncorrectable ring word read by a run            entry dead, the run restarts its collect step once (section 10.10)
 Uncorrectable work RAM word                      run aborted, active bank kept and marked stale
 Pivot at or below zero, L or W out of range      run stopped, active bank kept and marked stale
 Window pixel count below MIN_COUNT               statistics restart
@@ -780,28 +782,35 @@ Step Name       Work
 2    Form       every entry of A = n S - s s\ :sup:`T`, scaled and loaded, to the work RAM, and mu
 3    Cholesky   the loaded matrix factored in place by columns
 4    Inversion  W = L\ :sup:`-1`, row by row
+F    Filter     matched filter of every target slot (TARGETS > 0 only, section 10.9),
+                under the stop rule of step 5 from its first cycle, with the discard
+                check in its last cycle
 5    Output     W scaled and normalized, written with mu to the inactive bank
 ==== ========== ================================================================
 
 Steps 1 and 2 run once more from step 1 after the first ring error of a run
-(section 10.9). The run start is cycle 0, and with P, C, I and O the lengths
-of a pass of steps 1 and 2 and of steps 3, 4 and 5, the steps start at the
-cycles below. A repeated pass starts at cycle 3 + P and moves every later
-cycle by P + 1.
+(section 10.10). The run start is cycle 0, and with P, C, I, M and O the
+lengths of a pass of steps 1 and 2, of steps 3 and 4, of the filter step and
+of step 5, the steps start at the cycles below. A repeated pass starts at
+cycle 3 + P and moves every later cycle by P + 1. A build with TARGETS 0 has
+no filter step.
 
-============ =======================
-Event        Cycle
-============ =======================
-Step 1       2
-Step 3       3 + P
-Step 4       4 + P + C
-Step 5       5 + P + C + I
-Run end      6 + P + C + I + O
-============ =======================
+============ ======================= ===========================
+Event        Cycle, TARGETS 0        Cycle, TARGETS > 0
+============ ======================= ===========================
+Step 1       2                       2
+Step 3       3 + P                   3 + P
+Step 4       4 + P + C               4 + P + C
+Filter       none                    5 + P + C + I
+Step 5       5 + P + C + I           6 + P + C + I + M
+Run end      6 + P + C + I + O       7 + P + C + I + M + O
+============ ======================= ===========================
 
 In the run end cycle the inactive bank is marked valid and pending. The
-lengths depend on D alone and are computed by the package. The values for
-the tested triangles are given below.
+lengths depend on D and TARGETS alone and are computed by the package. M is
+TARGETS x S and step 5 is TARGETS x (D + 2) cycles longer than with TARGETS 0
+(section 10.9). The values for the tested triangles at TARGETS 0 are given
+below.
 
 ==== ====== ======= ======= ====== =========
 D    P      C       I       O      Run end
@@ -938,14 +947,222 @@ output shift is sh = max(0, bitlen(n x M) - 23). The bank receives
 
     wm_ij = V_ij >> (sh + g_j - gmin),   ew = sh - e/2 - F
 
-as 24-bit signed mantissas and the bank exponent, and mu_j. The bank's window
+as 24-bit signed mantissas and the bank exponent, and mu_j. In a build with
+TARGETS > 0, mu word b of the bank holds mu_b in bits 31:0 and vm_kb of every
+target k in bits 32 + 24k + 23 to 32 + 24k, zero above, and word D + k holds
+c_k in bits 63:0, zero above. The target mask and ev_k of the filter step go
+to the half with the signature generation of the run. The bank's window
 field is the window mask of the pass that produced the result, in which bit
 WINDOW_BLOCKS - a is set when the block a blocks before block k was live at
 the start of that pass (a = 1 to WINDOW_BLOCKS).
 The pending flag is set when the last word is written.
 
-10.9 Failures and modes
------------------------
+10.9 Filter step
+----------------
+
+In a build with TARGETS > 0 the filter step runs between steps 4 and 5 of
+every run. For every target slot k = 0 to TARGETS - 1 it forms the matched
+filter of the run's own window
+
+    v_k = C\ :sup:`-1` a_k / (a_k\ :sup:`T` C\ :sup:`-1` a_k),   a_k = t_k - mu
+
+where C is the loaded covariance factored in step 3 and t_k is signature k of
+the active signature table. The result is held as 24-bit signed mantissas
+vm_kb with one exponent ev_k and the constant c_k, so that a score lane
+computes
+
+    f_k = (2\ :sup:`16` sum over b of vm_kb x x_b - c_k) x 2\ :sup:`ev_k - 32` = v_k\ :sup:`T` (x - mu)
+
+with the real coefficient vm_kb x 2\ :sup:`ev_k - 16` per unit of x. Every
+slot runs the same schedule whether or not bit k of TARGET_EN is set, so the
+step length depends on D and TARGETS alone. TARGET_EN and the generation of
+the active signature table are sampled when the run starts, with LOAD_SHIFT
+and MIN_COUNT.
+
+C\ :sup:`-1` a is found as a float64 solver finds it, by the forward
+substitution u = L\ :sup:`-1` a and the back substitution
+x = L\ :sup:`-T` u, both with the Lq, g_j and R_j of step 3. The forward
+substitution is the Cholesky row i = D of section 10.5, step 4, with a in
+place of Am_Dj, and the back substitution uses the same arithmetic on the
+columns of Lq. The step takes neither Wq nor the output mantissas, because
+the factor keeps every entry to 15 fraction bits in one scale, and the
+back substitution on Lq came out up to 2 bits closer to float64 than the
+product W\ :sup:`T` u on the columns of Wq in the accuracy test.
+
+Steps of a slot
+~~~~~~~~~~~~~~~
+
+The notation of section 10.2 applies. M and gmin are the values of section
+10.8, which step 4 has formed, and B = bitlen(M) - gmin - 21, so every entry of
+W is below 2\ :sup:`B` in the scale of Am. A slot computes:
+
+1. The difference a_b = t_b - mu_b for every band, exact as 33-bit signed
+   values in the 16.16 format, and A1 = sum over b of \|a_b\|, below
+   2\ :sup:`38`.
+2. The difference shift sa = B + bitlen(A1) - 15. Every \|u_j\| is then
+   below 2\ :sup:`15` in the scale of Am, and uq_j below 2\ :sup:`30`.
+3. The forward substitution, in order j = 0 to D - 1:
+
+       N_j = (a_j >> (sa - 30)) - sum over k < j of uq_k x Lq_jk, exact,
+       Nm_j = N_j >> (g_j + 11), and uq_j = (Nm_j x R_j) >> 34.
+
+4. The norm Q = sum over j of uq_j\ :sup:`2`, exact. When Q < 2\ :sup:`30`
+   the target has the small outcome, and the reciprocal is not formed (Y = 0
+   and hq = 0). Otherwise the norm shift is hq = 2 floor((bitlen(Q) - 31) / 2),
+   which is at least 0, Rq is the reciprocal square root of section 10.6 of
+   the mantissa Q >> hq, and
+
+       Y = (Rq x Rq) >> 30,   2\ :sup:`30` <= Y < 2\ :sup:`32`
+
+   so that 1/Q is Y x 2\ :sup:`-62-hq` to within 2\ :sup:`-27` of its value.
+5. The back substitution. With U1 = sum over j of \|uq_j\|, below
+   2\ :sup:`36`, the shift is sx = 30 - B - bitlen(U1), and in order
+   j = D - 1 down to 0:
+
+       N'_j = (uq_j >> (-15 - sx)) - sum over i > j of Lq_ij x xq_i, exact,
+       xq_j = ((N'_j >> (g_j + 11)) x R_j) >> 34.
+
+   Every \|xq_j\| is below 2\ :sup:`30` by the bound on W.
+6. The packed value of every band, p_j = xq_j x Y, exact and below
+   2\ :sup:`62`, with s_j = max(0, bitlen(\|p_j\|) - 23). The v word of band j
+   holds p_j >> s_j (24-bit signed) in bits 23:0 and s_j in bits 31:24. The
+   top shift is the largest s_j of a nonzero p_j, and 0 when every p_j is 0.
+7. The coefficients and the exponent:
+
+       vm_b = (p_b >> s_b) >> (top - s_b),   ev = top - 15 - sa - sx - hq
+
+   and the constant c = sum over b of vm_b x mu_b, exact, with
+   \|c\| < 2\ :sup:`61`.
+
+The largest \|vm_b\| has exactly 23 bits, so the mantissas are normalized.
+The norm uses the reciprocal square root of section 10.6 unchanged, since
+Q >> hq lies in its range of pivot mantissas, and no divider is needed.
+
+Ranges and outcomes
+~~~~~~~~~~~~~~~~~~~
+
+The bounds of steps 2 and 5 hold for the exact W. A slot still checks every
+value that could leave its field, and an Nm_j or N'_j >> (g_j + 11) outside the
+36-bit signed range of the multiplier operand, a uq_j or xq_j outside the
+32-bit signed range (checked on the exact product before it is stored), or an
+ev outside EV_MIN to EV_MAX gives the range outcome. A value out of range is
+replaced by 0 and the slot keeps its schedule. Every other intermediate fits
+its field by the bounds above: N_j and N'_j below 2\ :sup:`69` in the 72-bit
+accumulator, Q below 2\ :sup:`68`, p_j and c in the 72-bit accumulator, and
+sa, sx, hq, s_j and top in 8-bit signed registers. A signature of 16.16
+values gives an ev of at most 11 in the test windows, so EV_MAX is a
+safeguard.
+
+Each slot ends in one of the outcomes below, of which the first that applies
+is taken. The outcome of every slot is passed to step 5 with ev_k.
+
+========================================= ====================================================
+Condition                                 Outcome
+========================================= ====================================================
+Bit k of TARGET_EN clear                  not enabled, mask bit k clear
+Uncorrectable word in a read of t_k       signature, mask bit k clear
+Q < 2\ :sup:`30` (Q = 0 when t_k = mu)    small, mask bit k clear
+Value out of range, or ev out of range    range, mask bit k clear
+None of the above                         good, mask bit k set
+========================================= ====================================================
+
+A slot that does not end good writes zero mantissas and a zero constant,
+and its ev_k is 0. The target mask of the result is TARGET_EN less the slots
+that did not end good, and neither the run nor its W and mu are affected by
+a target outcome. An uncorrectable work RAM word aborts the run as in every
+step (section 10.10).
+
+Schedule
+~~~~~~~~
+
+Slot k occupies the cycles k x S to (k + 1) x S - 1 of the step, counted from
+its first cycle, and the step is TARGETS x S cycles long. The phases of a
+slot and their use of the work RAM port and the shared multiplier are listed
+below, with the column loop
+
+    F(D) = sum over m = 1 to D of max(m + 1, 2 FMUL_LAT + 8)
+
+which is 18 D for D <= 17 and T + D + 136 above. Forward column j takes
+max(j + 2, 18) cycles and back column j takes max(D - j + 1, 18), because
+the product with the newest uq or xq, the sum, the shift and the product with
+R_j take 2 FMUL_LAT + 8 cycles from one column to the next.
+
+============= ==================== ============================================= ============
+Phase         Cycles               Work RAM port                                 Multiplier
+============= ==================== ============================================= ============
+Difference    D + 8                D reads of mu                                 none
+Forward       F(D) + 18            T reads of Lq and R, D reads of mu            T
+Norm          D + 53               none                                          D + 7
+Back          F(D) + 18            T reads of Lq and R, D writes of v words      T + D
+Coefficients  3D + 13              2D reads of v and mu, D + 2 writes of vm, c   D
+Slot (S)      2F(D) + 5D + 110     2T + 6D + 2                                   2T + 3D + 7
+============= ==================== ============================================= ============
+
+The signature of band b is read in cycle b of the slot, and the budget
+takes a signature read latency of at most 4 cycles. The row cache entry b
+holds t_b from the difference phase, uq_b from forward column b and xq_b
+from back column b, so the forward and back products read one work RAM word
+and one cache word in a cycle. The norm phase holds the seven products of
+the reciprocal, which are dependent (three for each Newton step and Rq x Rq).
+
+Step 5 reads the D vm words and two constant words of every target besides
+W and mu, so it is TARGETS x (D + 2) cycles longer. Each target therefore
+adds
+
+    Phi(D) = S + D + 2 = 2F(D) + 6D + 112
+
+cycles to a run, 2T + 8D + 384 for D >= 17. The factorization budget becomes
+
+    FACTOR_CYCLES(D, TARGETS) = floor(D\ :sup:`3` / 3) + 16 x T + 4096 + TARGETS x Phi(D)
+
+and LINE_MIN = max(SCHED_CYCLES, FACTOR_CYCLES) and RUNS_PER_LINE =
+floor(LINE_MIN / FACTOR_CYCLES) keep their formulas. TARGETS 0 gives the
+values of release 1.1, and the one more step boundary of a run is covered by
+the existing margin. The table gives the slot length and FACTOR_CYCLES.
+
+==== ====== ====== ========== ========== ========== ==========
+D    S      Phi    TARGETS 0  TARGETS 1  TARGETS 4  TARGETS 8
+==== ====== ====== ========== ========== ========== ==========
+8    438    448    4,842      5,290      6,634      8,426
+12   602    616    5,920      6,536      8,384      10,848
+36   1,966  2,004  30,304     32,308     38,320     46,336
+64   4,990  5,056  124,757    129,813    144,981    165,205
+==== ====== ====== ========== ========== ========== ==========
+
+LINE_MIN of the tested builds, and of the default build with D = 36, is
+given below. RUNS_PER_LINE is 1 in every one of them.
+
+=================== ========== ========== ========== ========== ==========
+Build               SCHED      TARGETS 0  TARGETS 1  TARGETS 4  TARGETS 8
+=================== ========== ========== ========== ========== ==========
+default (D = 64)    140,401    140,401    140,401    144,981    165,205
+max (D = 64)        140,405    140,405    140,405    144,981    165,205
+default, D = 36     47,161     47,161     47,161     47,161     47,161
+small (D = 8)       148        4,842      5,290      6,634      8,426
+odd (D = 12)        357        5,920      6,536      8,384      10,848
+min (D = 8)         361        4,842      5,290      6,634      8,426
+=================== ========== ========== ========== ========== ==========
+
+At D = 64, LINE_MIN stays under the 150,000-cycle limit of section 3.3 up
+to TARGETS 4 (144,981) and passes it from TARGETS 5 on (150,037), though it
+stays under the line period of 177,667 cycles up to TARGETS 8.
+
+Accuracy
+~~~~~~~~
+
+Against a float64 matched filter of the same loaded covariance (Cholesky
+and triangular solves), with the mean s/n, f_k is within
+2\ :sup:`-10` x max(1, \|f_k\|) for loaded condition numbers up to 1e5 at
+D = 8, 12 and 64. The test scores background pixels of the window, the
+signatures and pixels between them, for targets at random and along the
+weakest and strongest eigenvectors of C. The limit is the shift of step 2,
+which is set by the largest entry of W: a target along a strong eigenvector
+gives a small u, and at a condition number of 1e5 uq keeps about 19 bits. A
+pixel far outside the background along a weak direction, such as a uniform
+random vector, then sees errors up to 2\ :sup:`-4.5` x max(1, \|f_k\|).
+
+10.10 Failures and modes
+------------------------
 
 A run ends in one of the outcomes below. Every outcome is counted, and the
 last one is held in FACT_STATUS (Inowroclaw-RXD Interface Specification,
@@ -962,8 +1179,11 @@ Ring error in the first pass of steps 1 and 2    entry dead (ring), steps 1 and 
 Ring error in the repeated pass                  run aborted, FACT_ABORTS counts
 Uncorrectable work RAM word                      run aborted, FACT_ABORTS counts
 Statistics restart (first line of a new epoch)   run abandoned, nothing written, FACT_ABANDONS counts
-HOST_MODE, upload or pending bank, end of step 4 run discarded without a bank write, FACT_DISCARDS counts, causes in FACT_STATUS
+HOST_MODE, upload or pending bank, end of step 4 TARGETS 0: run discarded without a bank write, FACT_DISCARDS counts, causes in FACT_STATUS
+The same in the last cycle of the filter step    TARGETS > 0: run discarded without a bank write, FACT_DISCARDS counts, causes in FACT_STATUS
+The same in an earlier cycle of the filter step  TARGETS > 0: run ended at once, no bank write, FACT_STOPS counts
 HOST_MODE or an open upload in a cycle of step 5 run ended at once, no further bank write, FACT_STOPS counts
+Target slot not good (section 10.9)              target's mask bit clear, the run with its W and mu stands
 HOST_MODE in the run end cycle                   run end ignored by the bank, which stays invalid, FACT_STOPS counts
 ================================================ =====================================================================
 
@@ -1005,13 +1225,27 @@ for its swap, and a host write never meets a run's write in one bank, because
 host writes need HOST_MODE and a run ends its step 5 as soon as HOST_MODE is
 set.
 
-10.10 Work RAM
+10.11 Work RAM
 --------------
 
-The work RAM is a single-port SRAM of 2T + D words of 32 bits with a Hsiao
-code of 7 check bits. Words 0 to T - 1 hold Am in packed row-major order,
-overwritten in place by Lq, with R_j in the diagonal word of column j. Words T
-to 2T - 1 hold Wq in the same order, and words 2T to 2T + D - 1 hold mu.
+The work RAM is a single-port SRAM of 32-bit words with a Hsiao code of 7
+check bits, 2T + D words in a build with TARGETS 0 and
+2T + 2D + TARGETS x (D + 2) words otherwise. The words are laid out as below.
+
+=============================================== ===========================================
+Words                                           Contents
+=============================================== ===========================================
+0 to T - 1                                      Am in packed row-major order, overwritten in
+                                                place by Lq, with R_j in the diagonal word
+T to 2T - 1                                     Wq in the same order
+2T to 2T + D - 1                                mu
+2T + D to 2T + 2D - 1                           v words of the slot being filtered
+2T + 2D + k (D + 2) to 2T + 2D + k (D + 2) + D  vm_kb of target k (b = 0 to D - 1), sign
+- 1                                             extended, then c_k bits 31:0 and 63:32
+=============================================== ===========================================
+
+The filter step keeps t_b, uq_b and xq_b of a slot in entry b of the
+engine's row cache, so a slot needs no other work RAM words.
 Corrected words are written back in cycles that the engine leaves free, and
 an engine write to the held address cancels the write-back.
 
@@ -1137,7 +1371,7 @@ segment alone (section 11.4).
 
 Outcomes are per run and so per segment. A pivot failure, range failure or
 abort in the run of segment g marks segment g's active half stale under the
-rules of section 10.9, and the other segments swap as usual. A discard
+rules of section 10.10, and the other segments swap as usual. A discard
 checks segment g's pending flag. An uncorrectable word in region g of a
 ring entry marks only segment g of that entry dead, with its count, whatever
 reader finds it, and a run of segment g sees a ring error only in region g.
@@ -1147,7 +1381,7 @@ statistics under the rule of section 7, and slots of other segments keep
 theirs.
 
 A window count below MIN_COUNT restarts the statistics in the global mode as
-in section 10.9. In the segmented mode it restarts segment g alone at cycle
+in section 10.10. In the segmented mode it restarts segment g alone at cycle
 0 of the next scheduled line. Region g of every entry, the accumulating one
 included, is marked dead, segment g's on-board halves are invalidated and
 its fill count returns to 0, so its window refills from the next block and

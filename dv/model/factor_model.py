@@ -251,8 +251,6 @@ def window_sums(pixels):
 # ============================================================================
 # Filter step
 # ============================================================================
-TARGETS_MAX = 8
-SIG_W       = 32
 VM_W        = 24
 EV_MIN      = -48
 EV_MAX      = 15
@@ -335,10 +333,12 @@ def norm_shift(value, width):
 
 
 def lq_divide(nj, j, lq_res):
-    """((N >> (g_j + 11)) x R_j) >> 34 with its range check, as in column j"""
+    """((N >> (g_j + 11)) x R_j) >> 34, or 0 when out of range"""
     nm = shr(nj, lq_res.g[j] + NM_BIAS)
     v = (nm * lq_res.r[j]) >> PROD_SHIFT
-    return v, fits_signed(nm, MUL_W) and fits_signed(v, WORK_W)
+    if not (fits_signed(nm, MUL_W) and fits_signed(v, WORK_W)):
+        return 0, False
+    return v, True
 
 
 def filter_target(res, det_bands, sig, sig_bad=False):

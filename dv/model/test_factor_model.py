@@ -430,11 +430,14 @@ def check_target_ranges(tr, det_bands):
     assert max(fm.bitlen(abs(v)) for v in tr.vm) == fm.VM_W - 1
     assert abs(tr.c) < 1 << 61
     assert fm.EV_MIN <= tr.ev <= fm.EV_MAX
+    assert all(fm.fits_signed(v, 8) for v in (tr.sa, tr.sx, tr.hq, tr.top))
+    assert sum(abs(v) for v in tr.a) < 1 << 38 and sum(abs(v) for v in tr.uq) < 1 << 36
+    assert max(abs(v) for v in tr.uq + tr.xq) < 1 << 30
 
 
 @pytest.mark.parametrize("det_bands", [8, 12, 64])
 @pytest.mark.parametrize("cond, load_shift", FILTER_CONDS)
-def test_filter_against_float(det_bands, cond, load_shift):
+def test_filter_against_float(det_bands, cond, load_shift, capsys):
     rng, pixels, s, res = filter_window(det_bands, cond, load_shift)
     cov = loaded_covariance(res, det_bands)
     loaded_cond = np.linalg.cond(cov)
@@ -466,8 +469,10 @@ def test_filter_against_float(det_bands, cond, load_shift):
         worst = max(worst, filter_error(tr, v_ref, mean, probes))
         worst_far = max(worst_far, filter_error(tr, v_ref, mean, far))
         count += len(probes)
-    print(f"\nfilter D={det_bands} cond={loaded_cond:.3g}: worst error 2^{math.log2(worst):.2f} "
-          f"over {count} scores, uniform pixels 2^{math.log2(worst_far):.2f}")
+    with capsys.disabled():
+        print(f"\nfilter D={det_bands} cond={loaded_cond:.3g}: worst error "
+              f"2^{math.log2(worst):.2f} over {count} scores, "
+              f"uniform pixels 2^{math.log2(worst_far):.2f}")
     assert worst <= SCORE_TOL, worst
 
 
@@ -482,7 +487,7 @@ def test_filter_outcomes():
     assert filt.targets[0].vm == fm.filter_target(res, 8, sig).vm
 
 
-def test_filter_largest_exponent(monkeypatch):
+def test_filter_largest_exponent(monkeypatch, capsys):
     """One-LSB signatures give the largest ev, still inside EV_MAX"""
     _, _, _, res = filter_window(64, 1e5, 24)
     tops = []
@@ -494,7 +499,8 @@ def test_filter_largest_exponent(monkeypatch):
         tops.append((tr.ev, b))
     ev, b = max(tops)
     assert ev <= fm.EV_MAX - 3
-    print(f"\nlargest ev of a one-LSB signature: {ev}")
+    with capsys.disabled():
+        print(f"\nlargest ev of a one-LSB signature: {ev}")
 
     # The range check itself, with the limit moved below that exponent
     sig = list(res.mu)
