@@ -783,8 +783,8 @@ Step Name       Work
 3    Cholesky   the loaded matrix factored in place by columns
 4    Inversion  W = L\ :sup:`-1`, row by row
 F    Filter     matched filter of every target slot (TARGETS > 0 only, section 10.9),
-                under the stop rule of step 5 from its first cycle, with the discard
-                check in its last cycle
+                with the stop rule of step 5 from its first cycle and the discard
+                check of step 4 moved to its last cycle (section 10.10)
 5    Output     W scaled and normalized, written with mu to the inactive bank
 ==== ========== ================================================================
 
@@ -1181,7 +1181,7 @@ Uncorrectable work RAM word                      run aborted, FACT_ABORTS counts
 Statistics restart (first line of a new epoch)   run abandoned, nothing written, FACT_ABANDONS counts
 HOST_MODE, upload or pending bank, end of step 4 TARGETS 0: run discarded without a bank write, FACT_DISCARDS counts, causes in FACT_STATUS
 The same in the last cycle of the filter step    TARGETS > 0: run discarded without a bank write, FACT_DISCARDS counts, causes in FACT_STATUS
-The same in an earlier cycle of the filter step  TARGETS > 0: run ended at once, no bank write, FACT_STOPS counts
+The same in an earlier cycle of the filter step  TARGETS > 0: stop rule of step 5, run ended at once, no bank write, FACT_STOPS counts
 HOST_MODE or an open upload in a cycle of step 5 run ended at once, no further bank write, FACT_STOPS counts
 Target slot not good (section 10.9)              target's mask bit clear, the run with its W and mu stands
 HOST_MODE in the run end cycle                   run end ignored by the bank, which stays invalid, FACT_STOPS counts
