@@ -985,9 +985,10 @@ x = L\ :sup:`-T` u, both with the Lq, g_j and R_j of step 3. The forward
 substitution is the Cholesky row i = D of section 10.5, step 4, with a in
 place of Am_Dj, and the back substitution uses the same arithmetic on the
 columns of Lq. The step takes neither Wq nor the output mantissas, because
-the factor keeps every entry to 15 fraction bits in one scale, and the
-back substitution on Lq came out up to 2 bits closer to float64 than the
-product W\ :sup:`T` u on the columns of Wq in the accuracy test.
+every term of the back substitution on Lq has one scale where
+W\ :sup:`T` u would carry the fraction F_j of every column, and it came out
+up to 2 bits closer to float64 than W\ :sup:`T` u on the columns of Wq in
+the accuracy test.
 
 Steps of a slot
 ~~~~~~~~~~~~~~~
