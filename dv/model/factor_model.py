@@ -3,6 +3,7 @@
 # ============================================================================
 
 from dataclasses import dataclass, field
+from fractions import Fraction
 from math import isqrt
 
 # ============================================================================
@@ -446,7 +447,6 @@ def mu_words(res, filt, det_bands):
 
 def filter_score(vm, ev, c, pixel):
     """f of a binned pixel through the lane formula, as a Fraction"""
-    from fractions import Fraction
     acc = sum(v * int(x) for v, x in zip(vm, pixel))
     big_f = (acc << 16) - c
     return Fraction(big_f) * Fraction(2) ** (ev - 32)
