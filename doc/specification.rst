@@ -981,10 +981,8 @@ and MIN_COUNT.
 
 C\ :sup:`-1` a is found as a float64 solver finds it, by the forward
 substitution u = L\ :sup:`-1` a and the back substitution
-x = L\ :sup:`-T` u, both with the Lq, g_j and R_j of step 3. The forward
-substitution is the Cholesky row i = D of section 10.5, step 4, with a in
-place of Am_Dj, and the back substitution uses the same arithmetic on the
-columns of Lq. The step takes neither Wq nor the output mantissas, because
+x = L\ :sup:`-T` u, both with the Lq, g_j and R_j of step 3 and the
+arithmetic of section 10.5, step 4, under a scale that follows the values. The step takes neither Wq nor the output mantissas, because
 every term of the back substitution on Lq has one scale where
 W\ :sup:`T` u would carry the fraction F_j of every column, and it came out
 up to 2 bits closer to float64 than W\ :sup:`T` u on the columns of Wq in
@@ -993,21 +991,39 @@ the accuracy test.
 Steps of a slot
 ~~~~~~~~~~~~~~~
 
-The notation of section 10.2 applies. M and gmin are the values of section
-10.8, which step 4 has formed, and B = bitlen(M) - gmin - 21, so every entry of
-W is below 2\ :sup:`B` in the scale of Am. A slot computes:
+The notation of section 10.2 applies. Both substitutions run on the same
+rule, in which the scale follows the values so that every result keeps 30
+bits whatever the direction of a against the eigenvectors of C. For the
+leading terms H_j, the bands are taken in order (j = 0 to D - 1 forward,
+j = D - 1 down to 0 back), with E_j the entries of Lq on the other side of
+band j (Lq_jk for k < j forward, Lq_ij for i > j back), band p the band
+before band j in that order and z_j the scale shift after band j, 0 before
+the first band. With z the shift after the band before p, band j computes
+
+    N_j = ((H_j >> z) - sum over older k of (y_k x E_jk) >> (z - z_k)) >> r_p - y_p x E_jp
+    Nm_j = N_j >> (g_j + 11),   r_j = max(0, bitlen(\|Nm_j\|) - 33)
+    y_j = ((Nm_j >> r_j) x R_j) >> 34,   z_j = z_p + r_j
+
+where the older k are the bands before p, each product is exact and each
+shift is applied to its own product. The result of band j is y_j at the shift
+z_j, and the results are brought to the last shift Z by y_j >> (Z - z_j) when
+they are read. A shift r_j > 0 lowers the scale of every later band by r_j
+bits. The sum over the older bands needs only shifts known before band p
+ends, and r_p is applied once to that partial sum, so a column's products
+can be issued while the previous column is still in its pipeline. The
+shifts z_j of a substitution are kept in a 7-bit register per band.
+
+A slot computes:
 
 1. The difference a_b = t_b - mu_b for every band, exact as 33-bit signed
    values in the 16.16 format, and A1 = sum over b of \|a_b\|, below
    2\ :sup:`38`.
-2. The difference shift sa = B + bitlen(A1) - 15. Every \|u_j\| is then
-   below 2\ :sup:`15` in the scale of Am, and uq_j below 2\ :sup:`30`.
-3. The forward substitution, in order j = 0 to D - 1:
-
-       N_j = (a_j >> (sa - 30)) - sum over k < j of uq_k x Lq_jk, exact,
-       Nm_j = N_j >> (g_j + 11), and uq_j = (Nm_j x R_j) >> 34.
-
-4. The norm Q = sum over j of uq_j\ :sup:`2`, exact. When Q < 2\ :sup:`30`
+2. The forward substitution with H_j = a_j >> (sa0 - 30),
+   sa0 = bitlen(A1) - 32, so every \|H_j\| is below 2\ :sup:`62`. Its
+   results, at its last shift Zu, are uq_j, and sa = sa0 + Zu. This is the
+   Cholesky row i = D of section 10.5, step 4, with a >> sa in place of
+   Am_Dj and a moving scale.
+3. The norm Q = sum over j of uq_j\ :sup:`2`, exact. When Q < 2\ :sup:`30`
    the target has the small outcome, and the reciprocal is not formed (Y = 0
    and hq = 0). Otherwise the norm shift is hq = 2 floor((bitlen(Q) - 31) / 2),
    which is at least 0, Rq is the reciprocal square root of section 10.6 of
@@ -1016,19 +1032,14 @@ W is below 2\ :sup:`B` in the scale of Am. A slot computes:
        Y = (Rq x Rq) >> 30,   2\ :sup:`30` <= Y < 2\ :sup:`32`
 
    so that 1/Q is Y x 2\ :sup:`-62-hq` to within 2\ :sup:`-27` of its value.
-5. The back substitution. With U1 = sum over j of \|uq_j\|, below
-   2\ :sup:`36`, the shift is sx = 30 - B - bitlen(U1), and in order
-   j = D - 1 down to 0:
-
-       N'_j = (uq_j >> (-15 - sx)) - sum over i > j of Lq_ij x xq_i, exact,
-       xq_j = ((N'_j >> (g_j + 11)) x R_j) >> 34.
-
-   Every \|xq_j\| is below 2\ :sup:`30` by the bound on W.
-6. The packed value of every band, p_j = xq_j x Y, exact and below
+4. The back substitution with H_j = uq_j << sx0, sx0 = 62 - bitlen(U1) and
+   U1 = sum over j of \|uq_j\|, below 2\ :sup:`36`. Its results, at its last
+   shift Zx, are xq_j, and sx = sx0 - Zx - 15.
+5. The packed value of every band, p_j = xq_j x Y, exact and below
    2\ :sup:`62`, with s_j = max(0, bitlen(\|p_j\|) - 23). The v word of band j
    holds p_j >> s_j (24-bit signed) in bits 23:0 and s_j in bits 31:24. The
    top shift is the largest s_j of a nonzero p_j, and 0 when every p_j is 0.
-7. The coefficients and the exponent:
+6. The coefficients and the exponent:
 
        vm_b = (p_b >> s_b) >> (top - s_b),   ev = top - 15 - sa - sx - hq
 
@@ -1036,23 +1047,21 @@ W is below 2\ :sup:`B` in the scale of Am. A slot computes:
    \|c\| < 2\ :sup:`61`.
 
 The largest \|vm_b\| has exactly 23 bits, so the mantissas are normalized.
-The norm uses the reciprocal square root of section 10.6 unchanged, since
-Q >> hq lies in its range of pivot mantissas, and no divider is needed.
+In the scale of Am, uq is (L\ :sup:`-1` a') x 2\ :sup:`15` for
+a' = a x 2\ :sup:`-sa` and xq is (L\ :sup:`-T` u) x 2\ :sup:`15 + sx`. The
+norm uses the reciprocal square root of section 10.6 unchanged, since Q >> hq
+lies in its range of pivot mantissas, and no divider is needed.
 
 Ranges and outcomes
 ~~~~~~~~~~~~~~~~~~~
 
-The bounds of steps 2 and 5 hold for the exact W. A slot still checks every
-value that could leave its field, and an Nm_j or N'_j >> (g_j + 11) outside the
-36-bit signed range of the multiplier operand, a uq_j or xq_j outside the
-32-bit signed range (checked on the exact product before it is stored), or an
-ev outside EV_MIN to EV_MAX gives the range outcome. A value out of range is
-replaced by 0 and the slot keeps its schedule. Every other intermediate fits
-its field by the bounds above: N_j and N'_j below 2\ :sup:`69` in the 72-bit
-accumulator, Q below 2\ :sup:`68`, p_j and c in the 72-bit accumulator, and
-sa, sx, hq, s_j and top in 8-bit signed registers. A signature of 16.16
-values gives an ev of at most 11 in the test windows, so EV_MAX is a
-safeguard.
+Every Nm_j is below 2\ :sup:`33` after its shift, so it fits the 36-bit
+multiplier operand, and every uq_j and xq_j is below 2\ :sup:`30`. N_j is
+below 2\ :sup:`68` in the 72-bit accumulator, Q below 2\ :sup:`66`, and p_j
+and c fit the accumulator as well. sa, sx, hq, s_j and top fit 8-bit signed
+registers. The only check is therefore on ev, and an ev outside EV_MIN to
+EV_MAX gives the range outcome. A signature of 16.16 values gives an ev of at
+most 11 in the test windows, so EV_MAX is a safeguard.
 
 Each slot ends in one of the outcomes below, of which the first that applies
 is taken. The outcome of every slot is passed to step 5 with ev_k.
@@ -1063,7 +1072,7 @@ Condition                                 Outcome
 Bit k of TARGET_EN clear                  not enabled, mask bit k clear
 Uncorrectable word in a read of t_k       signature, mask bit k clear
 Q < 2\ :sup:`30` (Q = 0 when t_k = mu)    small, mask bit k clear
-Value out of range, or ev out of range    range, mask bit k clear
+ev outside EV_MIN to EV_MAX                range, mask bit k clear
 None of the above                         good, mask bit k set
 ========================================= ====================================================
 
@@ -1081,38 +1090,38 @@ its first cycle, and the step is TARGETS x S cycles long. The phases of a
 slot and their use of the work RAM port and the shared multiplier are listed
 below, with the column loop
 
-    F(D) = sum over m = 1 to D of max(m + 1, 2 FMUL_LAT + 8)
+    F(D) = sum over m = 1 to D of max(m + 1, 2 FMUL_LAT + 10)
 
-which is 18 D for D <= 17 and T + D + 136 above. Forward column j takes
-max(j + 2, 18) cycles and back column j takes max(D - j + 1, 18), because
-the product with the newest uq or xq, the sum, the shift and the product with
-R_j take 2 FMUL_LAT + 8 cycles from one column to the next.
+which is 20 D for D <= 19 and T + D + 171 above. Forward band j takes
+max(j + 2, 20) cycles and back band j takes max(D - j + 1, 20), because
+the product with the newest result, the sum, the shifts and the product with
+R_j take 2 FMUL_LAT + 10 cycles from one band to the next.
 
 ============= ==================== ============================================= ============
 Phase         Cycles               Work RAM port                                 Multiplier
 ============= ==================== ============================================= ============
 Difference    D + 8                D reads of mu                                 none
-Forward       F(D) + 18            T reads of Lq and R, D reads of mu            T
+Forward       F(D) + 20            T reads of Lq and R, D reads of mu            T
 Norm          D + 53               none                                          D + 7
-Back          F(D) + 18            T reads of Lq and R, D writes of v words      T + D
+Back          F(D) + 20            T reads of Lq and R, D writes of v words      T + D
 Coefficients  3D + 13              2D reads of v and mu, D + 2 writes of vm, c   D
-Slot (S)      2F(D) + 5D + 110     2T + 6D + 2                                   2T + 3D + 7
+Slot (S)      2F(D) + 5D + 114     2T + 6D + 2                                   2T + 3D + 7
 ============= ==================== ============================================= ============
 
 The signature of band b is read in cycle b of the slot, and the budget
 takes a signature read latency of at most 4 cycles. The row cache entry b
-holds t_b from the difference phase, uq_b from forward column b and xq_b
-from back column b, so the forward and back products read one work RAM word
-and one cache word in a cycle. The norm phase holds the seven products of
-the reciprocal, which are dependent (three for each Newton step and Rq x Rq).
+holds t_b from the difference phase, uq_b from forward band b and xq_b from
+back band b, so the products of a substitution read one work RAM word and
+one cache word in a cycle. The norm phase holds the seven products of the
+reciprocal, which are dependent (three for each Newton step and Rq x Rq).
 
 Step 5 reads the D vm words and two constant words of every target besides
 W and mu, so it is TARGETS x (D + 2) cycles longer. Each target therefore
 adds
 
-    Phi(D) = S + D + 2 = 2F(D) + 6D + 112
+    Phi(D) = S + D + 2 = 2F(D) + 6D + 116
 
-cycles to a run, 2T + 8D + 384 for D >= 17. The factorization budget becomes
+cycles to a run, 2T + 8D + 458 for D >= 19. The factorization budget becomes
 
     FACTOR_CYCLES(D, TARGETS) = floor(D\ :sup:`3` / 3) + 16 x T + 4096 + TARGETS x Phi(D)
 
@@ -1124,10 +1133,10 @@ the existing margin. The table gives the slot length and FACTOR_CYCLES.
 ==== ====== ====== ========== ========== ========== ==========
 D    S      Phi    TARGETS 0  TARGETS 1  TARGETS 4  TARGETS 8
 ==== ====== ====== ========== ========== ========== ==========
-8    438    448    4,842      5,290      6,634      8,426
-12   602    616    5,920      6,536      8,384      10,848
-36   1,966  2,004  30,304     32,308     38,320     46,336
-64   4,990  5,056  124,757    129,813    144,981    165,205
+8    474    484    4,842      5,326      6,778      8,714
+12   654    668    5,920      6,588      8,592      11,264
+36   2,040  2,078  30,304     32,382     38,616     46,928
+64   5,064  5,130  124,757    129,887    145,277    165,797
 ==== ====== ====== ========== ========== ========== ==========
 
 LINE_MIN of the tested builds, and of the default build with D = 36, is
@@ -1136,16 +1145,16 @@ given below. RUNS_PER_LINE is 1 in every one of them.
 =================== ========== ========== ========== ========== ==========
 Build               SCHED      TARGETS 0  TARGETS 1  TARGETS 4  TARGETS 8
 =================== ========== ========== ========== ========== ==========
-default (D = 64)    140,401    140,401    140,401    144,981    165,205
-max (D = 64)        140,405    140,405    140,405    144,981    165,205
+default (D = 64)    140,401    140,401    140,401    145,277    165,797
+max (D = 64)        140,405    140,405    140,405    145,277    165,797
 default, D = 36     47,161     47,161     47,161     47,161     47,161
-small (D = 8)       148        4,842      5,290      6,634      8,426
-odd (D = 12)        357        5,920      6,536      8,384      10,848
-min (D = 8)         361        4,842      5,290      6,634      8,426
+small (D = 8)       148        4,842      5,326      6,778      8,714
+odd (D = 12)        357        5,920      6,588      8,592      11,264
+min (D = 8)         361        4,842      5,326      6,778      8,714
 =================== ========== ========== ========== ========== ==========
 
 At D = 64, LINE_MIN stays under the 150,000-cycle limit of section 3.3 up
-to TARGETS 4 (144,981) and passes it from TARGETS 5 on (150,037), though it
+to TARGETS 4 (145,277) and passes it from TARGETS 5 on (150,407), though it
 stays under the line period of 177,667 cycles up to TARGETS 8.
 
 Accuracy
@@ -1155,12 +1164,12 @@ Against a float64 matched filter of the same loaded covariance (Cholesky
 and triangular solves), with the mean s/n, f_k is within
 2\ :sup:`-10` x max(1, \|f_k\|) for loaded condition numbers up to 1e5 at
 D = 8, 12 and 64. The test scores background pixels of the window, the
-signatures and pixels between them, for targets at random and along the
-weakest and strongest eigenvectors of C. The limit is the shift of step 2,
-which is set by the largest entry of W: a target along a strong eigenvector
-gives a small u, and at a condition number of 1e5 uq keeps about 19 bits. A
-pixel far outside the background along a weak direction, such as a uniform
-random vector, then sees errors up to 2\ :sup:`-4.5` x max(1, \|f_k\|).
+signatures, pixels between them and uniform random pixels, for targets at
+random and along the weakest and strongest eigenvectors of C. A fixed scale
+taken from a bound on W would leave a target along a strong eigenvector with
+about 19 bits of uq at a condition number of 1e5, and errors up to
+2\ :sup:`-4.5` x max(1, \|f_k\|) at pixels far along a weak direction. The
+moving scale of the substitutions keeps 30 bits for every target.
 
 10.10 Failures and modes
 ------------------------

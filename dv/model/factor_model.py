@@ -255,9 +255,8 @@ def window_sums(pixels):
 VM_W        = 24
 EV_MIN      = -48
 EV_MAX      = 15
-U_HEAD      = 15   # uq below 2^30, one bit inside the Lq range
-X_HEAD      = 30   # xq below 2^30 likewise
-MUL_W       = 36
+TERM_BITS   = 62   # leading terms of the substitutions below 2^62
+NM_KEEP     = 33   # Nm below 2^33, so uq and xq below 2^30
 VP_W        = 24   # packed mantissa of a v word, signed
 VE_W        = 8    # packed exponent of a v word, signed
 Q_MIN_BITS  = 31   # q below 2^30 is too small for the reciprocal
@@ -333,35 +332,49 @@ def norm_shift(value, width):
     return max(0, bitlen(abs(value)) - (width - 1))
 
 
-def lq_divide(nj, j, lq_res):
-    """((N >> (g_j + 11)) x R_j) >> 34, or 0 when out of range"""
-    nm = shr(nj, lq_res.g[j] + NM_BIAS)
-    v = (nm * lq_res.r[j]) >> PROD_SHIFT
-    if not (fits_signed(nm, MUL_W) and fits_signed(v, WORK_W)):
-        return 0, False
-    return v, True
+def substitute(res, det_bands, term, order, entry):
+    """Forward or back substitution on Lq with a scale that follows its values
+
+    term[j] is the leading term of band j, exact. Every result keeps at most
+    NM_KEEP bits before the product with R_j, and the shift that this needs
+    moves the scale of every later band. Returns the results at the final
+    scale, and the final shift.
+    """
+    out = [0] * det_bands
+    tag = [0] * det_bands
+    z_prev = z_last = 0
+    r_last = 0
+    done = []
+    for j in order:
+        older, newest = done[:-1], done[-1:]
+        part = term[j] >> z_prev
+        part -= sum((out[k] * entry(j, k)) >> (z_prev - tag[k]) for k in older)
+        nj = (part >> r_last) - sum(out[k] * entry(j, k) for k in newest)
+        nm = shr(nj, res.g[j] + NM_BIAS)
+        r = max(0, bitlen(abs(nm)) - NM_KEEP)
+        nm >>= r
+        z_prev, z_last = z_last, z_last + r
+        r_last = r
+        out[j] = (nm * res.r[j]) >> PROD_SHIFT
+        tag[j] = z_last
+        done.append(j)
+    return [v >> (z_last - t) for v, t in zip(out, tag)], z_last
 
 
 def filter_target(res, det_bands, sig, sig_bad=False):
     """v = C^-1 a / (a^T C^-1 a) of one signature, as the engine computes it"""
-    lq, g, mu = res.lq, res.g, res.mu
-    gmin = min(g)
-    bound = bitlen(res.wq_max) - gmin - F_BIAS
+    lq, mu = res.lq, res.mu
     tr = TargetResult(outcome=OUTCOME_GOOD)
-    over = False
 
-    # Difference and its scale
+    # Difference, leading terms below 2^62
     a = [int(t) - m for t, m in zip(sig, mu)]
-    sa = bound + bitlen(sum(abs(v) for v in a)) - U_HEAD
-    tr.a, tr.sa = a, sa
+    sa0 = bitlen(sum(abs(v) for v in a)) - TERM_BITS + AM_FRAC
+    tr.a = a
 
     # Forward substitution: one more row of the Cholesky
-    uq = [0] * det_bands
-    for j in range(det_bands):
-        nj = shr(a[j], sa - AM_FRAC) - sum(uq[k] * lq[tri_index(j, k)] for k in range(j))
-        uq[j], ok = lq_divide(nj, j, res)
-        over |= not ok
-    tr.uq = uq
+    uq, zu = substitute(res, det_bands, [shr(v, sa0 - AM_FRAC) for v in a], range(det_bands),
+                        lambda j, k: lq[tri_index(j, k)])
+    tr.uq, tr.sa = uq, sa0 + zu
 
     # Norm and reciprocal
     q = sum(v * v for v in uq)
@@ -373,14 +386,10 @@ def filter_target(res, det_bands, sig, sig_bad=False):
         tr.y = (rq * rq) >> RECIP_SHIFT
 
     # Back substitution with the transpose of Lq, from the last band
-    sx = X_HEAD - bound - bitlen(sum(abs(v) for v in uq))
-    xq = [0] * det_bands
-    for j in reversed(range(det_bands)):
-        nj = shr(uq[j], -(LQ_FRAC + sx)) \
-            - sum(lq[tri_index(i, j)] * xq[i] for i in range(j + 1, det_bands))
-        xq[j], ok = lq_divide(nj, j, res)
-        over |= not ok
-    tr.sx, tr.xq = sx, xq
+    sx0 = TERM_BITS - bitlen(sum(abs(v) for v in uq))
+    xq, zx = substitute(res, det_bands, [v << sx0 for v in uq], reversed(range(det_bands)),
+                        lambda j, i: lq[tri_index(i, j)])
+    tr.xq, tr.sx = xq, sx0 - zx - LQ_FRAC
 
     # Reciprocal applied, packed as a v word
     words = []
@@ -392,13 +401,13 @@ def filter_target(res, det_bands, sig, sig_bad=False):
         if p != 0:
             top = max(top, s)
     tr.words, tr.top = words, top
-    ev = top - EV_BIAS - sa - sx - tr.hq
+    ev = top - EV_BIAS - tr.sa - tr.sx - tr.hq
 
     if sig_bad:
         tr.outcome = OUTCOME_SIG
     elif small:
         tr.outcome = OUTCOME_SMALL
-    elif over or not EV_MIN <= ev <= EV_MAX:
+    elif not EV_MIN <= ev <= EV_MAX:
         tr.outcome = OUTCOME_RANGE
     if tr.outcome != OUTCOME_GOOD:
         tr.vm = [0] * det_bands

@@ -456,8 +456,9 @@ def test_filter_against_float(det_bands, cond, load_shift, capsys):
     assert filt.mask == 0xF and filt.targets[4].q == 0
 
     # Background pixels, the signatures and pixels between them
+    # Uniform pixels lie far outside the background along its weak directions
     worst, count, worst_far = 0.0, 0, 0.0
-    far = rng.integers(0, 65536, size=(64, det_bands))
+    far = rng.integers(0, SAMPLE_MAX + 1, size=(64, det_bands))
     for k, tr in enumerate(filt.targets[:4]):
         check_target_ranges(tr, det_bands)
         v_ref = reference_filter(cov, mean, sigs[k])
@@ -468,12 +469,12 @@ def test_filter_against_float(det_bands, cond, load_shift, capsys):
         probes = np.clip(np.rint(probes), 0, SAMPLE_MAX).astype(np.int64)
         worst = max(worst, filter_error(tr, v_ref, mean, probes))
         worst_far = max(worst_far, filter_error(tr, v_ref, mean, far))
-        count += len(probes)
+        count += len(probes) + len(far)
     with capsys.disabled():
         print(f"\nfilter D={det_bands} cond={loaded_cond:.3g}: worst error "
-              f"2^{math.log2(worst):.2f} over {count} scores, "
-              f"uniform pixels 2^{math.log2(worst_far):.2f}")
-    assert worst <= SCORE_TOL, worst
+              f"2^{math.log2(max(worst, worst_far)):.2f} over {count} scores, "
+              f"2^{math.log2(worst):.2f} near the background")
+    assert worst <= SCORE_TOL and worst_far <= SCORE_TOL, (worst, worst_far)
 
 
 def test_filter_outcomes():
