@@ -982,11 +982,11 @@ and MIN_COUNT.
 C\ :sup:`-1` a is found as a float64 solver finds it, by the forward
 substitution u = L\ :sup:`-1` a and the back substitution
 x = L\ :sup:`-T` u, both with the Lq, g_j and R_j of step 3 and the
-arithmetic of section 10.5, step 4, under a scale that follows the values. The step takes neither Wq nor the output mantissas, because
-every term of the back substitution on Lq has one scale where
-W\ :sup:`T` u would carry the fraction F_j of every column, and it came out
-up to 2 bits closer to float64 than W\ :sup:`T` u on the columns of Wq in
-the accuracy test.
+arithmetic of section 10.5, step 4, under a scale that follows the values.
+The step takes neither Wq nor the output mantissas, because the back
+substitution on Lq needs no column fraction F_j, and it came out up to 2 bits
+closer to float64 than W\ :sup:`T` u on the columns of Wq in the accuracy
+test.
 
 Steps of a slot
 ~~~~~~~~~~~~~~~
@@ -1072,7 +1072,7 @@ Condition                                 Outcome
 Bit k of TARGET_EN clear                  not enabled, mask bit k clear
 Uncorrectable word in a read of t_k       signature, mask bit k clear
 Q < 2\ :sup:`30` (Q = 0 when t_k = mu)    small, mask bit k clear
-ev outside EV_MIN to EV_MAX                range, mask bit k clear
+ev outside EV_MIN to EV_MAX               range, mask bit k clear
 None of the above                         good, mask bit k set
 ========================================= ====================================================
 
