@@ -3,6 +3,7 @@
 # ============================================================================
 
 from dataclasses import dataclass, field
+from fractions import Fraction
 from math import isqrt
 
 # ============================================================================
@@ -246,3 +247,215 @@ def window_sums(pixels):
     s_packed = [sum(p[i] * p[j] for p in pixels)
                 for i in range(det_bands) for j in range(i + 1)]
     return len(pixels), s, s_packed
+
+
+# ============================================================================
+# Filter step
+# ============================================================================
+VM_W        = 24
+EV_MIN      = -48
+EV_MAX      = 15
+TERM_BITS   = 62   # leading terms of the substitutions below 2^62
+NM_KEEP     = 33   # Nm below 2^33, so uq and xq below 2^30
+VP_W        = 24   # packed mantissa of a v word, signed
+VE_W        = 8    # packed exponent of a v word, signed
+Q_MIN_BITS  = 31   # q below 2^30 is too small for the reciprocal
+RECIP_SHIFT = 30   # Y = Rq^2 >> 30
+EV_BIAS     = 15
+CONST_W     = 64
+
+OUTCOME_GOOD     = 'good'
+OUTCOME_DISABLED = 'disabled'
+OUTCOME_SIG      = 'signature'
+OUTCOME_SMALL    = 'small'
+OUTCOME_RANGE    = 'range'
+
+
+@dataclass
+class TargetResult:
+    outcome: str
+    vm: list = field(default_factory=list)
+    ev: int = 0
+    c: int = 0
+    # Intermediate values for checks
+    sa: int = 0
+    a: list = field(default_factory=list, repr=False)
+    uq: list = field(default_factory=list, repr=False)
+    q: int = 0
+    hq: int = 0
+    y: int = 0
+    sx: int = 0
+    xq: list = field(default_factory=list, repr=False)
+    words: list = field(default_factory=list, repr=False)
+    top: int = 0
+
+
+@dataclass
+class FilterResult:
+    targets: list
+    mask: int
+
+    @property
+    def vm(self):
+        return [t.vm for t in self.targets]
+
+    @property
+    def ev(self):
+        return [t.ev for t in self.targets]
+
+    @property
+    def c(self):
+        return [t.c for t in self.targets]
+
+    @property
+    def outcomes(self):
+        return [t.outcome for t in self.targets]
+
+
+def pack_v(mant, expo):
+    """v word: exponent in bits 31:24, mantissa in bits 23:0"""
+    return ((expo & 0xFF) << VP_W) | (mant & ((1 << VP_W) - 1))
+
+
+def unpack_v(word):
+    mant = word & ((1 << VP_W) - 1)
+    expo = word >> VP_W
+    if mant >= 1 << (VP_W - 1):
+        mant -= 1 << VP_W
+    if expo >= 1 << (VE_W - 1):
+        expo -= 1 << VE_W
+    return mant, expo
+
+
+def norm_shift(value, width):
+    """right shift that leaves |value| below 2^(width - 1)"""
+    return max(0, bitlen(abs(value)) - (width - 1))
+
+
+def substitute(res, det_bands, term, order, entry):
+    """Forward or back substitution on Lq with a scale that follows its values
+
+    term[j] is the leading term of band j, exact. Every result keeps at most
+    NM_KEEP bits before the product with R_j, and the shift that this needs
+    moves the scale of every later band. Returns the results at the final
+    scale, and the final shift.
+    """
+    out = [0] * det_bands
+    tag = [0] * det_bands
+    z_prev = z_last = 0
+    r_last = 0
+    done = []
+    for j in order:
+        older, newest = done[:-1], done[-1:]
+        part = term[j] >> z_prev
+        part -= sum((out[k] * entry(j, k)) >> (z_prev - tag[k]) for k in older)
+        nj = (part >> r_last) - sum(out[k] * entry(j, k) for k in newest)
+        nm = shr(nj, res.g[j] + NM_BIAS)
+        r = max(0, bitlen(abs(nm)) - NM_KEEP)
+        nm >>= r
+        z_prev, z_last = z_last, z_last + r
+        r_last = r
+        out[j] = (nm * res.r[j]) >> PROD_SHIFT
+        tag[j] = z_last
+        done.append(j)
+    return [v >> (z_last - t) for v, t in zip(out, tag)], z_last
+
+
+def filter_target(res, det_bands, sig, sig_bad=False):
+    """v = C^-1 a / (a^T C^-1 a) of one signature, as the engine computes it"""
+    lq, mu = res.lq, res.mu
+    tr = TargetResult(outcome=OUTCOME_GOOD)
+
+    # Difference, leading terms below 2^62
+    a = [int(t) - m for t, m in zip(sig, mu)]
+    sa0 = bitlen(sum(abs(v) for v in a)) - TERM_BITS + AM_FRAC
+    tr.a = a
+
+    # Forward substitution: one more row of the Cholesky
+    uq, zu = substitute(res, det_bands, [shr(v, sa0 - AM_FRAC) for v in a], range(det_bands),
+                        lambda j, k: lq[tri_index(j, k)])
+    tr.uq, tr.sa = uq, sa0 + zu
+
+    # Norm and reciprocal
+    q = sum(v * v for v in uq)
+    tr.q = q
+    small = bitlen(q) < Q_MIN_BITS
+    if not small:
+        tr.hq = 2 * ((bitlen(q) - P_TARGET) // 2)
+        rq = rsqrt(q >> tr.hq)
+        tr.y = (rq * rq) >> RECIP_SHIFT
+
+    # Back substitution with the transpose of Lq, from the last band
+    sx0 = TERM_BITS - bitlen(sum(abs(v) for v in uq))
+    xq, zx = substitute(res, det_bands, [v << sx0 for v in uq], reversed(range(det_bands)),
+                        lambda j, i: lq[tri_index(i, j)])
+    tr.xq, tr.sx = xq, sx0 - zx - LQ_FRAC
+
+    # Reciprocal applied, packed as a v word
+    words = []
+    top = 0
+    for j in range(det_bands):
+        p = xq[j] * tr.y
+        s = norm_shift(p, VP_W)
+        words.append(pack_v(p >> s, s))
+        if p != 0:
+            top = max(top, s)
+    tr.words, tr.top = words, top
+    ev = top - EV_BIAS - tr.sa - tr.sx - tr.hq
+
+    if sig_bad:
+        tr.outcome = OUTCOME_SIG
+    elif small:
+        tr.outcome = OUTCOME_SMALL
+    elif not EV_MIN <= ev <= EV_MAX:
+        tr.outcome = OUTCOME_RANGE
+    if tr.outcome != OUTCOME_GOOD:
+        tr.vm = [0] * det_bands
+        return tr
+
+    # Mantissas and constant
+    vm = []
+    for word in words:
+        mp, s = unpack_v(word)
+        vm.append(mp >> (top - s))
+    c = sum(v * m for v, m in zip(vm, mu))
+    if not fits_signed(c, CONST_W - 2):
+        raise ValueError("constant exceeds 62 bits")
+    tr.vm, tr.ev, tr.c = vm, ev, c
+    return tr
+
+
+def filter_step(res, det_bands, sigs, target_en, sig_bad=None):
+    """Every target slot of a run; sigs[k] holds D words of 16.16"""
+    targets = []
+    mask = 0
+    for k, sig in enumerate(sigs):
+        bad = bool(sig_bad and sig_bad[k])
+        tr = filter_target(res, det_bands, sig, bad)
+        if not (target_en >> k) & 1:
+            tr = TargetResult(outcome=OUTCOME_DISABLED, vm=[0] * det_bands,
+                              sa=tr.sa, a=tr.a, uq=tr.uq, q=tr.q)
+        if tr.outcome == OUTCOME_GOOD:
+            mask |= 1 << k
+        targets.append(tr)
+    return FilterResult(targets=targets, mask=mask)
+
+
+def mu_words(res, filt, det_bands):
+    """Bank mu words: mu_b with the coefficients of band b, then c_k"""
+    words = []
+    for b in range(det_bands):
+        word = res.mu[b]
+        for k, tr in enumerate(filt.targets):
+            word |= (tr.vm[b] & ((1 << VM_W) - 1)) << (32 + VM_W * k)
+        words.append(word)
+    for tr in filt.targets:
+        words.append(tr.c & ((1 << CONST_W) - 1))
+    return words
+
+
+def filter_score(vm, ev, c, pixel):
+    """f of a binned pixel through the lane formula, as a Fraction"""
+    acc = sum(v * int(x) for v, x in zip(vm, pixel))
+    big_f = (acc << 16) - c
+    return Fraction(big_f) * Fraction(2) ** (ev - 32)
