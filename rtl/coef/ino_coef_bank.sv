@@ -5,10 +5,12 @@
 module ino_coef_bank
   import ino_pkg::*;
 #(
-    parameter  int DET_BANDS = 64,
-    parameter  int SEGMENTS  = 4,
-    localparam int W_WORDS   = w_words(DET_BANDS),
-    localparam int W_AW      = $clog2(W_WORDS)
+    parameter  int DET_BANDS    = 64,
+    parameter  int SEGMENTS     = 4,
+    parameter  int TARGETS      = 0,
+    localparam int W_WORDS      = w_words(DET_BANDS),
+    localparam int W_AW         = $clog2(W_WORDS),
+    localparam int TARGET_SLOTS = max2(TARGETS, 1)
 ) (
     input logic       i_clk,
     input logic       i_rst_n,
@@ -22,12 +24,20 @@ module ino_coef_bank
     output logic [W_WORD_W-1:0] o_w_rdata,
     output logic                o_w_ok,
     output logic [    WE_W-1:0] o_w_exp,
+    output logic [TARGET_SLOTS-1:0]           o_target_mask,
+    output logic [TARGET_SLOTS-1:0][EV_W-1:0] o_ev,
+    output logic [    MF_GEN_W-1:0]           o_gen,
 
     // Feed
     input  logic            i_mu_rd,
     input  logic [     5:0] i_mu_addr,
     output logic [MU_W-1:0] o_mu_rdata,
     output logic            o_mu_ok,
+    output logic [TARGET_SLOTS*VM_W-1:0] o_vm_rdata,
+    input  logic                         i_const_rd,
+    input  logic [        TARGET_W-1:0] i_const_target,
+    output logic                         o_const_ok,
+    output logic [      MF_CONST_W-1:0] o_const_rdata,
 
     // Host upload
     input  logic                      i_host_mode,
@@ -49,6 +59,13 @@ module ino_coef_bank
     input logic [          7:0] i_fact_window,
     input logic                 i_fact_fail,
     input logic [SEGMENT_W-1:0] i_fact_seg,
+    input logic [TARGET_SLOTS*VM_W-1:0]      i_fact_vm_data,
+    input logic                              i_fact_const_wr,
+    input logic [         TARGET_W-1:0]      i_fact_const_target,
+    input logic [       MF_CONST_W-1:0]      i_fact_const_data,
+    input logic [     TARGET_SLOTS-1:0]      i_fact_mask,
+    input logic [TARGET_SLOTS-1:0][EV_W-1:0] i_fact_ev,
+    input logic [         MF_GEN_W-1:0]      i_fact_gen,
 
     // Status of segment 0
     output logic       o_active_valid,
@@ -76,11 +93,20 @@ module ino_coef_bank
   // ==========================================================================
   localparam int T = tri_entries(DET_BANDS);
   localparam int MU_AW = $clog2(DET_BANDS);
+  localparam int MU_WORDS = mu_words(DET_BANDS, TARGETS);
+  localparam int MU_RAM_AW = addr_bits(MU_WORDS);
+  localparam int MU_DATA_W = mu_data_w(TARGETS);
   localparam int ENTRY_W = 12;
   localparam int WINDOW_W = 8;
 
   localparam logic [1:0] WIN_MU = 2'b01;
   localparam logic [1:0] WIN_W = 2'b10;
+
+  // Filter windows inside the mu window, offsets of bits 13:0
+  localparam logic [13:0] FILTER_CONST = 14'h0400;
+  localparam logic [13:0] FILTER_EV = 14'h0500;
+  localparam logic [13:0] FILTER_MASK = 14'h0580;
+  localparam logic [13:0] FILTER_VM = 14'h0800;
 
   // ==========================================================================
   // Upload state (TMR)
@@ -132,6 +158,7 @@ module ino_coef_bank
   logic               req_is_mu;
   logic               req_is_w;
   logic [ENTRY_W-1:0] req_index;
+  logic               req_is_filter;
   logic               req_ok;
 
   always_comb begin
@@ -142,7 +169,7 @@ module ino_coef_bank
     req_is_w   = (i_host.addr[15:14] == WIN_W) && (i_host.addr[1:0] == 2'b00)
                  && (req_index < ENTRY_W'(T));
     if (i_host.we) begin
-      req_ok = i_host_mode & (req_is_exp | req_is_mu | req_is_w);
+      req_ok = i_host_mode & (req_is_exp | req_is_mu | req_is_w | req_is_filter);
     end else begin
       req_ok = req_is_exp;
     end
@@ -209,8 +236,141 @@ module ino_coef_bank
 
   assign o_host = rsp_r;
 
+  // ==========================================================================
+  // Filter windows
+  // ==========================================================================
+  // Coefficients of a band are staged and stored with its mu, since both
+  // share one codeword. The band of a coefficient write is only range
+  // checked, and the staging goes with the next MU_b write, whatever its band.
+  // The low half of a constant is staged likewise and stored by the write of
+  // its high half.
+  logic                           hw_filter_any;
+  logic                           host_const_wr;
+  logic                           host_mask_wr;
+  logic                           host_ev_wr;
+  logic                           fact_const_wr;
+  logic                           const_clear;
+  logic [       TARGET_W-1:0]     clear_target;
+  logic [       TARGET_W-1:0]     hw_target;
+  logic [TARGET_SLOTS*VM_W-1:0]   vm_stage;
+  logic [    AXIL_DATA_W-1:0]     const_stage;
+
+  if (TARGETS > 0) begin : g_filter_host
+    typedef struct packed {
+      logic                vm;
+      logic                const_low;
+      logic                const_high;
+      logic                ev;
+      logic                mask;
+      logic [TARGET_W-1:0] target;
+    } filter_write_t;
+
+    logic [          13:0]            offset;
+    logic                             in_window;
+    logic                             is_const;
+    logic                             is_ev;
+    logic                             is_mask;
+    logic                             is_vm;
+    logic                             write_go;
+    filter_write_t                    fw_nxt;
+    filter_write_t                    fw_r;
+    logic [   TARGETS-1:0][ VM_W-1:0] vm_stage_r;
+    logic [AXIL_DATA_W-1:0]           const_stage_r;
+
+    // Decode
+    always_comb begin
+      offset    = i_host.addr[13:0];
+      in_window = (i_host.addr[15:14] == WIN_MU) && (i_host.addr[1:0] == 2'b00);
+      is_const  = in_window && (offset[13:6] == FILTER_CONST[13:6])
+                  && (int'(offset[5:3]) < TARGETS);
+      is_ev     = in_window && (offset[13:5] == FILTER_EV[13:5])
+                  && (int'(offset[4:2]) < TARGETS);
+      is_mask   = in_window && (offset == FILTER_MASK);
+      is_vm     = in_window && (offset[13:11] == FILTER_VM[13:11])
+                  && (int'(offset[10:8]) < TARGETS) && (int'(offset[7:2]) < DET_BANDS);
+      req_is_filter = is_const | is_ev | is_mask | is_vm;
+    end
+
+    // Accepted write, triplicated like the host write
+    always_comb begin
+      write_go          = i_host.req & i_host.we & req_ok;
+      fw_nxt.vm         = write_go & is_vm;
+      fw_nxt.const_low  = write_go & is_const & ~offset[2];
+      fw_nxt.const_high = write_go & is_const & offset[2];
+      fw_nxt.ev         = write_go & is_ev;
+      fw_nxt.mask       = write_go & is_mask;
+      if (!(i_host.req & i_host.we)) begin
+        fw_nxt.target = '0;
+      end else if (is_vm) begin
+        fw_nxt.target = offset[10:8];
+      end else if (is_const) begin
+        fw_nxt.target = offset[5:3];
+      end else begin
+        fw_nxt.target = offset[4:2];
+      end
+    end
+
+    ino_tmr_reg #(
+        .WIDTH      ($bits(filter_write_t)),
+        .RESET_VALUE('0)
+    ) u_host_filter (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (1'b1),
+        .i_d    (fw_nxt),
+        .o_q    (fw_r)
+    );
+
+    assign hw_filter_any = fw_r.vm | fw_r.const_low | fw_r.const_high | fw_r.ev | fw_r.mask;
+    assign host_const_wr = fw_r.const_high;
+    assign host_mask_wr  = fw_r.mask;
+    assign host_ev_wr    = fw_r.ev;
+    assign fact_const_wr = i_fact_const_wr;
+    assign hw_target     = fw_r.target;
+
+    // Staging, cleared by the store that takes it
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        vm_stage_r    <= '0;
+        const_stage_r <= '0;
+      end else begin
+        if (hw_mu_r) begin
+          vm_stage_r <= '0;
+        end else if (fw_r.vm) begin
+          for (int k = 0; k < TARGETS; k++) begin
+            if (fw_r.target == TARGET_W'(k)) begin
+              vm_stage_r[k] <= hw_data_r[VM_W-1:0];
+            end
+          end
+        end
+        if (fw_r.const_high) begin
+          const_stage_r <= '0;
+        end else if (fw_r.const_low) begin
+          const_stage_r <= hw_data_r;
+        end
+      end
+    end
+
+    assign vm_stage    = vm_stage_r;
+    assign const_stage = const_stage_r;
+  end else begin : g_no_filter_host
+    logic unused_filter;
+
+    assign unused_filter = ^{i_fact_const_wr, i_fact_const_target, i_fact_const_data,
+                             i_fact_vm_data};
+    assign req_is_filter = 1'b0;
+    assign hw_filter_any = 1'b0;
+    assign host_const_wr = 1'b0;
+    assign host_mask_wr  = 1'b0;
+    assign host_ev_wr    = 1'b0;
+    assign fact_const_wr = 1'b0;
+    assign hw_target     = '0;
+    assign vm_stage      = '0;
+    assign const_stage   = '0;
+  end
+
   logic hw_any;
-  assign hw_any = hw_exp_r | hw_mu_r | hw_w_r;
+  assign hw_any = hw_exp_r | hw_mu_r | hw_w_r | hw_filter_any;
 
   // ==========================================================================
   // W entry staging
@@ -261,14 +421,15 @@ module ino_coef_bank
 
   always_comb begin
     fact_en      = ~i_host_mode;
-    fact_write   = fact_en & (i_fact_wr | i_fact_mu_wr);
+    fact_write   = fact_en & (i_fact_wr | i_fact_mu_wr | fact_const_wr);
     upload_first = hw_any & ~upload_open_r;
     upload_end   = i_upload_done & upload_open_r & i_host_mode;
     host_seg     = upload_open_r ? upload_seg_r : hw_r.seg;
     w_wr_any     = hw_word_wr | (fact_en & i_fact_wr);
-    mu_wr_any    = hw_mu_r | (fact_en & i_fact_mu_wr);
+    mu_wr_any    = hw_mu_r | host_const_wr | const_clear
+                   | (fact_en & (i_fact_mu_wr | fact_const_wr));
     w_wr_seg     = hw_word_wr ? host_seg : i_fact_seg;
-    mu_wr_seg    = hw_mu_r ? host_seg : i_fact_seg;
+    mu_wr_seg    = (hw_mu_r | host_const_wr | const_clear) ? host_seg : i_fact_seg;
   end
 
   always_comb begin
@@ -283,19 +444,104 @@ module ino_coef_bank
     end
   end
 
-  // Write addresses, triplicated like the write enables
-  logic [    W_AW-1:0] w_wr_addr_nxt;
-  logic [   MU_AW-1:0] mu_wr_addr_nxt;
-  logic [    W_AW-1:0] w_wr_addr_r;
-  logic [   MU_AW-1:0] mu_wr_addr_r;
-  logic [W_WORD_W-1:0] w_wr_data_r;
-  logic [    MU_W-1:0] mu_wr_data_r;
+  // ==========================================================================
+  // Constant clear
+  // ==========================================================================
+  // Host software of release 1.0 never writes the constant words, and the
+  // walker would find their old contents uncorrectable and drop the half. So
+  // an upload zeroes every constant that the host has not written yet, lowest
+  // first, in the cycles after its first write that carry no host store.
+  if (TARGETS > 0) begin : g_const_clear
+    logic [TARGETS-1:0] clear_r;
+    logic [TARGETS-1:0] clear_nxt;
 
-  assign w_wr_addr_nxt  = hw_word_wr ? W_AW'(hw_index_r[ENTRY_W-1:2]) : i_fact_w_addr;
-  assign mu_wr_addr_nxt = hw_mu_r ? hw_index_r[MU_AW-1:0] : i_fact_mu_addr[MU_AW-1:0];
+    always_comb begin
+      clear_target = '0;
+      for (int k = TARGETS - 1; k >= 0; k--) begin
+        if (clear_r[k]) begin
+          clear_target = TARGET_W'(k);
+        end
+      end
+    end
+
+    assign const_clear = (clear_r != '0) & i_host_mode & ~hw_mu_r & ~host_const_wr;
+
+    always_comb begin
+      clear_nxt = clear_r;
+      if (upload_first) begin
+        clear_nxt = '1;
+      end
+      for (int k = 0; k < TARGETS; k++) begin
+        if ((const_clear && (clear_target == TARGET_W'(k)))
+            || (host_const_wr && (hw_target == TARGET_W'(k)))) begin
+          clear_nxt[k] = 1'b0;
+        end
+      end
+      if (!i_host_mode || upload_end) begin
+        clear_nxt = '0;
+      end
+    end
+
+    ino_tmr_reg #(
+        .WIDTH      (TARGETS),
+        .RESET_VALUE('0)
+    ) u_const_clear (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (1'b1),
+        .i_d    (clear_nxt),
+        .o_q    (clear_r)
+    );
+  end else begin : g_no_const_clear
+    assign const_clear  = 1'b0;
+    assign clear_target = '0;
+  end
+
+  // Write addresses, triplicated like the write enables
+  logic [     W_AW-1:0] w_wr_addr_nxt;
+  logic [MU_RAM_AW-1:0] mu_wr_addr_nxt;
+  logic [     W_AW-1:0] w_wr_addr_r;
+  logic [MU_RAM_AW-1:0] mu_wr_addr_r;
+  logic [ W_WORD_W-1:0] w_wr_data_r;
+  logic [MU_DATA_W-1:0] mu_wr_data_r;
+  logic [MU_DATA_W-1:0] mu_wr_data_nxt;
+
+  assign w_wr_addr_nxt = hw_word_wr ? W_AW'(hw_index_r[ENTRY_W-1:2]) : i_fact_w_addr;
+
+  // Constant k is stored in word D + k of the mu RAM
+  if (TARGETS > 0) begin : g_word_write
+    logic [MF_CONST_W-1:0] host_const;
+
+    assign host_const = {hw_data_r, const_stage};
+
+    always_comb begin
+      if (hw_mu_r) begin
+        mu_wr_addr_nxt = MU_RAM_AW'(hw_index_r[MU_AW-1:0]);
+        mu_wr_data_nxt = MU_DATA_W'({vm_stage, hw_data_r});
+      end else if (host_const_wr) begin
+        mu_wr_addr_nxt = MU_RAM_AW'(DET_BANDS) + MU_RAM_AW'(hw_target);
+        mu_wr_data_nxt = MU_DATA_W'(host_const);
+      end else if (const_clear) begin
+        mu_wr_addr_nxt = MU_RAM_AW'(DET_BANDS) + MU_RAM_AW'(clear_target);
+        mu_wr_data_nxt = '0;
+      end else if (fact_const_wr) begin
+        mu_wr_addr_nxt = MU_RAM_AW'(DET_BANDS) + MU_RAM_AW'(i_fact_const_target);
+        mu_wr_data_nxt = MU_DATA_W'(i_fact_const_data);
+      end else begin
+        mu_wr_addr_nxt = MU_RAM_AW'(i_fact_mu_addr[MU_AW-1:0]);
+        mu_wr_data_nxt = MU_DATA_W'({i_fact_vm_data, i_fact_mu_data});
+      end
+    end
+  end else begin : g_band_write
+    logic unused_stage;
+
+    assign unused_stage   = ^{vm_stage, const_stage, clear_target};
+    assign mu_wr_addr_nxt = hw_mu_r ? hw_index_r[MU_AW-1:0] : i_fact_mu_addr[MU_AW-1:0];
+    assign mu_wr_data_nxt = hw_mu_r ? hw_data_r : i_fact_mu_data;
+  end
 
   ino_tmr_reg #(
-      .WIDTH      (W_AW + MU_AW),
+      .WIDTH      (W_AW + MU_RAM_AW),
       .RESET_VALUE('0)
   ) u_write_addr (
       .i_clk  (i_clk),
@@ -311,11 +557,7 @@ module ino_coef_bank
     end else begin
       w_wr_data_r <= i_fact_w_data;
     end
-    if (hw_mu_r) begin
-      mu_wr_data_r <= hw_data_r;
-    end else begin
-      mu_wr_data_r <= i_fact_mu_data;
-    end
+    mu_wr_data_r <= mu_wr_data_nxt;
   end
 
   // ==========================================================================
@@ -335,12 +577,20 @@ module ino_coef_bank
   logic [SEGMENTS-1:0][WINDOW_W-1:0] seg_window;
   logic [SEGMENTS-1:0][    WE_W-1:0] seg_exp;
   logic [SEGMENTS-1:0]               seg_pending;
+  logic [SEGMENTS-1:0]                                 const_rd_seg;
+  logic [SEGMENTS-1:0][TARGET_SLOTS*VM_W-1:0]          seg_vm_rdata;
+  logic [SEGMENTS-1:0]                                 seg_const_ok;
+  logic [SEGMENTS-1:0][       MF_CONST_W-1:0]          seg_const_rdata;
+  logic [SEGMENTS-1:0][     TARGET_SLOTS-1:0]          seg_mask;
+  logic [SEGMENTS-1:0][     TARGET_SLOTS-1:0][EV_W-1:0] seg_ev;
+  logic [SEGMENTS-1:0][         MF_GEN_W-1:0]          seg_gen;
 
   for (genvar g = 0; g < SEGMENTS; g++) begin : g_seg
     localparam logic [SEGMENT_W-1:0] SEG_ID = SEGMENT_W'(g);
 
     assign w_rd_seg[g]  = i_w_rd & i_seg.score_mask[g];
     assign mu_rd_seg[g] = i_mu_rd & i_seg.feed_mask[g];
+    assign const_rd_seg[g] = i_const_rd & i_seg.feed_mask[g];
     if (g == 0) begin : g_first
       assign in_use[g] = 1'b1;
     end else begin : g_other
@@ -349,7 +599,8 @@ module ino_coef_bank
 
     ino_coef_seg #(
         .DET_BANDS(DET_BANDS),
-        .SEG      (g)
+        .SEG      (g),
+        .TARGETS  (TARGETS)
     ) u_seg (
         .i_clk(i_clk),
         .i_rst_n(i_rst_n),
@@ -368,6 +619,11 @@ module ino_coef_bank
         .i_mu_addr(i_mu_addr[MU_AW-1:0]),
         .o_mu_ok(seg_mu_ok[g]),
         .o_mu_rdata(seg_mu_rdata[g]),
+        .o_vm_rdata(seg_vm_rdata[g]),
+        .i_const_rd(const_rd_seg[g]),
+        .i_const_target(i_const_target),
+        .o_const_ok(seg_const_ok[g]),
+        .o_const_rdata(seg_const_rdata[g]),
         .i_w_wr(w_wr_any & (w_wr_seg == SEG_ID)),
         .i_mu_wr(mu_wr_any & (mu_wr_seg == SEG_ID)),
         .i_w_wr_addr(w_wr_addr_r),
@@ -382,6 +638,14 @@ module ino_coef_bank
         .i_fact_exp(i_fact_exp),
         .i_fact_window(i_fact_window),
         .i_fact_fail(fact_en & i_fact_fail & (i_fact_seg == SEG_ID)),
+        .i_host_mask_wr(host_mask_wr & (host_seg == SEG_ID)),
+        .i_host_mask(hw_data_r[TARGET_SLOTS-1:0]),
+        .i_host_ev_wr(host_ev_wr & (host_seg == SEG_ID)),
+        .i_host_target(hw_target),
+        .i_host_ev(hw_data_r[EV_W-1:0]),
+        .i_fact_mask(i_fact_mask),
+        .i_fact_ev(i_fact_ev),
+        .i_fact_gen(i_fact_gen),
         .o_active(seg_active[g]),
         .o_valid(seg_valid[g]),
         .o_host(seg_host[g]),
@@ -389,6 +653,9 @@ module ino_coef_bank
         .o_window(seg_window[g]),
         .o_exp(seg_exp[g]),
         .o_pending(seg_pending[g]),
+        .o_target_mask(seg_mask[g]),
+        .o_ev(seg_ev[g]),
+        .o_gen(seg_gen[g]),
         .o_evt(o_evt[4*g+:4])
     );
   end
@@ -398,16 +665,21 @@ module ino_coef_bank
   // ==========================================================================
   // Only one segment returns data in a cycle, so the words are ORed
   always_comb begin
-    o_w_rdata  = '0;
-    o_mu_rdata = '0;
+    o_w_rdata     = '0;
+    o_mu_rdata    = '0;
+    o_vm_rdata    = '0;
+    o_const_rdata = '0;
     for (int g = 0; g < SEGMENTS; g++) begin
-      o_w_rdata  = o_w_rdata | seg_w_rdata[g];
-      o_mu_rdata = o_mu_rdata | seg_mu_rdata[g];
+      o_w_rdata     = o_w_rdata | seg_w_rdata[g];
+      o_mu_rdata    = o_mu_rdata | seg_mu_rdata[g];
+      o_vm_rdata    = o_vm_rdata | seg_vm_rdata[g];
+      o_const_rdata = o_const_rdata | seg_const_rdata[g];
     end
   end
 
-  assign o_w_ok  = |seg_w_ok;
-  assign o_mu_ok = |seg_mu_ok;
+  assign o_w_ok     = |seg_w_ok;
+  assign o_mu_ok    = |seg_mu_ok;
+  assign o_const_ok = |seg_const_ok;
 
   // The exponent follows the segment of the W reads by the read latency, so
   // it is valid with the data of every W read
@@ -436,10 +708,16 @@ module ino_coef_bank
   assign exp_seg = exp_seg_r[EDAC_RD_LAT-1];
 
   always_comb begin
-    o_w_exp = '0;
+    o_w_exp       = '0;
+    o_target_mask = '0;
+    o_ev          = '0;
+    o_gen         = '0;
     for (int g = 0; g < SEGMENTS; g++) begin
       if (exp_seg == SEGMENT_W'(g)) begin
-        o_w_exp = seg_exp[g];
+        o_w_exp       = seg_exp[g];
+        o_target_mask = seg_mask[g];
+        o_ev          = seg_ev[g];
+        o_gen         = seg_gen[g];
       end
     end
   end
@@ -494,12 +772,18 @@ module ino_coef_bank
       seg_w_ok
   ) && $onehot0(
       seg_mu_ok
+  ) && $onehot0(
+      seg_const_ok
   ))
   else $error("read data from two segments in one cycle");
 
+  a_const_read_one_segment :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_const_rd |-> $onehot(const_rd_seg))
+  else $error("constant read outside the segments of the build");
+
   a_host_or_run_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(hw_any && fact_en && (i_fact_wr || i_fact_mu_wr)))
+    !(hw_any && fact_en && (i_fact_wr || i_fact_mu_wr || fact_const_wr)))
   else $error("host and run write in one cycle");
 
   a_upload_seg_range :
@@ -517,7 +801,7 @@ module ino_coef_bank
 
   a_fact_seg_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fact_en && (i_fact_wr || i_fact_mu_wr || i_fact_done || i_fact_fail)
+    fact_en && (i_fact_wr || i_fact_mu_wr || fact_const_wr || i_fact_done || i_fact_fail)
     |-> (int'(i_fact_seg) < SEGMENTS))
   else $error("run result for a segment outside the build");
 `endif

@@ -5,12 +5,17 @@
 module ino_coef_seg
   import ino_pkg::*;
 #(
-    parameter  int DET_BANDS = 64,
-    parameter  int SEG       = 0,
-    localparam int W_WORDS   = w_words(DET_BANDS),
-    localparam int W_AW      = $clog2(W_WORDS),
-    localparam int MU_AW     = $clog2(DET_BANDS),
-    localparam int WINDOW_W  = 8
+    parameter  int DET_BANDS    = 64,
+    parameter  int SEG          = 0,
+    parameter  int TARGETS      = 0,
+    localparam int W_WORDS      = w_words(DET_BANDS),
+    localparam int W_AW         = $clog2(W_WORDS),
+    localparam int MU_AW        = $clog2(DET_BANDS),
+    localparam int MU_WORDS     = mu_words(DET_BANDS, TARGETS),
+    localparam int MU_RAM_AW    = addr_bits(MU_WORDS),
+    localparam int MU_DATA_W    = mu_data_w(TARGETS),
+    localparam int TARGET_SLOTS = max2(TARGETS, 1),
+    localparam int WINDOW_W     = 8
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -34,13 +39,20 @@ module ino_coef_seg
     output logic                o_mu_ok,
     output logic [    MU_W-1:0] o_mu_rdata,
 
+    // Filter coefficients of a mu read, and constant reads on the mu port
+    output logic [TARGET_SLOTS*VM_W-1:0] o_vm_rdata,
+    input  logic                         i_const_rd,
+    input  logic [        TARGET_W-1:0] i_const_target,
+    output logic                         o_const_ok,
+    output logic [      MF_CONST_W-1:0] o_const_rdata,
+
     // Writes to the inactive half, applied in the next cycle
-    input logic                i_w_wr,
-    input logic                i_mu_wr,
-    input logic [    W_AW-1:0] i_w_wr_addr,
-    input logic [W_WORD_W-1:0] i_w_wr_data,
-    input logic [   MU_AW-1:0] i_mu_wr_addr,
-    input logic [    MU_W-1:0] i_mu_wr_data,
+    input logic                 i_w_wr,
+    input logic                 i_mu_wr,
+    input logic [     W_AW-1:0] i_w_wr_addr,
+    input logic [ W_WORD_W-1:0] i_w_wr_data,
+    input logic [MU_RAM_AW-1:0] i_mu_wr_addr,
+    input logic [MU_DATA_W-1:0] i_mu_wr_data,
 
     // Inactive half updates
     input logic                i_open,
@@ -52,6 +64,16 @@ module ino_coef_seg
     input logic [WINDOW_W-1:0] i_fact_window,
     input logic                i_fact_fail,
 
+    // Filter fields of the inactive half
+    input logic                               i_host_mask_wr,
+    input logic [           TARGET_SLOTS-1:0] i_host_mask,
+    input logic                               i_host_ev_wr,
+    input logic [               TARGET_W-1:0] i_host_target,
+    input logic [                   EV_W-1:0] i_host_ev,
+    input logic [           TARGET_SLOTS-1:0] i_fact_mask,
+    input logic [TARGET_SLOTS-1:0][EV_W-1:0] i_fact_ev,
+    input logic [               MF_GEN_W-1:0] i_fact_gen,
+
     // Active half
     output logic                o_active,
     output logic                o_valid,
@@ -60,6 +82,9 @@ module ino_coef_seg
     output logic [WINDOW_W-1:0] o_window,
     output logic [    WE_W-1:0] o_exp,
     output logic                o_pending,
+    output logic [TARGET_SLOTS-1:0]           o_target_mask,
+    output logic [TARGET_SLOTS-1:0][EV_W-1:0] o_ev,
+    output logic [    MF_GEN_W-1:0]           o_gen,
 
     // Memory events: W bank 0, W bank 1, mu bank 0, mu bank 1
     output edac_evt_t [3:0] o_evt
@@ -73,7 +98,7 @@ module ino_coef_seg
   localparam int RETURN_W = EDAC_RD_LAT * PORTS;
 
   localparam logic [W_AW-1:0] W_LAST = W_AW'(W_WORDS - 1);
-  localparam logic [MU_AW-1:0] MU_LAST = MU_AW'(DET_BANDS - 1);
+  localparam logic [MU_RAM_AW-1:0] MU_LAST = MU_RAM_AW'(MU_WORDS - 1);
 
   // ==========================================================================
   // Half state (TMR)
@@ -289,23 +314,36 @@ module ino_coef_seg
   logic [BANKS-1:0]               w_sweep_dbl;
   logic [BANKS-1:0]               mu_read;
   logic [BANKS-1:0]               mu_req;
-  logic [BANKS-1:0][   MU_AW-1:0] mu_addr;
-  logic [BANKS-1:0][    MU_W-1:0] mu_rdata;
+  logic [BANKS-1:0][MU_RAM_AW-1:0] mu_addr;
+  logic [BANKS-1:0][MU_DATA_W-1:0] mu_rdata;
   logic [BANKS-1:0]               mu_rerr;
   logic [BANKS-1:0]               mu_sweep_dbl;
   logic [BANKS-1:0]               w_return;
   logic [BANKS-1:0]               mu_return;
+
+  // Constant words follow the bands in the mu RAM and share its read port
+  logic                 mu_port_rd;
+  logic [MU_RAM_AW-1:0] mu_rd_addr;
+
+  if (TARGETS > 0) begin : g_const_read
+    assign mu_port_rd = i_mu_rd | i_const_rd;
+    assign mu_rd_addr = i_const_rd ? MU_RAM_AW'(DET_BANDS) + MU_RAM_AW'(i_const_target)
+                                   : MU_RAM_AW'(i_mu_addr);
+  end else begin : g_band_read
+    assign mu_port_rd = i_mu_rd;
+    assign mu_rd_addr = i_mu_addr;
+  end
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
 
     // Owner access
     always_comb begin
       w_read[b]  = i_w_rd & request_r.read_sel[b];
-      mu_read[b] = i_mu_rd & mu_sel[b];
+      mu_read[b] = mu_port_rd & mu_sel[b];
       w_req[b]   = request_r.w_wr[b] | w_read[b];
       mu_req[b]  = request_r.mu_wr[b] | mu_read[b];
       w_addr[b]  = request_r.w_wr[b] ? i_w_wr_addr : i_w_addr;
-      mu_addr[b] = request_r.mu_wr[b] ? i_mu_wr_addr : i_mu_addr;
+      mu_addr[b] = request_r.mu_wr[b] ? i_mu_wr_addr : mu_rd_addr;
     end
 
     // Control registers
@@ -412,8 +450,8 @@ module ino_coef_seg
     );
 
     ino_edac_ram #(
-        .WORDS     (DET_BANDS),
-        .DATA_W    (MU_W),
+        .WORDS     (MU_WORDS),
+        .DATA_W    (MU_DATA_W),
         .MEM       (MEM_MUBANK),
         .INST      (2 * SEG + b),
         .WRITE_BACK(1),
@@ -471,22 +509,64 @@ module ino_coef_seg
   // A word is good only if its half is still valid when the data returns.
   // A bad word found by a read of the same cycle, in either RAM of the
   // half, counts too, because the half is invalid from that read on.
-  logic [BANKS-1:0] w_good;
-  logic [BANKS-1:0] mu_good;
+  logic [    BANKS-1:0] w_good;
+  logic [    BANKS-1:0] mu_good;
+  logic [MU_DATA_W-1:0] mu_word;
 
   always_comb begin
-    o_w_rdata  = '0;
-    o_mu_rdata = '0;
+    o_w_rdata = '0;
+    mu_word   = '0;
     for (int b = 0; b < BANKS; b++) begin
       w_good[b]  = w_return[b] & valid_r[b] & ~dbl[b];
       mu_good[b] = mu_return[b] & valid_r[b] & ~dbl[b];
       o_w_rdata  = o_w_rdata | (w_good[b] ? w_rdata[b] : '0);
-      o_mu_rdata = o_mu_rdata | (mu_good[b] ? mu_rdata[b] : '0);
+      mu_word    = mu_word | (mu_good[b] ? mu_rdata[b] : '0);
     end
   end
 
-  assign o_w_ok    = |w_good;
-  assign o_mu_ok   = |mu_good;
+  assign o_w_ok = |w_good;
+
+  // A constant read is marked through the read latency, triplicated like the
+  // bank select, so that its word never reaches the band outputs
+  if (TARGETS > 0) begin : g_word_return
+    logic [EDAC_RD_LAT-1:0] const_nxt;
+    logic [EDAC_RD_LAT-1:0] const_r;
+    logic                   const_word;
+
+    always_comb begin
+      const_nxt[0] = i_const_rd;
+      for (int s = 1; s < EDAC_RD_LAT; s++) begin
+        const_nxt[s] = const_r[s-1];
+      end
+    end
+
+    ino_tmr_reg #(
+        .WIDTH      (EDAC_RD_LAT),
+        .RESET_VALUE('0)
+    ) u_const_return (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (1'b1),
+        .i_d    (const_nxt),
+        .o_q    (const_r)
+    );
+
+    assign const_word    = const_r[EDAC_RD_LAT-1];
+    assign o_mu_ok       = |mu_good & ~const_word;
+    assign o_const_ok    = |mu_good & const_word;
+    assign o_mu_rdata    = const_word ? '0 : mu_word[MU_W-1:0];
+    assign o_vm_rdata    = const_word ? '0 : mu_word[MU_W+:TARGETS*VM_W];
+    assign o_const_rdata = const_word ? mu_word[MF_CONST_W-1:0] : '0;
+  end else begin : g_band_return
+    logic [TARGET_W:0] unused_const;
+
+    assign unused_const  = {i_const_rd, i_const_target};
+    assign o_mu_ok       = |mu_good;
+    assign o_mu_rdata    = mu_word;
+    assign o_vm_rdata    = '0;
+    assign o_const_ok    = 1'b0;
+    assign o_const_rdata = '0;
+  end
 
   // ==========================================================================
   // Status
@@ -498,6 +578,99 @@ module ino_coef_seg
   assign o_window  = valid_r[active_r] ? window_r[active_r] : '0;
   assign o_exp     = exp_r[active_r];
   assign o_pending = pending_r[~active_r];
+
+  // ==========================================================================
+  // Filter fields of the halves (TMR)
+  // ==========================================================================
+  // The target mask of an idle half is cleared when an upload opens or a run
+  // starts writing it, so a host that writes no mask leaves no target valid.
+  // A host half carries generation 0.
+  if (TARGETS > 0) begin : g_filter
+    logic [BANKS-1:0][ TARGETS-1:0]           mask_r;
+    logic [BANKS-1:0][ TARGETS-1:0]           mask_nxt;
+    logic [BANKS-1:0][ TARGETS-1:0][EV_W-1:0] ev_r;
+    logic [BANKS-1:0][ TARGETS-1:0][EV_W-1:0] ev_nxt;
+    logic [BANKS-1:0][MF_GEN_W-1:0]           gen_r;
+    logic [BANKS-1:0][MF_GEN_W-1:0]           gen_nxt;
+
+    always_comb begin
+      mask_nxt = mask_r;
+      ev_nxt   = ev_r;
+      gen_nxt  = gen_r;
+
+      // Upload opens or on-board run writes
+      if (i_open) begin
+        mask_nxt[idle_now] = '0;
+      end
+
+      // Host writes
+      if (i_host_mask_wr) begin
+        mask_nxt[idle_now] = i_host_mask;
+      end
+      for (int k = 0; k < TARGETS; k++) begin
+        if (i_host_ev_wr && (i_host_target == TARGET_W'(k))) begin
+          ev_nxt[idle_now][k] = i_host_ev;
+        end
+      end
+
+      // Upload or run complete
+      if (i_upload_done) begin
+        gen_nxt[idle_now] = '0;
+      end else if (i_fact_done) begin
+        mask_nxt[idle_now] = i_fact_mask;
+        ev_nxt[idle_now]   = i_fact_ev;
+        gen_nxt[idle_now]  = i_fact_gen;
+      end
+    end
+
+    for (genvar b = 0; b < BANKS; b++) begin : g_half
+      ino_tmr_reg #(
+          .WIDTH      (TARGETS),
+          .RESET_VALUE('0)
+      ) u_mask (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_en   (1'b1),
+          .i_d    (mask_nxt[b]),
+          .o_q    (mask_r[b])
+      );
+
+      ino_tmr_reg #(
+          .WIDTH      (TARGETS * EV_W),
+          .RESET_VALUE('0)
+      ) u_ev (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_en   (1'b1),
+          .i_d    (ev_nxt[b]),
+          .o_q    (ev_r[b])
+      );
+
+      ino_tmr_reg #(
+          .WIDTH      (MF_GEN_W),
+          .RESET_VALUE('0)
+      ) u_gen (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_en   (1'b1),
+          .i_d    (gen_nxt[b]),
+          .o_q    (gen_r[b])
+      );
+    end
+
+    // No target is valid in an invalid half
+    assign o_target_mask = valid_r[active_r] ? mask_r[active_r] : '0;
+    assign o_ev          = ev_r[active_r];
+    assign o_gen         = gen_r[active_r];
+  end else begin : g_no_filter
+    logic unused_filter;
+
+    assign unused_filter = ^{i_host_mask_wr, i_host_mask, i_host_ev_wr, i_host_target, i_host_ev,
+                             i_fact_mask, i_fact_ev, i_fact_gen};
+    assign o_target_mask = '0;
+    assign o_ev          = '0;
+    assign o_gen         = '0;
+  end
 
   // ==========================================================================
   // Assertions
@@ -528,7 +701,7 @@ module ino_coef_seg
 
   if (SEG != 0) begin : g_assert_plain_read
     a_no_swap_read :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_mu_rd && i_line_start))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(mu_port_rd && i_line_start))
     else $error("segment %0d: mu read in a line start cycle", SEG);
   end
 
@@ -539,8 +712,24 @@ module ino_coef_seg
 
   a_mu_read_select :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_mu_rd |-> (mu_sel == (valid_r[act_now] ? BANKS'(1) << act_now : '0)))
+    mu_port_rd |-> (mu_sel == (valid_r[act_now] ? BANKS'(1) << act_now : '0)))
   else $error("segment %0d: mu read select disagrees with the active half", SEG);
+
+  if (TARGETS > 0) begin : g_assert_const
+    a_const_not_with_band :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_const_rd && i_mu_rd))
+    else $error("segment %0d: constant and band read in one cycle", SEG);
+
+    a_const_target_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_const_rd |-> (int'(i_const_target) < TARGETS))
+    else $error("segment %0d: constant read of a target outside the build", SEG);
+
+    a_host_filter_write_idle :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_host_mask_wr || i_host_ev_wr) |-> !i_fact_done && !i_upload_done)
+    else $error("segment %0d: host filter write beside the end of an upload or run", SEG);
+  end
 
   for (genvar b = 0; b < BANKS; b++) begin : g_assert
     a_w_one_owner :
