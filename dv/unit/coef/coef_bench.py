@@ -45,6 +45,17 @@ def evt_fields(word):
             "addr": (word >> 10) & 0xFFFF}
 
 
+def pack_fields(values, width):
+    word = 0
+    for index, value in enumerate(values):
+        word |= (value & ((1 << width) - 1)) << (width * index)
+    return word
+
+
+def pack_bytes(values):
+    return pack_fields(values, 8)
+
+
 def evt_port(dut, port):
     """One element of o_evt, read from the packed vector."""
     return (int(dut.o_evt.value) >> (EVT_W * port)) & ((1 << EVT_W) - 1)
@@ -58,7 +69,10 @@ class CoefBench:
         self.dut = dut
         self.det_bands = int(dut.DET_BANDS.value)
         self.segments = int(dut.SEGMENTS.value)
-        self.model = CoefModel(self.det_bands, self.segments)
+        self.targets = int(dut.TARGETS.value)
+        self.model = CoefModel(self.det_bands, self.segments, self.targets)
+        # filter fields of run writes, apart from the tests' own sequences
+        self.filter_rng = random.Random(self.det_bands * 16 + self.targets)
         self.words = self.model.words
         self.entries = self.model.entries
         self.segmented = 0
@@ -73,7 +87,10 @@ class CoefBench:
                      "i_fact_w_data", "i_fact_mu_wr", "i_fact_mu_addr",
                      "i_fact_mu_data", "i_fact_done", "i_fact_exp",
                      "i_fact_window", "i_fact_fail", "i_sched", "i_ctx", "i_seg",
-                     "i_fact_seg", "i_upload_seg", "i_segmented_cfg"]:
+                     "i_fact_seg", "i_upload_seg", "i_segmented_cfg",
+                     "i_const_rd", "i_const_target", "i_fact_vm_data", "i_fact_const_wr",
+                     "i_fact_const_target", "i_fact_const_data", "i_fact_mask",
+                     "i_fact_ev", "i_fact_gen"]:
             getattr(dut, name).value = 0
         dut.i_rst_n.value = 0
         for _ in range(4):
@@ -172,20 +189,66 @@ class CoefBench:
             await self.idle()
         strobe.value = 0
 
-    async def fact_run(self, exp, window, w_words, mu_words, seg=0):
+    def random_filter(self):
+        """coefficients of every band, constants, mask, exponents and generation of a run"""
+        rng = self.filter_rng
+        t = self.targets
+        return {
+            "vm": [[rng.getrandbits(24) for _ in range(t)] for _ in range(self.det_bands)],
+            "const": [rng.getrandbits(64) for _ in range(t)],
+            "mask": rng.getrandbits(t) if t else 0,
+            "ev": [rng.getrandbits(8) for _ in range(t)],
+            "gen": rng.getrandbits(8),
+        }
+
+    async def fact_run(self, exp, window, w_words, mu_words, seg=0, filt=None):
         dut = self.dut
         dut.i_fact_seg.value = seg
         await self.fact_words(dut.i_fact_wr, dut.i_fact_w_addr, dut.i_fact_w_data, w_words,
                               self.model.fact_w, seg)
-        await self.fact_words(dut.i_fact_mu_wr, dut.i_fact_mu_addr, dut.i_fact_mu_data,
-                              mu_words, self.model.fact_mu, seg)
+        if self.targets == 0:
+            await self.fact_words(dut.i_fact_mu_wr, dut.i_fact_mu_addr, dut.i_fact_mu_data,
+                                  mu_words, self.model.fact_mu, seg)
+        else:
+            filt = filt or self.random_filter()
+            await self.fact_filter_words(mu_words, filt, seg)
         dut.i_fact_done.value = 1
         dut.i_fact_exp.value = exp & 0xFF
         dut.i_fact_window.value = window
+        if self.targets:
+            dut.i_fact_mask.value = filt["mask"]
+            dut.i_fact_ev.value = pack_bytes(filt["ev"])
+            dut.i_fact_gen.value = filt["gen"]
         await self.idle()
         dut.i_fact_done.value = 0
-        self.model.fact_done(exp & 0xFF, window, seg)
+        dut.i_fact_mask.value = 0
+        dut.i_fact_ev.value = 0
+        dut.i_fact_gen.value = 0
+        if self.targets:
+            self.model.fact_done(exp & 0xFF, window, seg, filt["mask"], filt["ev"], filt["gen"])
+        else:
+            self.model.fact_done(exp & 0xFF, window, seg)
         await self.idle()
+
+    async def fact_filter_words(self, mu_words, filt, seg):
+        """every mu word with its coefficients, then the constants, one a cycle"""
+        dut = self.dut
+        for band, value in enumerate(mu_words):
+            dut.i_fact_mu_wr.value = 1
+            dut.i_fact_mu_addr.value = band
+            dut.i_fact_mu_data.value = value
+            dut.i_fact_vm_data.value = pack_fields(filt["vm"][band], 24)
+            self.model.fact_mu(band, value, seg, filt["vm"][band])
+            await self.idle()
+        dut.i_fact_mu_wr.value = 0
+        dut.i_fact_vm_data.value = 0
+        for target, value in enumerate(filt["const"]):
+            dut.i_fact_const_wr.value = 1
+            dut.i_fact_const_target.value = target
+            dut.i_fact_const_data.value = value
+            self.model.fact_const(target, value, seg)
+            await self.idle()
+        dut.i_fact_const_wr.value = 0
 
     async def fact_fail(self, seg=0):
         self.dut.i_fact_seg.value = seg
@@ -198,9 +261,15 @@ class CoefBench:
     async def read_all(self, kind, seg=0):
         """Back-to-back reads of every word, results two cycles after each."""
         dut = self.dut
-        count = self.words if kind == "w" else self.det_bands
-        rd, addr = (dut.i_w_rd, dut.i_w_addr) if kind == "w" else (dut.i_mu_rd, dut.i_mu_addr)
-        data, ok = (dut.o_w_rdata, dut.o_w_ok) if kind == "w" else (dut.o_mu_rdata, dut.o_mu_ok)
+        if kind == "w":
+            count, rd, addr, data, ok = (self.words, dut.i_w_rd, dut.i_w_addr, dut.o_w_rdata,
+                                         dut.o_w_ok)
+        elif kind == "mu":
+            count, rd, addr, data, ok = (self.det_bands, dut.i_mu_rd, dut.i_mu_addr,
+                                         dut.o_mu_rdata, dut.o_mu_ok)
+        else:
+            count, rd, addr, data, ok = (self.targets, dut.i_const_rd, dut.i_const_target,
+                                         dut.o_const_rdata, dut.o_const_ok)
         if kind == "w":
             self.drive_seg(score_seg=seg)
         else:
@@ -214,9 +283,23 @@ class CoefBench:
                 rd.value = 0
             if cycle >= 2:
                 results.append((int(data.value), int(ok.value)))
+                if kind == "mu" and self.targets:
+                    # the band's ok flag is checked against the model by the caller
+                    expect_vm = self.model.read_vm(cycle - 2, seg) if int(ok.value) else 0
+                    assert int(dut.o_vm_rdata.value) == expect_vm, \
+                        f"segment {seg} band {cycle - 2}: coefficients " \
+                        f"0x{int(dut.o_vm_rdata.value):x} expected 0x{expect_vm:x}"
                 if kind == "w":
                     assert int(dut.o_w_exp.value) == self.model.w_exp(seg), \
                         f"segment {seg}: W exponent {int(dut.o_w_exp.value)}"
+                    if self.targets:
+                        got = (int(dut.o_target_mask.value), int(dut.o_ev.value),
+                               int(dut.o_gen.value))
+                        expect = self.model.filter_fields(seg)
+                        # a bad word found by these reads drops the mask with the half
+                        if not int(ok.value):
+                            got = (expect[0] if got[0] == 0 else got[0],) + got[1:]
+                        assert got == expect, f"segment {seg}: filter fields {got}"
             await self.idle()
         self.drive_seg()
         if kind == "w" and seg != 0:
@@ -226,21 +309,25 @@ class CoefBench:
 
     async def check_reads(self, kind="both", seg=0):
         kinds = ["w", "mu"] if kind == "both" else [kind]
+        if kind == "both" and self.targets:
+            kinds.append("const")
         for which in kinds:
             got = await self.read_all(which, seg)
-            count = self.words if which == "w" else self.det_bands
+            count = {"w": self.words, "mu": self.det_bands, "const": self.targets}[which]
             for addr in range(count):
                 if which == "w":
                     expect = self.model.read_w(addr, seg)
-                else:
+                elif which == "mu":
                     expect = self.model.read_mu(addr, seg)
+                else:
+                    expect = self.model.read_const(addr, seg)
                 assert got[addr] == expect, \
                     f"segment {seg} {which} word {addr}: got {got[addr]} expected {expect}"
 
     async def sweep_for_double(self, ports=range(4)):
         """Idle through four sweeps of both banks, watching for an uncorrectable event."""
         seen = False
-        for _ in range(4 * (self.words + self.det_bands)):
+        for _ in range(4 * (self.words + self.det_bands + self.targets)):
             for port in ports:
                 if evt_fields(evt_port(self.dut, port))["dbl"]:
                     seen = True
@@ -251,6 +338,11 @@ class CoefBench:
         for name, expect in self.model.status().items():
             got = int(getattr(self.dut, name).value)
             assert got == expect, f"{name}: got {got} expected {expect}"
+        if self.targets:
+            got = (int(self.dut.o_target_mask.value), int(self.dut.o_ev.value),
+                   int(self.dut.o_gen.value))
+            expect = self.model.filter_fields(0)
+            assert got == expect, f"filter fields: got {got} expected {expect}"
         self.check_seg_status()
 
     def check_seg_status(self):

@@ -18,11 +18,29 @@ WIN_MU = 0x4000
 WIN_W = 0x8000
 MANT_MASK = (1 << 24) - 1
 
+# Filter windows of a build with targets
+WIN_CONST = 0x4400   # + 8k low half, + 8k + 4 high half
+WIN_EV = 0x4500      # + 4k
+WIN_MASK = 0x4580
+WIN_VM = 0x4800      # + 0x100 k + 4b
+VM_W = 24
+MU_W = 32
+CONST_MASK = (1 << 64) - 1
+
+
+def mu_word(mu, coefficients):
+    """mu RAM word of a band: mu_b in bits 31:0, vm_kb at 32 + 24k."""
+    word = mu & 0xFFFFFFFF
+    for k, value in enumerate(coefficients):
+        word |= (value & MANT_MASK) << (MU_W + VM_W * k)
+    return word
+
 
 @dataclass
 class Bank:
     words: int
     bands: int
+    targets: int = 0
     w: list = field(default_factory=list)
     mu: list = field(default_factory=list)
     valid: bool = False
@@ -32,17 +50,22 @@ class Bank:
     exp: int = 0
     window: int = 0
     mode: int = 0
+    mask: int = 0
+    ev: list = field(default_factory=list)
+    gen: int = 0
 
     def __post_init__(self):
         self.w = [None] * self.words
-        self.mu = [None] * self.bands
+        # band words, then one constant word a target
+        self.mu = [None] * (self.bands + self.targets)
+        self.ev = [0] * self.targets
 
 
 class Segment:
     """The two halves of one segment and its active select."""
 
-    def __init__(self, words, bands):
-        self.banks = [Bank(words, bands), Bank(words, bands)]
+    def __init__(self, words, bands, targets=0):
+        self.banks = [Bank(words, bands, targets), Bank(words, bands, targets)]
         self.active = 0
 
     @property
@@ -54,16 +77,19 @@ class CoefModel:
     """Transaction-level bank state, one method per event. Segment 0 stands
     for the whole swath in the global mode."""
 
-    def __init__(self, det_bands, segments=1):
+    def __init__(self, det_bands, segments=1, targets=0):
         self.det_bands = det_bands
         self.entries = tri_entries(det_bands)
         self.words = w_words(det_bands)
         self.segments = segments
-        self.segs = [Segment(self.words, det_bands) for _ in range(segments)]
+        self.targets = targets
+        self.segs = [Segment(self.words, det_bands, targets) for _ in range(segments)]
         self.upload_open = False
         self.upload_seg = 0
         self.host_exp = 0
         self.stage = [0, 0, 0, 0]
+        self.vm_stage = [0] * targets
+        self.const_stage = 0
         self.host_mode = False
 
     # Segment 0
@@ -90,6 +116,23 @@ class CoefModel:
             return ("mu", index)
         if addr & 0xC000 == WIN_W and index < self.entries:
             return ("w", index)
+        if addr & 0xC000 == WIN_MU and self.targets:
+            return self.decode_filter(addr)
+        return (None, 0)
+
+    def decode_filter(self, addr):
+        t = self.targets
+        if WIN_CONST <= addr < WIN_CONST + 8 * t:
+            k = (addr - WIN_CONST) // 8
+            return ("const_high" if addr & 4 else "const_low", k)
+        if WIN_EV <= addr < WIN_EV + 4 * t:
+            return ("ev", (addr - WIN_EV) // 4)
+        if addr == WIN_MASK:
+            return ("mask", 0)
+        if WIN_VM <= addr < WIN_VM + 0x100 * t:
+            k, band = divmod(addr - WIN_VM, 0x100)
+            if band // 4 < self.det_bands:
+                return ("vm", k)
         return (None, 0)
 
     def host_write(self, addr, data, upload_seg=0):
@@ -101,13 +144,29 @@ class CoefModel:
             seg = self.segs[upload_seg]
             seg.banks[seg.idle].valid = False
             seg.banks[seg.idle].pending = False
+            seg.banks[seg.idle].mask = 0
+            # constants the host does not write are zeroed after the open
+            for k in range(self.targets):
+                seg.banks[seg.idle].mu[self.det_bands + k] = 0
             self.upload_open = True
         seg = self.segs[self.upload_seg]
         bank = seg.banks[seg.idle]
         if kind == "exp":
             self.host_exp = data & 0xFF
         elif kind == "mu":
-            bank.mu[index] = data
+            bank.mu[index] = mu_word(data, self.vm_stage)
+            self.vm_stage = [0] * self.targets
+        elif kind == "vm":
+            self.vm_stage[index] = data & MANT_MASK
+        elif kind == "const_low":
+            self.const_stage = data & 0xFFFFFFFF
+        elif kind == "const_high":
+            bank.mu[self.det_bands + index] = ((data & 0xFFFFFFFF) << 32) | self.const_stage
+            self.const_stage = 0
+        elif kind == "ev":
+            bank.ev[index] = data & 0xFF
+        elif kind == "mask":
+            bank.mask = data & ((1 << self.targets) - 1)
         else:
             lane = index % 4
             self.stage[lane] = data & MANT_MASK
@@ -140,6 +199,7 @@ class CoefModel:
             bank.exp = self.host_exp
             bank.window = 0
             bank.mode = mode
+            bank.gen = 0
             self.upload_open = False
 
     # Factorization engine
@@ -149,17 +209,28 @@ class CoefModel:
         bank = self.segs[seg].banks[self.segs[seg].idle]
         bank.valid = False
         bank.pending = False
+        bank.mask = 0
         bank.w[addr] = data
 
-    def fact_mu(self, addr, data, seg=0):
+    def fact_mu(self, addr, data, seg=0, coefficients=()):
         if self.host_mode:
             return
         bank = self.segs[seg].banks[self.segs[seg].idle]
         bank.valid = False
         bank.pending = False
-        bank.mu[addr] = data
+        bank.mask = 0
+        bank.mu[addr] = mu_word(data, coefficients)
 
-    def fact_done(self, exp, window, seg=0):
+    def fact_const(self, target, data, seg=0):
+        if self.host_mode:
+            return
+        bank = self.segs[seg].banks[self.segs[seg].idle]
+        bank.valid = False
+        bank.pending = False
+        bank.mask = 0
+        bank.mu[self.det_bands + target] = data & CONST_MASK
+
+    def fact_done(self, exp, window, seg=0, mask=0, ev=None, gen=0):
         if self.host_mode:
             return
         bank = self.segs[seg].banks[self.segs[seg].idle]
@@ -169,6 +240,9 @@ class CoefModel:
         bank.stale = False
         bank.exp = exp
         bank.window = window
+        bank.mask = mask
+        bank.ev = list(ev) if ev is not None else [0] * self.targets
+        bank.gen = gen
 
     def fact_fail(self, seg=0):
         if self.host_mode:
@@ -204,7 +278,24 @@ class CoefModel:
 
     def read_mu(self, addr, seg=0):
         bank = self.segs[seg].banks[self.segs[seg].active]
-        return (bank.mu[addr], 1) if bank.valid else (0, 0)
+        return (bank.mu[addr] & 0xFFFFFFFF, 1) if bank.valid else (0, 0)
+
+    def read_vm(self, addr, seg=0):
+        """coefficients of a band read, packed as on o_vm_rdata"""
+        bank = self.segs[seg].banks[self.segs[seg].active]
+        return bank.mu[addr] >> MU_W if bank.valid else 0
+
+    def read_const(self, target, seg=0):
+        bank = self.segs[seg].banks[self.segs[seg].active]
+        return (bank.mu[self.det_bands + target], 1) if bank.valid else (0, 0)
+
+    def filter_fields(self, seg=0):
+        """target mask, packed exponents and generation of the active half"""
+        bank = self.segs[seg].banks[self.segs[seg].active]
+        ev = 0
+        for k, value in enumerate(bank.ev):
+            ev |= (value & 0xFF) << (8 * k)
+        return (bank.mask if bank.valid else 0, ev, bank.gen)
 
     def w_exp(self, seg=0):
         return self.segs[seg].banks[self.segs[seg].active].exp

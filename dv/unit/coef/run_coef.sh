@@ -25,4 +25,19 @@ for build_set in 8:1 8:3 12:4 8:8 64:2; do
     -G DET_BANDS="$bands" -G SEGMENTS="$segments"
 done
 
+# Matched-filter fields: one, four and eight targets, global and segmented
+for build_set in 8:1 12:4 8:8; do
+  bands="${build_set%:*}"
+  targets="${build_set#*:}"
+  run "coef_d${bands}_t$targets" ino_coef_bank coef.f test_coef_bank,test_coef_filter \
+    -G DET_BANDS="$bands" -G TARGETS="$targets"
+done
+run coef_seg_d8_s3_t4 ino_coef_bank coef.f test_coef_seg,test_coef_filter \
+  -G DET_BANDS=8 -G SEGMENTS=3 -G TARGETS=4
+
+# Upsets in all three copies must be seen. The TMR register's assertions stop
+# a run at such an upset, so this build leaves them out.
+COEF_ASSERTIONS_OFF=1 run coef_d8_t4_unchecked ino_coef_bank coef.f test_coef_filter \
+  -D SYNTHESIS -G DET_BANDS=8 -G TARGETS=4 -e triple_flips
+
 finish

@@ -338,6 +338,7 @@ async def test_seg_line_reads(dut):
                 expect.append(("mu", feed, cyc))
             dut.i_fact_wr.value = 0
             dut.i_fact_mu_wr.value = 0
+            dut.i_fact_const_wr.value = 0
             if write < bench.words:
                 dut.i_fact_wr.value = 1
                 dut.i_fact_w_addr.value = write
@@ -349,6 +350,12 @@ async def test_seg_line_reads(dut):
                 dut.i_fact_mu_addr.value = band
                 dut.i_fact_mu_data.value = run_mu[band]
                 bench.model.fact_mu(band, run_mu[band], segs - 1)
+            elif write < bench.words + bench.det_bands + bench.targets:
+                target = write - bench.words - bench.det_bands
+                dut.i_fact_const_wr.value = 1
+                dut.i_fact_const_target.value = target
+                dut.i_fact_const_data.value = run_mu[target] << 20
+                bench.model.fact_const(target, run_mu[target] << 20, segs - 1)
             write += 1
             await FallingEdge(dut.i_clk)
             got.append((int(dut.o_w_ok.value), int(dut.o_w_rdata.value),
@@ -358,6 +365,7 @@ async def test_seg_line_reads(dut):
     dut.i_mu_rd.value = 0
     dut.i_fact_wr.value = 0
     dut.i_fact_mu_wr.value = 0
+    dut.i_fact_const_wr.value = 0
     bench.drive_seg()
     for _ in range(2):
         await FallingEdge(dut.i_clk)
