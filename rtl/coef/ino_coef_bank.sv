@@ -19,25 +19,25 @@ module ino_coef_bank
     input seg_sched_t i_seg,
 
     // Score engine
-    input  logic                i_w_rd,
-    input  logic [    W_AW-1:0] i_w_addr,
-    output logic [W_WORD_W-1:0] o_w_rdata,
-    output logic                o_w_ok,
-    output logic [    WE_W-1:0] o_w_exp,
+    input  logic                              i_w_rd,
+    input  logic [        W_AW-1:0]           i_w_addr,
+    output logic [    W_WORD_W-1:0]           o_w_rdata,
+    output logic                              o_w_ok,
+    output logic [        WE_W-1:0]           o_w_exp,
     output logic [TARGET_SLOTS-1:0]           o_target_mask,
     output logic [TARGET_SLOTS-1:0][EV_W-1:0] o_ev,
     output logic [    MF_GEN_W-1:0]           o_gen,
 
     // Feed
-    input  logic            i_mu_rd,
-    input  logic [     5:0] i_mu_addr,
-    output logic [MU_W-1:0] o_mu_rdata,
-    output logic            o_mu_ok,
+    input  logic                         i_mu_rd,
+    input  logic [                  5:0] i_mu_addr,
+    output logic [             MU_W-1:0] o_mu_rdata,
+    output logic                         o_mu_ok,
     output logic [TARGET_SLOTS*VM_W-1:0] o_vm_rdata,
     input  logic                         i_const_rd,
-    input  logic [        TARGET_W-1:0] i_const_target,
+    input  logic [         TARGET_W-1:0] i_const_target,
     output logic                         o_const_ok,
-    output logic [      MF_CONST_W-1:0] o_const_rdata,
+    output logic [       MF_CONST_W-1:0] o_const_rdata,
 
     // Host upload
     input  logic                      i_host_mode,
@@ -48,24 +48,24 @@ module ino_coef_bank
     output host_rsp_t                 o_host,
 
     // Factorization engine
-    input logic                 i_fact_wr,
-    input logic [     W_AW-1:0] i_fact_w_addr,
-    input logic [ W_WORD_W-1:0] i_fact_w_data,
-    input logic                 i_fact_mu_wr,
-    input logic [          5:0] i_fact_mu_addr,
-    input logic [     MU_W-1:0] i_fact_mu_data,
-    input logic                 i_fact_done,
-    input logic [     WE_W-1:0] i_fact_exp,
-    input logic [          7:0] i_fact_window,
-    input logic                 i_fact_fail,
-    input logic [SEGMENT_W-1:0] i_fact_seg,
-    input logic [TARGET_SLOTS*VM_W-1:0]      i_fact_vm_data,
-    input logic                              i_fact_const_wr,
-    input logic [         TARGET_W-1:0]      i_fact_const_target,
-    input logic [       MF_CONST_W-1:0]      i_fact_const_data,
-    input logic [     TARGET_SLOTS-1:0]      i_fact_mask,
-    input logic [TARGET_SLOTS-1:0][EV_W-1:0] i_fact_ev,
-    input logic [         MF_GEN_W-1:0]      i_fact_gen,
+    input logic                                   i_fact_wr,
+    input logic [             W_AW-1:0]           i_fact_w_addr,
+    input logic [         W_WORD_W-1:0]           i_fact_w_data,
+    input logic                                   i_fact_mu_wr,
+    input logic [                  5:0]           i_fact_mu_addr,
+    input logic [             MU_W-1:0]           i_fact_mu_data,
+    input logic                                   i_fact_done,
+    input logic [             WE_W-1:0]           i_fact_exp,
+    input logic [                  7:0]           i_fact_window,
+    input logic                                   i_fact_fail,
+    input logic [        SEGMENT_W-1:0]           i_fact_seg,
+    input logic [TARGET_SLOTS*VM_W-1:0]           i_fact_vm_data,
+    input logic                                   i_fact_const_wr,
+    input logic [         TARGET_W-1:0]           i_fact_const_target,
+    input logic [       MF_CONST_W-1:0]           i_fact_const_data,
+    input logic [     TARGET_SLOTS-1:0]           i_fact_mask,
+    input logic [     TARGET_SLOTS-1:0][EV_W-1:0] i_fact_ev,
+    input logic [         MF_GEN_W-1:0]           i_fact_gen,
 
     // Status of segment 0
     output logic       o_active_valid,
@@ -244,16 +244,16 @@ module ino_coef_bank
   // checked, and the staging goes with the next MU_b write, whatever its band.
   // The low half of a constant is staged likewise and stored by the write of
   // its high half.
-  logic                           hw_filter_any;
-  logic                           host_const_wr;
-  logic                           host_mask_wr;
-  logic                           host_ev_wr;
-  logic                           fact_const_wr;
-  logic                           const_clear;
-  logic [       TARGET_W-1:0]     clear_target;
-  logic [       TARGET_W-1:0]     hw_target;
-  logic [TARGET_SLOTS*VM_W-1:0]   vm_stage;
-  logic [    AXIL_DATA_W-1:0]     const_stage;
+  logic                         hw_filter_any;
+  logic                         host_const_wr;
+  logic                         host_mask_wr;
+  logic                         host_ev_wr;
+  logic                         fact_const_wr;
+  logic                         const_clear;
+  logic [         TARGET_W-1:0] clear_target;
+  logic [         TARGET_W-1:0] hw_target;
+  logic [TARGET_SLOTS*VM_W-1:0] vm_stage;
+  logic [      AXIL_DATA_W-1:0] const_stage;
 
   if (TARGETS > 0) begin : g_filter_host
     typedef struct packed {
@@ -265,27 +265,25 @@ module ino_coef_bank
       logic [TARGET_W-1:0] target;
     } filter_write_t;
 
-    logic [          13:0]            offset;
-    logic                             in_window;
-    logic                             is_const;
-    logic                             is_ev;
-    logic                             is_mask;
-    logic                             is_vm;
-    logic                             write_go;
-    filter_write_t                    fw_nxt;
-    filter_write_t                    fw_r;
-    logic [   TARGETS-1:0][ VM_W-1:0] vm_stage_r;
-    logic [AXIL_DATA_W-1:0]           const_stage_r;
+    logic          [           13:0]           offset;
+    logic                                      in_window;
+    logic                                      is_const;
+    logic                                      is_ev;
+    logic                                      is_mask;
+    logic                                      is_vm;
+    logic                                      write_go;
+    filter_write_t                             fw_nxt;
+    filter_write_t                             fw_r;
+    logic          [    TARGETS-1:0][VM_W-1:0] vm_stage_r;
+    logic          [AXIL_DATA_W-1:0]           const_stage_r;
 
     // Decode
     always_comb begin
-      offset    = i_host.addr[13:0];
+      offset = i_host.addr[13:0];
       in_window = (i_host.addr[15:14] == WIN_MU) && (i_host.addr[1:0] == 2'b00);
-      is_const  = in_window && (offset[13:6] == FILTER_CONST[13:6])
-                  && (int'(offset[5:3]) < TARGETS);
-      is_ev     = in_window && (offset[13:5] == FILTER_EV[13:5])
-                  && (int'(offset[4:2]) < TARGETS);
-      is_mask   = in_window && (offset == FILTER_MASK);
+      is_const = in_window && (offset[13:6] == FILTER_CONST[13:6]) && (int'(offset[5:3]) < TARGETS);
+      is_ev = in_window && (offset[13:5] == FILTER_EV[13:5]) && (int'(offset[4:2]) < TARGETS);
+      is_mask = in_window && (offset == FILTER_MASK);
       is_vm     = in_window && (offset[13:11] == FILTER_VM[13:11])
                   && (int'(offset[10:8]) < TARGETS) && (int'(offset[7:2]) < DET_BANDS);
       req_is_filter = is_const | is_ev | is_mask | is_vm;
@@ -361,12 +359,12 @@ module ino_coef_bank
     assign req_is_filter = 1'b0;
     assign hw_filter_any = 1'b0;
     assign host_const_wr = 1'b0;
-    assign host_mask_wr  = 1'b0;
-    assign host_ev_wr    = 1'b0;
+    assign host_mask_wr = 1'b0;
+    assign host_ev_wr = 1'b0;
     assign fact_const_wr = 1'b0;
-    assign hw_target     = '0;
-    assign vm_stage      = '0;
-    assign const_stage   = '0;
+    assign hw_target = '0;
+    assign vm_stage = '0;
+    assign const_stage = '0;
   end
 
   logic hw_any;
@@ -420,16 +418,15 @@ module ino_coef_bank
   logic                 mu_wr_any;
 
   always_comb begin
-    fact_en      = ~i_host_mode;
-    fact_write   = fact_en & (i_fact_wr | i_fact_mu_wr | fact_const_wr);
+    fact_en = ~i_host_mode;
+    fact_write = fact_en & (i_fact_wr | i_fact_mu_wr | fact_const_wr);
     upload_first = hw_any & ~upload_open_r;
-    upload_end   = i_upload_done & upload_open_r & i_host_mode;
-    host_seg     = upload_open_r ? upload_seg_r : hw_r.seg;
-    w_wr_any     = hw_word_wr | (fact_en & i_fact_wr);
-    mu_wr_any    = hw_mu_r | host_const_wr | const_clear
-                   | (fact_en & (i_fact_mu_wr | fact_const_wr));
-    w_wr_seg     = hw_word_wr ? host_seg : i_fact_seg;
-    mu_wr_seg    = (hw_mu_r | host_const_wr | const_clear) ? host_seg : i_fact_seg;
+    upload_end = i_upload_done & upload_open_r & i_host_mode;
+    host_seg = upload_open_r ? upload_seg_r : hw_r.seg;
+    w_wr_any = hw_word_wr | (fact_en & i_fact_wr);
+    mu_wr_any = hw_mu_r | host_const_wr | const_clear | (fact_en & (i_fact_mu_wr | fact_const_wr));
+    w_wr_seg = hw_word_wr ? host_seg : i_fact_seg;
+    mu_wr_seg = (hw_mu_r | host_const_wr | const_clear) ? host_seg : i_fact_seg;
   end
 
   always_comb begin
@@ -563,32 +560,32 @@ module ino_coef_bank
   // ==========================================================================
   // Segments
   // ==========================================================================
-  logic [SEGMENTS-1:0]               w_rd_seg;
-  logic [SEGMENTS-1:0]               mu_rd_seg;
-  logic [SEGMENTS-1:0]               in_use;
-  logic [SEGMENTS-1:0]               seg_w_ok;
-  logic [SEGMENTS-1:0][W_WORD_W-1:0] seg_w_rdata;
-  logic [SEGMENTS-1:0]               seg_mu_ok;
-  logic [SEGMENTS-1:0][    MU_W-1:0] seg_mu_rdata;
-  logic [SEGMENTS-1:0]               seg_active;
-  logic [SEGMENTS-1:0]               seg_valid;
-  logic [SEGMENTS-1:0]               seg_host;
-  logic [SEGMENTS-1:0]               seg_stale;
-  logic [SEGMENTS-1:0][WINDOW_W-1:0] seg_window;
-  logic [SEGMENTS-1:0][    WE_W-1:0] seg_exp;
-  logic [SEGMENTS-1:0]               seg_pending;
-  logic [SEGMENTS-1:0]                                 const_rd_seg;
-  logic [SEGMENTS-1:0][TARGET_SLOTS*VM_W-1:0]          seg_vm_rdata;
-  logic [SEGMENTS-1:0]                                 seg_const_ok;
-  logic [SEGMENTS-1:0][       MF_CONST_W-1:0]          seg_const_rdata;
-  logic [SEGMENTS-1:0][     TARGET_SLOTS-1:0]          seg_mask;
+  logic [SEGMENTS-1:0]                                  w_rd_seg;
+  logic [SEGMENTS-1:0]                                  mu_rd_seg;
+  logic [SEGMENTS-1:0]                                  in_use;
+  logic [SEGMENTS-1:0]                                  seg_w_ok;
+  logic [SEGMENTS-1:0][         W_WORD_W-1:0]           seg_w_rdata;
+  logic [SEGMENTS-1:0]                                  seg_mu_ok;
+  logic [SEGMENTS-1:0][             MU_W-1:0]           seg_mu_rdata;
+  logic [SEGMENTS-1:0]                                  seg_active;
+  logic [SEGMENTS-1:0]                                  seg_valid;
+  logic [SEGMENTS-1:0]                                  seg_host;
+  logic [SEGMENTS-1:0]                                  seg_stale;
+  logic [SEGMENTS-1:0][         WINDOW_W-1:0]           seg_window;
+  logic [SEGMENTS-1:0][             WE_W-1:0]           seg_exp;
+  logic [SEGMENTS-1:0]                                  seg_pending;
+  logic [SEGMENTS-1:0]                                  const_rd_seg;
+  logic [SEGMENTS-1:0][TARGET_SLOTS*VM_W-1:0]           seg_vm_rdata;
+  logic [SEGMENTS-1:0]                                  seg_const_ok;
+  logic [SEGMENTS-1:0][       MF_CONST_W-1:0]           seg_const_rdata;
+  logic [SEGMENTS-1:0][     TARGET_SLOTS-1:0]           seg_mask;
   logic [SEGMENTS-1:0][     TARGET_SLOTS-1:0][EV_W-1:0] seg_ev;
-  logic [SEGMENTS-1:0][         MF_GEN_W-1:0]          seg_gen;
+  logic [SEGMENTS-1:0][         MF_GEN_W-1:0]           seg_gen;
 
   for (genvar g = 0; g < SEGMENTS; g++) begin : g_seg
     localparam logic [SEGMENT_W-1:0] SEG_ID = SEGMENT_W'(g);
 
-    assign w_rd_seg[g]  = i_w_rd & i_seg.score_mask[g];
+    assign w_rd_seg[g] = i_w_rd & i_seg.score_mask[g];
     assign mu_rd_seg[g] = i_mu_rd & i_seg.feed_mask[g];
     assign const_rd_seg[g] = i_const_rd & i_seg.feed_mask[g];
     if (g == 0) begin : g_first

@@ -42,9 +42,9 @@ module ino_coef_seg
     // Filter coefficients of a mu read, and constant reads on the mu port
     output logic [TARGET_SLOTS*VM_W-1:0] o_vm_rdata,
     input  logic                         i_const_rd,
-    input  logic [        TARGET_W-1:0] i_const_target,
+    input  logic [         TARGET_W-1:0] i_const_target,
     output logic                         o_const_ok,
-    output logic [      MF_CONST_W-1:0] o_const_rdata,
+    output logic [       MF_CONST_W-1:0] o_const_rdata,
 
     // Writes to the inactive half, applied in the next cycle
     input logic                 i_w_wr,
@@ -65,23 +65,23 @@ module ino_coef_seg
     input logic                i_fact_fail,
 
     // Filter fields of the inactive half
-    input logic                               i_host_mask_wr,
-    input logic [           TARGET_SLOTS-1:0] i_host_mask,
-    input logic                               i_host_ev_wr,
-    input logic [               TARGET_W-1:0] i_host_target,
-    input logic [                   EV_W-1:0] i_host_ev,
-    input logic [           TARGET_SLOTS-1:0] i_fact_mask,
+    input logic                              i_host_mask_wr,
+    input logic [TARGET_SLOTS-1:0]           i_host_mask,
+    input logic                              i_host_ev_wr,
+    input logic [    TARGET_W-1:0]           i_host_target,
+    input logic [        EV_W-1:0]           i_host_ev,
+    input logic [TARGET_SLOTS-1:0]           i_fact_mask,
     input logic [TARGET_SLOTS-1:0][EV_W-1:0] i_fact_ev,
-    input logic [               MF_GEN_W-1:0] i_fact_gen,
+    input logic [    MF_GEN_W-1:0]           i_fact_gen,
 
     // Active half
-    output logic                o_active,
-    output logic                o_valid,
-    output logic                o_host,
-    output logic                o_stale,
-    output logic [WINDOW_W-1:0] o_window,
-    output logic [    WE_W-1:0] o_exp,
-    output logic                o_pending,
+    output logic                              o_active,
+    output logic                              o_valid,
+    output logic                              o_host,
+    output logic                              o_stale,
+    output logic [    WINDOW_W-1:0]           o_window,
+    output logic [        WE_W-1:0]           o_exp,
+    output logic                              o_pending,
     output logic [TARGET_SLOTS-1:0]           o_target_mask,
     output logic [TARGET_SLOTS-1:0][EV_W-1:0] o_ev,
     output logic [    MF_GEN_W-1:0]           o_gen,
@@ -306,24 +306,24 @@ module ino_coef_seg
   // ==========================================================================
   // Banks
   // ==========================================================================
-  logic [BANKS-1:0]               w_read;
-  logic [BANKS-1:0]               w_req;
-  logic [BANKS-1:0][    W_AW-1:0] w_addr;
-  logic [BANKS-1:0][W_WORD_W-1:0] w_rdata;
-  logic [BANKS-1:0]               w_rerr;
-  logic [BANKS-1:0]               w_sweep_dbl;
-  logic [BANKS-1:0]               mu_read;
-  logic [BANKS-1:0]               mu_req;
-  logic [BANKS-1:0][MU_RAM_AW-1:0] mu_addr;
-  logic [BANKS-1:0][MU_DATA_W-1:0] mu_rdata;
-  logic [BANKS-1:0]               mu_rerr;
-  logic [BANKS-1:0]               mu_sweep_dbl;
-  logic [BANKS-1:0]               w_return;
-  logic [BANKS-1:0]               mu_return;
+  logic [    BANKS-1:0]                w_read;
+  logic [    BANKS-1:0]                w_req;
+  logic [    BANKS-1:0][     W_AW-1:0] w_addr;
+  logic [    BANKS-1:0][ W_WORD_W-1:0] w_rdata;
+  logic [    BANKS-1:0]                w_rerr;
+  logic [    BANKS-1:0]                w_sweep_dbl;
+  logic [    BANKS-1:0]                mu_read;
+  logic [    BANKS-1:0]                mu_req;
+  logic [    BANKS-1:0][MU_RAM_AW-1:0] mu_addr;
+  logic [    BANKS-1:0][MU_DATA_W-1:0] mu_rdata;
+  logic [    BANKS-1:0]                mu_rerr;
+  logic [    BANKS-1:0]                mu_sweep_dbl;
+  logic [    BANKS-1:0]                w_return;
+  logic [    BANKS-1:0]                mu_return;
 
   // Constant words follow the bands in the mu RAM and share its read port
-  logic                 mu_port_rd;
-  logic [MU_RAM_AW-1:0] mu_rd_addr;
+  logic                                mu_port_rd;
+  logic [MU_RAM_AW-1:0]                mu_rd_addr;
 
   if (TARGETS > 0) begin : g_const_read
     assign mu_port_rd = i_mu_rd | i_const_rd;
@@ -668,8 +668,8 @@ module ino_coef_seg
     assign unused_filter = ^{i_host_mask_wr, i_host_mask, i_host_ev_wr, i_host_target, i_host_ev,
                              i_fact_mask, i_fact_ev, i_fact_gen};
     assign o_target_mask = '0;
-    assign o_ev          = '0;
-    assign o_gen         = '0;
+    assign o_ev = '0;
+    assign o_gen = '0;
   end
 
   // ==========================================================================
