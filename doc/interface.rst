@@ -197,6 +197,9 @@ Offset     Name           Access Reset        Fields
 0x8000     W_e            WO     ---          host W entry e at 0x8000 + 4e, [23:0]
 ========== ============== ====== ============ =================================================
 
+A build with TARGETS > 0 adds the matched-filter upload windows in the mu
+window (section 4.7).
+
 RUNS_PER_LINE is floor(LINE_MIN / FACTOR_CYCLES), the number of
 factorization run slots in a line. CTRL.SEGMENTED selects the segmented mode,
 in which each of the SEGMENTS segments of the swath keeps its own statistics
@@ -388,6 +391,68 @@ FACT_STARTS equals the sum of FACT_RUNS, LOW_COUNTS, PIVOT_FAILS, FACT_ABORTS,
 FACT_DISCARDS, FACT_STOPS and FACT_ABANDONS, modulo 2\ :sup:`32`, from the
 cycle after an outcome until the next run start. RANGE_FAILS is not added,
 since PIVOT_FAILS includes it.
+
+4.7 Matched-filter upload
+-------------------------
+
+In a build with TARGETS > 0 a host upload also loads the matched filter of
+the bank: the coefficients vm_kb, the constants c_k, the exponents ev_k and
+the target mask. The windows are listed below. They lie in the mu window
+after the band means, take whole words and are write-only like MU_b and W_e.
+A write to a target k of TARGETS or more, to a band b of DET_BANDS or more,
+or to an offset of the range that is not listed is refused with SLVERR, and
+so is every write while HOST_MODE is clear. Any accepted write opens an
+upload as a W, mu or W_EXP write does.
+
+===================== ============ ====== ==================================================
+Offset                Name         Access Fields
+===================== ============ ====== ==================================================
+0x4400 + 8k           C_LO_k       WO     bits 31:0 of the constant c_k
+0x4404 + 8k           C_HI_k       WO     bits 63:32 of c_k, stores the constant
+0x4500 + 4k           EV_k         WO     [7:0] exponent ev_k, signed
+0x4580                TARGET_MASK  WO     [TARGETS-1:0] targets valid in the bank
+0x4800 + 0x100k + 4b  VM_kb        WO     [23:0] coefficient of target k and band b, signed
+===================== ============ ====== ==================================================
+
+Band b's mean and coefficients share one codeword in the mu RAM, so the bank
+keeps a staging word of TARGETS coefficients. VM_kb places its value in slot
+k of the staging word. MU_b stores mu_b with the whole staging word as word
+b and clears the staging word. The band in the VM_kb offset is checked
+against DET_BANDS only, and the staging word goes with the next MU write
+whatever its band. Host software therefore writes the coefficients of band b
+and then MU_b. A constant is staged likewise: C_LO_k loads a 32-bit staging
+register, and C_HI_k stores c_k = {C_HI_k, staged low half} as word D + k
+and clears the register. EV_k and TARGET_MASK go to the bank's registers at
+once. The staging words keep their contents across UPLOAD_DONE and a change
+of HOST_MODE.
+
+The first write of an upload clears the bank's target mask, and the bank
+then writes zero to every constant word that the host has not written yet,
+one word in each cycle without a MU or C_HI store. A constant that the host
+has written is skipped. UPLOAD_DONE and clearing HOST_MODE end the zeroing,
+so an upload must not end within 2 x TARGETS cycles of its first write,
+which no upload that writes its mu words can do. Host software of release
+1.0, which writes W, MU_b and W_EXP alone, leaves whole mu words with zero
+coefficients, zero constants and no valid target. A host bank carries
+signature generation 0.
+
+The outcome of each write order is listed below.
+
+=============================================== ===================================================================
+Order                                           Outcome
+=============================================== ===================================================================
+VM_kb of band b, then MU_b                      word b holds mu_b and those coefficients, the others zero
+MU_b alone                                      word b holds mu_b with every coefficient zero
+VM_kb after MU_b                                word b keeps a zero coefficient, and VM_kb stays staged for the next MU write, of any band, in this upload or a later one, unless a later VM_k write replaces it
+VM_kb twice before MU_b                         the last value is stored
+C_LO_k, then C_HI_k                             word D + k holds c_k
+C_HI_k alone                                    word D + k holds c_k with its low half zero
+C_LO_k after C_HI_k                             the low half stays staged for the next C_HI write, of any target
+C_HI_k not written in an upload                 c_k is zero
+EV_k or TARGET_MASK written twice               the last value is kept
+No TARGET_MASK write in an upload               no target is valid in the bank
+Upload opened over a pending bank               the pending flag and the target mask are cleared
+=============================================== ===================================================================
 
 5 Memory Ring Protocol
 ======================

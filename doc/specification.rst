@@ -383,6 +383,57 @@ the valid flag, so a bank that turns invalid keeps its stale flag, and the
 records carry the active bank's flag whether or not that bank is valid
 (section 10.9).
 
+In a build with TARGETS > 0 the mu RAM of each bank also holds the matched
+filter of that bank. It has D + TARGETS words of max(32 + 24 x TARGETS, 64)
+data bits, laid out as in the table below. Bits above the fields are zero.
+
+=========== ================================ ========================================
+Word        Bits                             Content
+=========== ================================ ========================================
+b < D       31:0                             mu_b
+b < D       32 + 24k + 23 to 32 + 24k        vm_kb, coefficient of target k, signed
+D + k       63:0                             c_k, constant of target k, signed
+=========== ================================ ========================================
+
+A band's mean and coefficients form one SECDED codeword and are always
+written together. The feed reads word b of the active bank once per band and
+receives mu_b with every vm_kb. The constants are read on the same port, one
+word per cycle, in cycles that the feed leaves free, and a band read and a
+constant read never share a cycle. An uncorrectable word found by either
+kind of read, or by the walker, invalidates the bank as a bad mu word does
+(section 7).
+
+Beside the exponent, each bank keeps its target mask (TARGETS bits), the
+exponent ev_k of every target and the signature generation that it was
+formed from, in triplicated registers that swap with the bank. They are
+delivered with the W exponent, for the segment of the W reads, and the mask
+reads as 0 while the active bank is invalid. The first write of a run or of
+a host upload to a bank clears its mask. Step 5 of a run writes each mu word
+once with mu_b and every coefficient, then the TARGETS constant words, and
+hands over the mask, the exponents and the generation with its end, on the
+ports listed below. A host bank carries generation 0.
+
+==================== ==== ====================== ===================================================
+Port                 Dir  Width                  Function
+==================== ==== ====================== ===================================================
+i_fact_mu_wr         in   1                      mu word of band i_fact_mu_addr, as before
+i_fact_vm_data       in   24 x TARGETS           coefficients written with that mu word, target k at 24k
+i_fact_const_wr      in   1                      constant word write, never with a mu word write
+i_fact_const_target  in   3                      target k of the constant
+i_fact_const_data    in   64                     c_k
+i_fact_mask          in   TARGETS                target mask, taken with i_fact_done
+i_fact_ev            in   8 x TARGETS            exponents ev_k, taken with i_fact_done
+i_fact_gen           in   8                      signature generation, taken with i_fact_done
+i_const_rd           in   1                      constant read for the feed slot's segment
+i_const_target       in   3                      target k of the constant read
+o_vm_rdata           out  24 x TARGETS           coefficients of a band read, with o_mu_rdata
+o_const_ok           out  1                      constant read valid, two cycles after i_const_rd
+o_const_rdata        out  64                     c_k
+o_target_mask        out  TARGETS                mask of the active bank, with o_w_exp
+o_ev                 out  8 x TARGETS            exponents of the active bank, with o_w_exp
+o_gen                out  8                      generation of the active bank, with o_w_exp
+==================== ==== ====================== ===================================================
+
 5.7 Event writer
 ----------------
 
@@ -414,6 +465,10 @@ Band map table   2     64 x 10            5          yes          yes
 Mask table       2     32 x 32            7          yes          yes
 ================ ===== ================== ========== ============ =======
 
+In a build with TARGETS > 0 every mu bank RAM has D + TARGETS words of
+max(32 + 24 x TARGETS, 64) data bits (68 x 128 with 9 code bits at TARGETS =
+4), and a write-back restores the whole word with every field.
+
 After a single-bit error the wrapper holds the corrected word and address
 and writes them back in the next cycle that its owner leaves free. An owner
 write to the held address cancels the write-back, so stale data never
@@ -442,7 +497,8 @@ Memory         Swept while    Walker cycles                     Full-sweep perio
 ============== ============== ================================= =================================== =======
 Ring entry     complete       the cycles without a window read  (L + 2) x RING_WORDS + D            1,136
 W bank         valid          the cycles without a W read       ceil(W_WORDS / (SC - W_WORDS)) x SC 13,008
-mu bank        valid          the cycles without a mu read      ceil(D / (SC - D)) x SC             542
+mu bank        valid          the cycles without a band or      ceil((D + TARGETS) /                542
+                              constant read                     (SC - D - TARGETS)) x SC
 Band map table reset sweep    the idle cycles of the copy       2 x D + 2                           130
                done
 Mask table     reset sweep    the idle cycles of the copy       2 x MW + 2                          66
@@ -454,10 +510,14 @@ every slot from 1 to SLOTS, and the feed reads the active mu bank in D cycles
 of every slot from 0 to SLOTS - 1. Any SC consecutive cycles therefore leave
 at least SC - W_WORDS cycles (the norm and the slack of the score lane) to
 the W walker and SC - D cycles to the mu walker, and the cycles outside these
-slots belong to the walker entirely. The W bank has the longest period because the transform
-takes most of each slot. An inactive bank is never read by an owner, and
-step 5 of a run writes each of its words once, so its walker needs at most
-2 x W_WORDS or 2 x D cycles, which is within the period of the active bank.
+slots belong to the walker entirely. The constant reads of a build with
+TARGETS > 0 take TARGETS more cycles of each slot, and the walker then
+sweeps D + TARGETS words. The mu bank period is the same 542 cycles at the
+default build with TARGETS = 0 and with TARGETS = 4. The W bank has the longest
+period because the transform takes most of each slot. An inactive bank is
+never read by an owner, and step 5 of a run writes each of its words once,
+so its walker needs at most 2 x W_WORDS or 2 x (D + TARGETS) cycles, which
+is within the period of the active bank.
 
 A table copy is idle in every cycle without an ingest read, a host access, a
 commit check or a background copy. During a line the ingest reads the band
@@ -735,6 +795,16 @@ cycle of a swap is swapped in at the next block. The host-loaded bit of the
 records follows section 3.1. A host bank that turns invalid after an
 uncorrectable word gives records with the no-statistics bit and without the
 host-loaded bit from the pixel slot that loses its statistics on.
+
+In a build with TARGETS > 0 an upload also carries the coefficients, the
+constants, the exponents ev_k and the target mask of the bank, in windows
+and in a write order that the Inowroclaw-RXD Interface Specification,
+section 4.7, gives. The first write of an upload clears the bank's target
+mask. In the free cycles that follow it, the bank writes zero to every
+constant word that the host has not yet written, because the walker would
+otherwise find the old contents of these words and invalidate the bank. An
+upload that writes only W, mu and the W exponent therefore stores whole mu
+words with zero coefficients and zero constants, and leaves no target valid.
 
 9 Reset and Reconfiguration
 ===========================
