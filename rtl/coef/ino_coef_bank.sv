@@ -256,6 +256,9 @@ module ino_coef_bank
   logic [      AXIL_DATA_W-1:0] const_stage;
 
   if (TARGETS > 0) begin : g_filter_host
+    localparam logic [3:0] TARGET_END = 4'(TARGETS);
+    localparam logic [6:0] BAND_END = 7'(DET_BANDS);
+
     typedef struct packed {
       logic                vm;
       logic                const_low;
@@ -267,6 +270,9 @@ module ino_coef_bank
 
     logic          [           13:0]           offset;
     logic                                      in_window;
+    logic                                      const_known;
+    logic                                      ev_known;
+    logic                                      vm_known;
     logic                                      is_const;
     logic                                      is_ev;
     logic                                      is_mask;
@@ -279,13 +285,15 @@ module ino_coef_bank
 
     // Decode
     always_comb begin
-      offset = i_host.addr[13:0];
-      in_window = (i_host.addr[15:14] == WIN_MU) && (i_host.addr[1:0] == 2'b00);
-      is_const = in_window && (offset[13:6] == FILTER_CONST[13:6]) && (int'(offset[5:3]) < TARGETS);
-      is_ev = in_window && (offset[13:5] == FILTER_EV[13:5]) && (int'(offset[4:2]) < TARGETS);
-      is_mask = in_window && (offset == FILTER_MASK);
-      is_vm     = in_window && (offset[13:11] == FILTER_VM[13:11])
-                  && (int'(offset[10:8]) < TARGETS) && (int'(offset[7:2]) < DET_BANDS);
+      offset        = i_host.addr[13:0];
+      in_window     = (i_host.addr[15:14] == WIN_MU) && (i_host.addr[1:0] == 2'b00);
+      const_known   = {1'b0, offset[5:3]} < TARGET_END;
+      ev_known      = {1'b0, offset[4:2]} < TARGET_END;
+      vm_known      = ({1'b0, offset[10:8]} < TARGET_END) && ({1'b0, offset[7:2]} < BAND_END);
+      is_const      = in_window && (offset[13:6] == FILTER_CONST[13:6]) && const_known;
+      is_ev         = in_window && (offset[13:5] == FILTER_EV[13:5]) && ev_known;
+      is_mask       = in_window && (offset == FILTER_MASK);
+      is_vm         = in_window && (offset[13:11] == FILTER_VM[13:11]) && vm_known;
       req_is_filter = is_const | is_ev | is_mask | is_vm;
     end
 
@@ -354,8 +362,6 @@ module ino_coef_bank
   end else begin : g_no_filter_host
     logic unused_filter;
 
-    assign unused_filter = ^{i_fact_const_wr, i_fact_const_target, i_fact_const_data,
-                             i_fact_vm_data};
     assign req_is_filter = 1'b0;
     assign hw_filter_any = 1'b0;
     assign host_const_wr = 1'b0;
@@ -365,6 +371,8 @@ module ino_coef_bank
     assign hw_target = '0;
     assign vm_stage = '0;
     assign const_stage = '0;
+
+    assign unused_filter = ^{i_fact_const_wr, i_fact_const_target, i_fact_const_data, i_fact_vm_data};
   end
 
   logic hw_any;
@@ -416,17 +424,20 @@ module ino_coef_bank
   logic [SEGMENT_W-1:0] mu_wr_seg;
   logic                 w_wr_any;
   logic                 mu_wr_any;
+  logic                 host_mu_store;
+
+  assign host_mu_store = hw_mu_r | host_const_wr | const_clear;
 
   always_comb begin
-    fact_en = ~i_host_mode;
-    fact_write = fact_en & (i_fact_wr | i_fact_mu_wr | fact_const_wr);
+    fact_en      = ~i_host_mode;
+    fact_write   = fact_en & (i_fact_wr | i_fact_mu_wr | fact_const_wr);
     upload_first = hw_any & ~upload_open_r;
-    upload_end = i_upload_done & upload_open_r & i_host_mode;
-    host_seg = upload_open_r ? upload_seg_r : hw_r.seg;
-    w_wr_any = hw_word_wr | (fact_en & i_fact_wr);
-    mu_wr_any = hw_mu_r | host_const_wr | const_clear | (fact_en & (i_fact_mu_wr | fact_const_wr));
-    w_wr_seg = hw_word_wr ? host_seg : i_fact_seg;
-    mu_wr_seg = (hw_mu_r | host_const_wr | const_clear) ? host_seg : i_fact_seg;
+    upload_end   = i_upload_done & upload_open_r & i_host_mode;
+    host_seg     = upload_open_r ? upload_seg_r : hw_r.seg;
+    w_wr_any     = hw_word_wr | (fact_en & i_fact_wr);
+    mu_wr_any    = host_mu_store | (fact_en & (i_fact_mu_wr | fact_const_wr));
+    w_wr_seg     = hw_word_wr ? host_seg : i_fact_seg;
+    mu_wr_seg    = host_mu_store ? host_seg : i_fact_seg;
   end
 
   always_comb begin

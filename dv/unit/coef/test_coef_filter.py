@@ -196,6 +196,7 @@ async def test_single_flips_in_filter_fields(dut):
     bench, rng = await setup(dut, 45)
     active = await run_half_active(bench, rng)
     d = bench.det_bands
+    stored = [int(bench.ram_word(active, "mu", addr).value) for addr in range(d + bench.targets)]
     for band in range(d):
         bench.flip(active, "mu", band, [32 + rng.randrange(24 * bench.targets)])
     for target in range(bench.targets):
@@ -204,10 +205,13 @@ async def test_single_flips_in_filter_fields(dut):
     bench.check_status()
     assert int(dut.o_active_valid.value) == 1
 
-    # and again after the walker has swept the written-back words
+    # and again after the walker has swept the written-back words, which
+    # hold every field as it was written
     await bench.idle(4 * (d + bench.targets))
     await bench.check_reads()
     assert int(dut.o_active_valid.value) == 1
+    for addr, word in enumerate(stored):
+        assert int(bench.ram_word(active, "mu", addr).value) == word, f"mu word {addr}"
 
 
 @cocotb.test()
