@@ -401,8 +401,9 @@ the target mask. The windows are listed below. They lie in the mu window
 after the band means, take whole words and are write-only like MU_b and W_e.
 A write to a target k of TARGETS or more, to a band b of DET_BANDS or more,
 or to an offset of the range that is not listed is refused with SLVERR, and
-so is every write while HOST_MODE is clear. Any accepted write opens an
-upload as a W, mu or W_EXP write does.
+so is every write while HOST_MODE is clear. Reads return 0 with OKAY, as
+those of MU_b and W_e do. Any accepted write opens an upload as a W, mu or
+W_EXP write does.
 
 ===================== ============ ====== ==================================================
 Offset                Name         Access Fields
