@@ -19,20 +19,24 @@ module ino_coef_bank
     input seg_sched_t i_seg,
 
     // Score engine
-    input  logic                              i_w_rd,
-    input  logic [        W_AW-1:0]           i_w_addr,
-    output logic [    W_WORD_W-1:0]           o_w_rdata,
-    output logic                              o_w_ok,
-    output logic [        WE_W-1:0]           o_w_exp,
+    input  logic                i_w_rd,
+    input  logic [    W_AW-1:0] i_w_addr,
+    output logic [W_WORD_W-1:0] o_w_rdata,
+    output logic                o_w_ok,
+    output logic [    WE_W-1:0] o_w_exp,
+
+    // Filter fields of the active half, with the exponent
     output logic [TARGET_SLOTS-1:0]           o_target_mask,
     output logic [TARGET_SLOTS-1:0][EV_W-1:0] o_ev,
     output logic [    MF_GEN_W-1:0]           o_gen,
 
     // Feed
-    input  logic                         i_mu_rd,
-    input  logic [                  5:0] i_mu_addr,
-    output logic [             MU_W-1:0] o_mu_rdata,
-    output logic                         o_mu_ok,
+    input  logic            i_mu_rd,
+    input  logic [     5:0] i_mu_addr,
+    output logic [MU_W-1:0] o_mu_rdata,
+    output logic            o_mu_ok,
+
+    // Coefficients of a band read, constant reads on the mu port
     output logic [TARGET_SLOTS*VM_W-1:0] o_vm_rdata,
     input  logic                         i_const_rd,
     input  logic [         TARGET_W-1:0] i_const_target,
@@ -48,17 +52,19 @@ module ino_coef_bank
     output host_rsp_t                 o_host,
 
     // Factorization engine
-    input logic                                   i_fact_wr,
-    input logic [             W_AW-1:0]           i_fact_w_addr,
-    input logic [         W_WORD_W-1:0]           i_fact_w_data,
-    input logic                                   i_fact_mu_wr,
-    input logic [                  5:0]           i_fact_mu_addr,
-    input logic [             MU_W-1:0]           i_fact_mu_data,
-    input logic                                   i_fact_done,
-    input logic [             WE_W-1:0]           i_fact_exp,
-    input logic [                  7:0]           i_fact_window,
-    input logic                                   i_fact_fail,
-    input logic [        SEGMENT_W-1:0]           i_fact_seg,
+    input logic                 i_fact_wr,
+    input logic [     W_AW-1:0] i_fact_w_addr,
+    input logic [ W_WORD_W-1:0] i_fact_w_data,
+    input logic                 i_fact_mu_wr,
+    input logic [          5:0] i_fact_mu_addr,
+    input logic [     MU_W-1:0] i_fact_mu_data,
+    input logic                 i_fact_done,
+    input logic [     WE_W-1:0] i_fact_exp,
+    input logic [          7:0] i_fact_window,
+    input logic                 i_fact_fail,
+    input logic [SEGMENT_W-1:0] i_fact_seg,
+
+    // Factorization engine, filter words and fields
     input logic [TARGET_SLOTS*VM_W-1:0]           i_fact_vm_data,
     input logic                                   i_fact_const_wr,
     input logic [         TARGET_W-1:0]           i_fact_const_target,

@@ -75,13 +75,15 @@ module ino_coef_seg
     input logic [    MF_GEN_W-1:0]           i_fact_gen,
 
     // Active half
-    output logic                              o_active,
-    output logic                              o_valid,
-    output logic                              o_host,
-    output logic                              o_stale,
-    output logic [    WINDOW_W-1:0]           o_window,
-    output logic [        WE_W-1:0]           o_exp,
-    output logic                              o_pending,
+    output logic                o_active,
+    output logic                o_valid,
+    output logic                o_host,
+    output logic                o_stale,
+    output logic [WINDOW_W-1:0] o_window,
+    output logic [    WE_W-1:0] o_exp,
+    output logic                o_pending,
+
+    // Filter fields of the active half
     output logic [TARGET_SLOTS-1:0]           o_target_mask,
     output logic [TARGET_SLOTS-1:0][EV_W-1:0] o_ev,
     output logic [    MF_GEN_W-1:0]           o_gen,
