@@ -23,6 +23,7 @@ seq/ino_seq_segments.sv
 seq/ino_sequencer.sv
 coef/ino_coef_seg.sv
 coef/ino_coef_bank.sv
+score/ino_score_mf.sv
 score/ino_score_lane.sv
 score/ino_score_engine.sv
 record/ino_fp32_conv.sv

@@ -6,39 +6,58 @@ module ino_score_engine
   import ino_pkg::*;
   import ino_score_pkg::*;
 #(
-  parameter  int PIXELS    = 1024,
-  parameter  int DET_BANDS = 64,
-  parameter  int LANES     = 4,
-  localparam int W_WORDS   = w_words(DET_BANDS),
-  localparam int W_ADDR_W  = $clog2(W_WORDS)
+  parameter  int PIXELS       = 1024,
+  parameter  int DET_BANDS    = 64,
+  parameter  int LANES        = 4,
+  parameter  int TARGETS      = 0,
+  localparam int W_WORDS      = w_words(DET_BANDS),
+  localparam int W_ADDR_W     = $clog2(W_WORDS),
+  localparam int MF_TARGETS   = (TARGETS > 0) ? TARGETS : 1,
+  localparam int MU_DATA_W    = mu_data_w(TARGETS),
+  localparam int CONST_ADDR_W = addr_bits(mu_words(DET_BANDS, MF_TARGETS))
 ) (
-  input  logic                                               i_clk,
-  input  logic                                               i_rst_n,
-  input  sched_t                                             i_sched,
-  input  seg_sched_t                                         i_seg,
+  input  logic                                                       i_clk,
+  input  logic                                                       i_rst_n,
+  input  sched_t                                                     i_sched,
+  input  seg_sched_t                                                 i_seg,
   // Coefficient bank
-  output logic                                               o_w_rd,
-  output logic        [W_ADDR_W-1:0]                         o_w_addr,
-  input  logic        [W_WORD_W-1:0]                         i_w_rdata,
-  input  logic                                               i_w_ok,
-  input  logic signed [    WE_W-1:0]                         i_w_exp,
-  // Feed from the transposer
-  input  logic                                               i_feed_valid,
-  input  logic        [         5:0]                         i_feed_band,
-  input  logic                                               i_feed_first,
-  input  logic                                               i_feed_last,
-  input  logic        [   LANES-1:0][      X_W-1:0]          i_feed_x,
-  input  logic        [    MU_W-1:0]                         i_feed_mu,
-  input  logic                                               i_feed_mu_ok,
-  input  pix_status_t [   LANES-1:0]                         i_feed_stat,
-  input  logic        [   LANES-1:0]                         i_feed_pix,
+  output logic                                                       o_w_rd,
+  output logic        [    W_ADDR_W-1:0]                             o_w_addr,
+  input  logic        [    W_WORD_W-1:0]                             i_w_rdata,
+  input  logic                                                       i_w_ok,
+  input  logic signed [        WE_W-1:0]                             i_w_exp,
+  // Coefficient bank, matched filter. Word DET_BANDS + k of the feed
+  // segment's active mu RAM is read at slot cycle (D - 1) x WPB + 1 + k of a
+  // feed slot, and bits 63:0 return with the read's ok flag EDAC_RD_LAT
+  // cycles later. The target mask and exponents of the half return with
+  // the W words, as the bank exponent does.
+  output logic                                                       o_const_rd,
+  output logic        [CONST_ADDR_W-1:0]                             o_const_addr,
+  input  logic        [  MF_CONST_W-1:0]                             i_const_rdata,
+  input  logic                                                       i_const_ok,
+  input  logic        [  MF_TARGETS-1:0]                             i_mf_mask,
+  input  logic        [  MF_TARGETS-1:0][      EV_W-1:0]             i_mf_ev,
+  // Feed from the transposer, whole mu words
+  input  logic                                                       i_feed_valid,
+  input  logic        [             5:0]                             i_feed_band,
+  input  logic                                                       i_feed_first,
+  input  logic                                                       i_feed_last,
+  input  logic        [       LANES-1:0][       X_W-1:0]             i_feed_x,
+  input  logic        [   MU_DATA_W-1:0]                             i_feed_mu,
+  input  logic                                                       i_feed_mu_ok,
+  input  pix_status_t [       LANES-1:0]                             i_feed_stat,
+  input  logic        [       LANES-1:0]                             i_feed_pix,
   // Scores
-  output logic        [   LANES-1:0]                         o_lane_d_valid,
-  output logic        [   LANES-1:0][      D_W-1:0]          o_lane_d,
-  output pix_status_t [   LANES-1:0]                         o_lane_stat,
-  output logic        [   LANES-1:0]                         o_lane_no_stats,
-  output logic        [   LANES-1:0]                         o_lane_pix,
-  output logic        [   LANES-1:0][DET_BANDS-1:0][X_W-1:0] o_lane_x
+  output logic        [       LANES-1:0]                             o_lane_d_valid,
+  output logic        [       LANES-1:0][       D_W-1:0]             o_lane_d,
+  output pix_status_t [       LANES-1:0]                             o_lane_stat,
+  output logic        [       LANES-1:0]                             o_lane_no_stats,
+  output logic        [       LANES-1:0]                             o_lane_pix,
+  output logic        [       LANES-1:0][ DET_BANDS-1:0][   X_W-1:0] o_lane_x,
+  // Matched-filter results, with d
+  output logic        [       LANES-1:0][MF_TARGETS-1:0][MF_F_W-1:0] o_lane_mf_f,
+  output logic        [       LANES-1:0][MF_TARGETS-1:0]             o_lane_mf_mask,
+  output logic        [       LANES-1:0][MF_TARGETS-1:0][  EV_W-1:0] o_lane_mf_ev
 );
 
   // ==========================================================================
@@ -243,13 +262,152 @@ module ino_score_engine
       feed_r[0].band  <= i_feed_band;
       feed_r[0].first <= i_feed_first;
       feed_r[0].last  <= i_feed_last;
-      feed_r[0].mu    <= i_feed_mu;
+      feed_r[0].mu    <= i_feed_mu[MU_W-1:0];
       feed_r[0].mu_ok <= i_feed_mu_ok;
       for (int k = 1; k < LANES; k++) begin
         ctl_r[k]  <= ctl_r[k-1];
         w_r[k]    <= w_r[k-1];
         feed_r[k] <= feed_r[k-1];
       end
+    end
+  end
+
+  // ==========================================================================
+  // Matched filter, constant reads and lane chains
+  // ==========================================================================
+  // The constant of target k is read at slot cycle CONST_CYC + k of every
+  // feed slot, right after the last mu read, so it comes from the half and
+  // segment of the pixels being loaded. The read data returns EDAC_RD_LAT
+  // cycles later and rides one register per lane like the feed.
+  logic            [MF_TARGETS-1:0][VM_W-1:0] lane_coef [LANES];
+  score_mf_const_t                            lane_const[LANES];
+  logic            [MF_TARGETS-1:0]           lane_mask [LANES];
+  logic            [MF_TARGETS-1:0][EV_W-1:0] lane_ev   [LANES];
+
+  if (TARGETS > 0) begin : g_mf
+    localparam int CONST_CYC = (DET_BANDS - 1) * words_per_band(LANES) + 1;
+    localparam logic [SLOT_W-1:0] FEED_SLOTS = SLOT_W'(SLOTS);
+
+    typedef struct packed {
+      logic                valid;
+      logic [TARGET_W-1:0] target;
+    } const_tag_t;
+
+    logic                                    const_rd_nxt;
+    logic            [    TARGET_W-1:0]      const_target_nxt;
+    logic            [CONST_ADDR_W-1:0]      const_addr_nxt;
+    logic            [    TARGET_W-1:0]      const_target_r;
+    const_tag_t                              const_tag_r  [EDAC_RD_LAT];
+    logic            [TARGETS-1:0][VM_W-1:0] coef_r       [LANES];
+    score_mf_const_t                         const_r      [LANES];
+    logic            [TARGETS-1:0]           mask_r       [LANES];
+    logic            [TARGETS-1:0][EV_W-1:0] ev_r         [LANES];
+
+    always_comb begin
+      const_rd_nxt     = 1'b0;
+      const_target_nxt = '0;
+      if (i_sched.run && (i_sched.slot < FEED_SLOTS)
+          && (i_sched.cyc >= CYC_W'(CONST_CYC - 1))
+          && (i_sched.cyc < CYC_W'(CONST_CYC - 1 + TARGETS))) begin
+        const_rd_nxt     = 1'b1;
+        const_target_nxt = TARGET_W'(i_sched.cyc - CYC_W'(CONST_CYC - 1));
+      end
+      const_addr_nxt = CONST_ADDR_W'(DET_BANDS) + CONST_ADDR_W'(const_target_nxt);
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        o_const_rd     <= 1'b0;
+        o_const_addr   <= '0;
+        const_target_r <= '0;
+        for (int i = 0; i < EDAC_RD_LAT; i++) begin
+          const_tag_r[i] <= '0;
+        end
+      end else begin
+        o_const_rd            <= const_rd_nxt;
+        o_const_addr          <= const_addr_nxt;
+        const_target_r        <= const_target_nxt;
+        const_tag_r[0].valid  <= o_const_rd;
+        const_tag_r[0].target <= const_target_r;
+        for (int i = 1; i < EDAC_RD_LAT; i++) begin
+          const_tag_r[i] <= const_tag_r[i-1];
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        for (int k = 0; k < LANES; k++) begin
+          const_r[k] <= '0;
+          mask_r[k]  <= '0;
+          ev_r[k]    <= '0;
+        end
+      end else begin
+        const_r[0].valid  <= const_tag_r[EDAC_RD_LAT-1].valid;
+        const_r[0].target <= const_tag_r[EDAC_RD_LAT-1].target;
+        const_r[0].ok     <= i_const_ok;
+        const_r[0].value  <= i_const_rdata;
+        mask_r[0]         <= i_mf_mask;
+        ev_r[0]           <= i_mf_ev;
+        for (int k = 1; k < LANES; k++) begin
+          const_r[k] <= const_r[k-1];
+          mask_r[k]  <= mask_r[k-1];
+          ev_r[k]    <= ev_r[k-1];
+        end
+      end
+    end
+
+    // Coefficients of the band ride with the feed's mu
+    always_ff @(posedge i_clk) begin
+      for (int t = 0; t < TARGETS; t++) begin
+        coef_r[0][t] <= i_feed_mu[MU_W+t*VM_W+:VM_W];
+      end
+      for (int k = 1; k < LANES; k++) begin
+        coef_r[k] <= coef_r[k-1];
+      end
+    end
+
+    // Bits above the last coefficient of a band word are zero
+    if (MU_DATA_W > MU_W + TARGETS * VM_W) begin : g_pad
+      logic unused_pad;
+
+      assign unused_pad = ^i_feed_mu[MU_DATA_W-1:MU_W+TARGETS*VM_W];
+    end
+
+    for (genvar k = 0; k < LANES; k++) begin : g_lane_mf
+      assign lane_coef[k]  = coef_r[k];
+      assign lane_const[k] = const_r[k];
+      assign lane_mask[k]  = mask_r[k];
+      assign lane_ev[k]    = ev_r[k];
+    end
+
+`ifndef SYNTHESIS
+    // A constant read takes a cycle without a mu read of the feed, in a
+    // slot that loads pixels
+    a_const_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_const_rd |-> ##FEED_OUT_LAT !i_feed_valid);
+
+    a_const_read :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_const_rd |-> i_sched.run && (i_sched.slot < FEED_SLOTS)
+                     && (i_sched.cyc == CYC_W'(CONST_CYC) + CYC_W'(const_target_r))
+                     && (o_const_addr >= CONST_ADDR_W'(DET_BANDS))
+                     && ({1'b0, o_const_addr} < (CONST_ADDR_W + 1)'(DET_BANDS + TARGETS)));
+
+`endif
+  end else begin : g_no_mf
+    logic unused_mf;
+
+    assign unused_mf    = (^i_const_rdata) ^ i_const_ok ^ (^i_mf_mask) ^ (^i_mf_ev);
+    assign o_const_rd   = 1'b0;
+    assign o_const_addr = '0;
+
+    for (genvar k = 0; k < LANES; k++) begin : g_lane_mf
+      assign lane_coef[k]  = '0;
+      assign lane_const[k] = '0;
+      assign lane_mask[k]  = '0;
+      assign lane_ev[k]    = '0;
     end
   end
 
@@ -270,7 +428,8 @@ module ino_score_engine
     end
 
     ino_score_lane #(
-      .DET_BANDS(DET_BANDS)
+      .DET_BANDS(DET_BANDS),
+      .TARGETS  (TARGETS)
     ) u_lane (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
@@ -283,7 +442,14 @@ module ino_score_engine
       .o_stat    (o_lane_stat[k]),
       .o_no_stats(o_lane_no_stats[k]),
       .o_pix     (o_lane_pix[k]),
-      .o_x       (o_lane_x[k])
+      .o_x       (o_lane_x[k]),
+      .i_mf_coef (lane_coef[k]),
+      .i_mf_const(lane_const[k]),
+      .i_mf_mask (lane_mask[k]),
+      .i_mf_ev   (lane_ev[k]),
+      .o_mf_f    (o_lane_mf_f[k]),
+      .o_mf_mask (o_lane_mf_mask[k]),
+      .o_mf_ev   (o_lane_mf_ev[k])
     );
   end
 

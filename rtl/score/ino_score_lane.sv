@@ -6,20 +6,30 @@ module ino_score_lane
   import ino_pkg::*;
   import ino_score_pkg::*;
 #(
-  parameter int DET_BANDS = 64
+  parameter  int DET_BANDS  = 64,
+  parameter  int TARGETS    = 0,
+  localparam int MF_TARGETS = (TARGETS > 0) ? TARGETS : 1
 ) (
-  input  logic                                        i_clk,
-  input  logic                                        i_rst_n,
-  input  score_ctl_t                                  i_ctl,
-  input  score_w_t                                    i_w,
-  input  score_feed_common_t                          i_feed,
-  input  score_sample_t                               i_sample,
-  output logic                                        o_d_valid,
-  output logic               [      D_W-1:0]          o_d,
-  output pix_status_t                                 o_stat,
-  output logic                                        o_no_stats,
-  output logic                                        o_pix,
-  output logic               [DET_BANDS-1:0][X_W-1:0] o_x
+  input  logic                                            i_clk,
+  input  logic                                            i_rst_n,
+  input  score_ctl_t                                      i_ctl,
+  input  score_w_t                                        i_w,
+  input  score_feed_common_t                              i_feed,
+  input  score_sample_t                                   i_sample,
+  output logic                                            o_d_valid,
+  output logic               [       D_W-1:0]             o_d,
+  output pix_status_t                                     o_stat,
+  output logic                                            o_no_stats,
+  output logic                                            o_pix,
+  output logic               [ DET_BANDS-1:0][   X_W-1:0] o_x,
+  // Matched filter, unused at TARGETS 0
+  input  logic               [MF_TARGETS-1:0][  VM_W-1:0] i_mf_coef,
+  input  score_mf_const_t                                 i_mf_const,
+  input  logic               [MF_TARGETS-1:0]             i_mf_mask,
+  input  logic               [MF_TARGETS-1:0][  EV_W-1:0] i_mf_ev,
+  output logic               [MF_TARGETS-1:0][MF_F_W-1:0] o_mf_f,
+  output logic               [MF_TARGETS-1:0]             o_mf_mask,
+  output logic               [MF_TARGETS-1:0][  EV_W-1:0] o_mf_ev
 );
 
   // ==========================================================================
@@ -728,6 +738,40 @@ module ino_score_lane
     for (int b = 0; b < DET_BANDS; b++) begin
       o_x[b] = x_out_r[b];
     end
+  end
+
+  // ==========================================================================
+  // Matched filter
+  // ==========================================================================
+  if (TARGETS > 0) begin : g_mf
+    ino_score_mf #(
+      .TARGETS(TARGETS)
+    ) u_mf (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_hand_over (i_ctl.hand_over),
+      .i_w_first   (i_w.valid && i_w.first),
+      .i_load_valid(i_feed.valid),
+      .i_load_first(i_feed.first),
+      .i_load_last (i_feed.last),
+      .i_mu_ok     (i_feed.mu_ok),
+      .i_x         (i_sample.x),
+      .i_pix       (i_sample.pix),
+      .i_coef      (i_mf_coef),
+      .i_const     (i_mf_const),
+      .i_half_mask (i_mf_mask),
+      .i_half_ev   (i_mf_ev),
+      .o_f         (o_mf_f),
+      .o_mask      (o_mf_mask),
+      .o_ev        (o_mf_ev)
+    );
+  end else begin : g_no_mf
+    logic unused_mf;
+
+    assign unused_mf = (^i_mf_coef) ^ (^i_mf_const) ^ (^i_mf_mask) ^ (^i_mf_ev);
+    assign o_mf_f    = '0;
+    assign o_mf_mask = '0;
+    assign o_mf_ev   = '0;
   end
 
   // ==========================================================================

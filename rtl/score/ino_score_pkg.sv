@@ -145,4 +145,20 @@ package ino_score_pkg;
     return {x.save + x.carry + REST2_W'(x.cin), x.low};
   endfunction
 
+  // ==========================================================================
+  // Matched filter
+  // ==========================================================================
+  // Accumulator rows keep the bits of acc that reach F = 2^16 acc - c, so
+  // two rows placed at bit 16 sum to F modulo 2^64 without a resolve first
+  localparam int MF_ROW_W = MF_F_W - MU_FRAC;
+  localparam int MF_LOW_W = MF_F_W / 2;
+
+  // Constant word on its way down the lane chain
+  typedef struct packed {
+    logic                  valid;
+    logic [TARGET_W-1:0]   target;
+    logic                  ok;
+    logic [MF_CONST_W-1:0] value;
+  } score_mf_const_t;
+
 endpackage

@@ -485,6 +485,12 @@ module ino_rxd_top
     .i_w_rdata      (w_rdata),
     .i_w_ok         (w_ok),
     .i_w_exp        (w_exp),
+    .o_const_rd     (),
+    .o_const_addr   (),
+    .i_const_rdata  ('0),
+    .i_const_ok     (1'b0),
+    .i_mf_mask      ('0),
+    .i_mf_ev        ('0),
     .i_feed_valid   (feed_valid),
     .i_feed_band    (feed_band),
     .i_feed_first   (feed_first),
@@ -499,7 +505,10 @@ module ino_rxd_top
     .o_lane_stat    (lane_stat),
     .o_lane_no_stats(lane_no_stats),
     .o_lane_pix     (lane_pix),
-    .o_lane_x       (lane_x)
+    .o_lane_x       (lane_x),
+    .o_lane_mf_f    (),
+    .o_lane_mf_mask (),
+    .o_lane_mf_ev   ()
   );
 
   // ==========================================================================
