@@ -2,14 +2,24 @@
 # score_model.py : reference score arithmetic and schedule constants
 # ============================================================================
 """Bit-exact reference of the score d = |W(x - mu)|^2 with the formats and
-roundings of the Inowroclaw-RXD Specification, section 4, and the schedule
-constants the score engine is timed by (section 3.1).
+roundings of the Inowroclaw-RXD Specification, section 4, the matched-filter
+value F = 2^16 acc - c, and the schedule constants the score engine is timed
+by (section 3.1).
 """
 
 MANT_BITS = 24
 D_MAX = (1 << 48) - 1
 WM_MIN = -(1 << 23)
 WM_MAX = (1 << 23) - 1
+
+# Matched filter
+VM_W = 24
+EV_W = 8
+EV_MIN = -48
+EV_MAX = 15
+MF_CONST_W = 64
+MF_F_W = 64
+CONST_MAX = (1 << 61) - 1
 
 # Fixed latencies
 EDAC_RD_LAT = 2
@@ -109,3 +119,31 @@ def pack_triangle(w_rows):
             word |= (value & 0xFFFFFF) << (24 * lane)
         words.append(word)
     return words
+
+
+# ============================================================================
+# Matched filter
+# ============================================================================
+def mu_data_w(targets):
+    return 32 if targets == 0 else max(32 + VM_W * targets, MF_CONST_W)
+
+
+def const_cycle(bands, lanes):
+    """Slot cycle of the read of target 0's constant word."""
+    return (bands - 1) * words_per_band(lanes) + 1
+
+
+def mu_word(mu, coefs):
+    """mu word of one band: mu in bits 31:0, coefficient k above it."""
+    word = mu
+    for k, value in enumerate(coefs):
+        word |= (value & ((1 << VM_W) - 1)) << (32 + VM_W * k)
+    return word
+
+
+def filter_value(x, coefs, const):
+    """F = 2^16 sum_b vm_b x_b - c, exact, checked against its 64-bit range."""
+    acc = sum(v * xb for v, xb in zip(coefs, x))
+    value = (acc << 16) - const
+    assert -(1 << (MF_F_W - 1)) <= value < (1 << (MF_F_W - 1))
+    return value

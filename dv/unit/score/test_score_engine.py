@@ -3,8 +3,9 @@
 # ============================================================================
 """The bench plays the sequencer's schedule, the transposer feed and the
 coefficient bank (read data two cycles after each request). Every cycle it
-checks the W reads and the d_valid pattern, and at each d it checks d, the
-status, no_stats, the pixel-exists bit and the x vector against the model.
+checks the W and constant reads and the d_valid pattern, and at each d it
+checks d, the status, no_stats, the pixel-exists bit, the x vector and the
+matched-filter values, mask and exponents against the model.
 """
 
 import os
@@ -18,6 +19,7 @@ from cocotb.triggers import FallingEdge, RisingEdge
 import score_model as sm
 
 MASK48 = (1 << 48) - 1
+MASK64 = (1 << 64) - 1
 
 
 # ============================================================================
@@ -28,6 +30,10 @@ class Build:
         self.pixels = self._param(dut, "PIXELS")
         self.bands = self._param(dut, "DET_BANDS")
         self.lanes = self._param(dut, "LANES")
+        self.targets = self._param(dut, "TARGETS")
+        self.target_slots = max(self.targets, 1)
+        self.mu_w = sm.mu_data_w(self.targets)
+        self.const_cyc = sm.const_cycle(self.bands, self.lanes)
         self.slots = sm.ceil_div(self.pixels, self.lanes)
         self.w_words = sm.w_words(self.bands)
         self.wpb = sm.words_per_band(self.lanes)
@@ -81,7 +87,8 @@ class Line:
     """
 
     def __init__(self, build, rng, w_exp="aim", w_bits=None, x_kind="mixed",
-                 w_bad=(), mu_bad=(), w_rows=None, mu=None, x_fixed=None):
+                 w_bad=(), mu_bad=(), w_rows=None, mu=None, x_fixed=None,
+                 coefs=None, consts=None, const_bad=(), invalid=False):
         self.build = build
         bands = build.bands
         bits = rng.choice([24, 24, 20, 16, 12, 8, 3]) if w_bits is None else w_bits
@@ -109,6 +116,36 @@ class Line:
         elif w_exp is None:
             w_exp = rng.randint(-40, 10)
         self.w_exp = w_exp
+        self.invalid = invalid
+        self.const_bad = set(const_bad)
+        self._filter(rng, coefs, consts)
+
+    def _filter(self, rng, coefs, consts):
+        """Coefficients, constants, target mask and exponents of the half.
+        A build without targets draws nothing, so its stimulus is unchanged."""
+        targets = self.build.targets
+        bands = self.build.bands
+        if coefs is None:
+            coefs = [[self._mant(rng, 24) for _ in range(bands)] for _ in range(targets)]
+        self.coefs = coefs
+        if consts is None:
+            consts = [self._const(rng, k) for k in range(targets)]
+        self.consts = consts
+        self.mf_mask = 0
+        self.mf_ev = []
+        if targets:
+            full = (1 << targets) - 1
+            self.mf_mask = full if rng.random() < 0.4 else rng.randrange(1 << targets)
+            self.mf_ev = [rng.randint(sm.EV_MIN, sm.EV_MAX) for _ in range(targets)]
+
+    def _const(self, rng, k):
+        """c_k as a run forms it, or any value of the legal range."""
+        pick = rng.random()
+        if pick < 0.4:
+            return sum(v * m for v, m in zip(self.coefs[k], self.mu))
+        if pick < 0.5:
+            return rng.choice([sm.CONST_MAX, -sm.CONST_MAX, 0])
+        return rng.randint(-sm.CONST_MAX, sm.CONST_MAX)
 
     def _mid_count(self, w_exp):
         return sum(0 < sm.norm(shift, rows, w_exp) < sm.D_MAX for shift, rows in self.parts)
@@ -153,21 +190,40 @@ class Line:
         return 0
 
     def w_read(self, q, addr):
-        ok = int((q, addr) not in self.w_bad)
+        ok = int((q, addr) not in self.w_bad and not self.invalid)
         data = self.words[addr] if addr < len(self.words) else 0
         return data, ok, None
 
     def mu_read(self, q, band):
-        return self.mu[band], int((q, band) not in self.mu_bad)
+        return self.mu[band], int((q, band) not in self.mu_bad and not self.invalid)
+
+    def mu_word(self, q, band):
+        return sm.mu_word(self.mu[band], [c[band] for c in self.coefs])
+
+    def const_read(self, q, k):
+        return self.consts[k], int((q, k) not in self.const_bad and not self.invalid)
+
+    def half(self, q):
+        """Target mask and exponents returned with the W words of slot q."""
+        return self.mf_mask, self.mf_ev
 
     def pixel_exists(self, p):
         return p < self.build.pixels
 
     def slot_bad(self, q):
         """Pixel-slot q used a bad W word (read in slot q+1) or a bad mu."""
-        if any(b[0] == q for b in self.mu_bad):
+        if self.invalid or any(b[0] == q for b in self.mu_bad):
             return True
         return any(w[0] == q + 1 for w in self.w_bad)
+
+    def filter_bad(self, q):
+        """Pixel slot q read a bad mu or constant word."""
+        return (self.invalid or any(b[0] == q for b in self.mu_bad)
+                or any(c[0] == q for c in self.const_bad))
+
+    def expected_filter(self, p):
+        q = p // self.build.lanes
+        return filter_expect(self, self, p, self.filter_bad(q))
 
     def expected(self, p):
         q = p // self.build.lanes
@@ -191,7 +247,8 @@ class SegLine:
 
     exp_noise = True
 
-    def __init__(self, build, rng, segments, exps=None, w_bad=(), mu_bad=()):
+    def __init__(self, build, rng, segments, exps=None, w_bad=(), mu_bad=(),
+                 const_bad=(), invalid_segs=()):
         self.build = build
         b = build
         self.segments = segments
@@ -216,6 +273,10 @@ class SegLine:
             self._invalidate(self.owner[q - 1], self.w_cycle(q, w))
         for q, band in self.mu_bad:
             self._invalidate(self.owner[q], self.mu_cycle(q, band))
+        for q, k in const_bad:
+            self._invalidate(self.owner[q], self.const_cycle(q, k))
+        for seg in invalid_segs:
+            self._invalidate(seg, -1)
 
     def _aim(self, rng):
         """Exponents that leave most d of each segment unsaturated, made
@@ -241,6 +302,9 @@ class SegLine:
 
     def mu_cycle(self, q, band):
         return q * self.build.sc + band * self.build.wpb
+
+    def const_cycle(self, q, k):
+        return q * self.build.sc + self.build.const_cyc + k
 
     def _ok(self, seg, cycle):
         return int(cycle < self.invalid_from.get(seg, cycle + 1))
@@ -268,6 +332,28 @@ class SegLine:
         seg = self.owner[q]
         return self.coef[seg].mu[band], self._ok(seg, self.mu_cycle(q, band))
 
+    def mu_word(self, q, band):
+        return self.coef[self.owner[q]].mu_word(q, band)
+
+    def const_read(self, q, k):
+        seg = self.owner[q]
+        return self.coef[seg].consts[k], self._ok(seg, self.const_cycle(q, k))
+
+    def half(self, q):
+        return self.coef[self.owner[q - 1]].half(q)
+
+    def filter_bad(self, q):
+        """Pixel slot q reads its mu and constant words in slot q."""
+        b = self.build
+        seg = self.owner[q]
+        cycles = [self.mu_cycle(q, band) for band in range(b.bands)]
+        cycles += [self.const_cycle(q, k) for k in range(b.targets)]
+        return not all(self._ok(seg, c) for c in cycles)
+
+    def expected_filter(self, p):
+        q = p // self.build.lanes
+        return filter_expect(self, self.coef[self.owner[q]], p, self.filter_bad(q))
+
     def pixel_exists(self, p):
         return p < self.build.pixels
 
@@ -292,6 +378,19 @@ class SegLine:
         return d, self.stat[p], int(bad), int(exists), self.x[p]
 
 
+def filter_expect(line, coef, p, bad):
+    """F_k, target mask and exponents of pixel p. A pixel that read a bad
+    mu or constant word, or does not exist, gives F = 0 and no target."""
+    if bad or not line.pixel_exists(p):
+        values = [0] * len(coef.consts)
+        mask = 0
+    else:
+        values = [sm.filter_value(line.x[p], coef.coefs[k], coef.consts[k])
+                  for k in range(len(coef.consts))]
+        mask = coef.mf_mask
+    return values, mask, coef.mf_ev
+
+
 # ============================================================================
 # Bench
 # ============================================================================
@@ -300,11 +399,16 @@ class Bench:
         self.dut = dut
         self.build = Build(dut)
         self.rng = random.Random(seed)
+        # Noise on the filter inputs has a stream of its own
+        self.noise = random.Random(seed ^ 0x6D66)
         self.errors = []
         self.checked = 0
         self.saturated = 0
         self.zero = 0
         self.mid = 0
+        self.mf_checked = 0
+        self.mf_valid = 0
+        self.mf_cleared = 0
 
     async def reset(self):
         dut = self.dut
@@ -315,6 +419,10 @@ class Bench:
         dut.i_w_ok.value = 0
         dut.i_w_exp.value = 0
         dut.i_seg.value = 0
+        dut.i_const_rdata.value = 0
+        dut.i_const_ok.value = 0
+        dut.i_mf_mask.value = 0
+        dut.i_mf_ev.value = 0
         self._feed_idle()
         for _ in range(4):
             await RisingEdge(dut.i_clk)
@@ -329,7 +437,7 @@ class Bench:
         dut.i_feed_first.value = self.rng.randrange(2)
         dut.i_feed_last.value = self.rng.randrange(2)
         dut.i_feed_x.value = self.rng.randrange(1 << (16 * lanes))
-        dut.i_feed_mu.value = self.rng.randrange(1 << 32)
+        dut.i_feed_mu.value = self.rng.randrange(1 << self.build.mu_w)
         dut.i_feed_mu_ok.value = self.rng.randrange(2)
         dut.i_feed_stat.value = self.rng.randrange(1 << (3 * lanes))
         dut.i_feed_pix.value = self.rng.randrange(1 << lanes)
@@ -340,6 +448,7 @@ class Bench:
         sched = []
         feed = {}
         reads = {}
+        creads = {}
         expect = {}
         origin = 0
         for line in lines:
@@ -352,6 +461,9 @@ class Bench:
             for q in range(1, b.slots + 1):
                 for w in range(b.w_words):
                     reads[origin + q * b.sc + w] = (line, q, w)
+            for q in range(b.slots):
+                for k in range(b.targets):
+                    creads[origin + q * b.sc + b.const_cyc + k] = (line, q, k)
             for q in range(2, b.slots + 2):
                 for k in range(b.lanes):
                     cycle = origin + q * b.sc + sm.LANE_BASE + k + b.d_cycle
@@ -361,7 +473,7 @@ class Bench:
             origin += b.sched + gap
         for _ in range(b.sc + b.d_cycle + 16):
             sched.append((0, None))
-        return sched, feed, reads, expect
+        return sched, feed, reads, creads, expect
 
     def _drive_feed(self, line, q, band):
         b = self.build
@@ -385,8 +497,8 @@ class Bench:
         dut.i_feed_first.value = int(band == 0)
         dut.i_feed_last.value = int(last)
         dut.i_feed_x.value = x_word
-        mu, mu_ok = line.mu_read(q, band)
-        dut.i_feed_mu.value = mu
+        _, mu_ok = line.mu_read(q, band)
+        dut.i_feed_mu.value = line.mu_word(q, band)
         dut.i_feed_mu_ok.value = mu_ok
         dut.i_feed_stat.value = stat_word
         dut.i_feed_pix.value = pix_word
@@ -423,6 +535,7 @@ class Bench:
                 self._error(f"{tag}: pix {pix}, expected {pix_want}")
             if got != d_want:
                 self._error(f"{tag}: d {got:#x}, expected {d_want:#x}")
+            self._check_filter(tag, k, line, p)
             if not pix_want:
                 continue
             if stat != stat_want:
@@ -440,11 +553,79 @@ class Bench:
             self.zero += int(d_want == 0)
             self.mid += int(0 < d_want < sm.D_MAX)
 
+    def _check_filter(self, tag, lane, line, p):
+        """F_k, mask and exponents of the pixel, all zero without targets."""
+        b = self.build
+        dut = self.dut
+        slots = b.target_slots
+        f_bits = str(dut.o_lane_mf_f.value)
+        mask_bits = str(dut.o_lane_mf_mask.value)
+        ev_bits = str(dut.o_lane_mf_ev.value)
+        if b.targets:
+            values, mask, evs = line.expected_filter(p)
+        else:
+            values, mask, evs = [0], 0, [0]
+
+        def field(bits, index, width):
+            lsb = (lane * slots + index) * width
+            return bits[len(bits) - lsb - width:len(bits) - lsb]
+
+        for k in range(slots):
+            got = field(f_bits, k, sm.MF_F_W)
+            if got != format(values[k] & MASK64, "064b"):
+                self._error(f"{tag}: F[{k}] {got}, expected {values[k] & MASK64:#018x}")
+            got = field(mask_bits, k, 1)
+            if got != str((mask >> k) & 1):
+                self._error(f"{tag}: mask[{k}] {got}, expected {(mask >> k) & 1}")
+            got = field(ev_bits, k, sm.EV_W)
+            if got != format(evs[k] & 0xFF, "08b"):
+                self._error(f"{tag}: ev[{k}] {got}, expected {evs[k] & 0xFF:#04x}")
+        self.mf_checked += 1
+        self.mf_valid += bin(mask).count("1")
+        self.mf_cleared += int(b.targets > 0 and mask == 0)
+
+    def _drive_half(self, half):
+        dut = self.dut
+        b = self.build
+        if half is None:
+            dut.i_mf_mask.value = self.noise.randrange(1 << b.target_slots)
+            dut.i_mf_ev.value = self.noise.randrange(1 << (8 * b.target_slots))
+            return
+        mask, evs = half
+        dut.i_mf_mask.value = mask
+        dut.i_mf_ev.value = sum((e & 0xFF) << (8 * k) for k, e in enumerate(evs))
+
+    def _const_cycle(self, cycle, creads, creturns):
+        """Constant reads against the plan, and their returns."""
+        b = self.build
+        dut = self.dut
+        ret = creturns.pop(cycle, None)
+        if ret is not None:
+            dut.i_const_rdata.value = ret[0] & MASK64
+            dut.i_const_ok.value = ret[1]
+        elif b.targets:
+            dut.i_const_rdata.value = self.noise.randrange(1 << 64)
+            dut.i_const_ok.value = self.noise.randrange(2)
+        rd = int(dut.o_const_rd.value)
+        planned = creads.get(cycle)
+        if rd != int(planned is not None):
+            self._error(f"cycle {cycle}: const_rd {rd}, expected {int(planned is not None)}")
+        if rd and planned is not None:
+            c_line, q, k = planned
+            addr = int(dut.o_const_addr.value)
+            if addr != b.bands + k:
+                self._error(f"cycle {cycle}: const_addr {addr}, expected {b.bands + k}")
+            value, ok = c_line.const_read(q, k)
+            if not ok:
+                value = self.noise.randrange(1 << 64)
+            creturns[cycle + sm.EDAC_RD_LAT] = (value, ok)
+
     async def run(self, lines, gap=3):
         b = self.build
         dut = self.dut
-        sched, feed, reads, expect = self._plan(lines, gap)
+        sched, feed, reads, creads, expect = self._plan(lines, gap)
         returns = {}
+        creturns = {}
         exp_line = None
         seg_slot = None
         for cycle, (word, line) in enumerate(sched):
@@ -465,6 +646,7 @@ class Bench:
             elif cycle - 1 in feed:
                 self._feed_idle()
             ret = returns.pop(cycle, None)
+            self._drive_half(ret[3] if ret is not None else None)
             if ret is not None:
                 dut.i_w_rdata.value = ret[0]
                 dut.i_w_ok.value = ret[1]
@@ -486,12 +668,15 @@ class Bench:
                     data, ok, exp = r_line.w_read(q, addr)
                     if not ok:
                         data = self.rng.randrange(1 << 96)
-                    returns[cycle + sm.EDAC_RD_LAT] = (data, ok, exp)
+                    returns[cycle + sm.EDAC_RD_LAT] = (data, ok, exp, r_line.half(q))
+            self._const_cycle(cycle, creads, creturns)
             self._check_outputs(cycle, int(dut.o_lane_d_valid.value), expect)
 
     def finish(self, min_checked):
         self.dut._log.info(f"{self.checked} pixels checked, {self.saturated} saturated, "
                            f"{self.zero} zero, {self.mid} between")
+        self.dut._log.info(f"filter: {self.build.targets} targets, {self.mf_checked} pixels, "
+                           f"{self.mf_valid} valid targets, {self.mf_cleared} pixels cleared")
         assert not self.errors, f"{len(self.errors)} mismatches, first: {self.errors[0]}"
         assert self.checked >= min_checked, f"only {self.checked} pixels checked"
 
@@ -677,3 +862,77 @@ async def test_segment_errors(dut):
     await bench.run(lines)
     bench.finish(b.pixels * len(lines))
     assert bench.zero >= 2 * b.lanes, "bad-bank pixels not seen"
+
+
+# ============================================================================
+# Matched filter
+# ============================================================================
+@cocotb.test()
+async def test_filter_ranges(dut):
+    """Ends of the ranges: vm = -2^23 and 2^23 - 1 with x = 0xFFFF and 0,
+    c_k at +-(2^61 - 1) and 0, and the largest |F| of the build. A build
+    without targets must read no constant and give zero values and masks."""
+    bench = Bench(dut, seed_of("filter_ranges"))
+    await bench.reset()
+    b = bench.build
+    rng = bench.rng
+    bands = b.bands
+    targets = b.targets
+    lanes = b.slots * b.lanes
+    ones = {p: [0xFFFF] * bands for p in range(lanes) if p % 3 != 2}
+    ends = {p: [rng.choice([0, 0xFFFF]) for _ in range(bands)] for p in range(lanes)}
+    vm_min = [[sm.WM_MIN] * bands for _ in range(targets)]
+    vm_max = [[sm.WM_MAX] * bands for _ in range(targets)]
+    vm_mixed = [[[sm.WM_MIN, sm.WM_MAX][(k + j) % 2] for j in range(bands)]
+                for k in range(targets)]
+    lines = [
+        Line(b, rng, x_fixed=ones, coefs=vm_min, consts=[sm.CONST_MAX] * targets),
+        Line(b, rng, x_fixed=ones, coefs=vm_max, consts=[-sm.CONST_MAX] * targets),
+        Line(b, rng, x_fixed=ends, coefs=vm_mixed,
+             consts=[[sm.CONST_MAX, -sm.CONST_MAX, 0][k % 3] for k in range(targets)]),
+        Line(b, rng, x_kind="huge"),
+    ]
+    for line in lines[:3]:
+        line.mf_mask = (1 << targets) - 1
+    if targets:
+        low = sm.filter_value([0xFFFF] * bands, vm_min[0], sm.CONST_MAX)
+        high = sm.filter_value([0xFFFF] * bands, vm_max[0], -sm.CONST_MAX)
+        assert low == -(bands * (1 << 23) * 0xFFFF << 16) - sm.CONST_MAX, low
+        assert high == (bands * sm.WM_MAX * 0xFFFF << 16) + sm.CONST_MAX, high
+    await bench.run(lines, gap=0)
+    bench.finish(b.pixels * len(lines))
+    if targets:
+        assert bench.mf_valid >= 3 * b.pixels * targets, "too few valid targets"
+
+
+@cocotb.test()
+async def test_filter_errors(dut):
+    """Uncorrectable constant and mu words, an invalid half, and a segment
+    whose half is invalid beside one that a bad constant word invalidates."""
+    bench = Bench(dut, seed_of("filter_errors"))
+    await bench.reset()
+    b = bench.build
+    rng = bench.rng
+    targets = b.targets
+    const_bad = []
+    if targets:
+        const_bad = [(rng.randrange(b.slots), rng.randrange(targets)), (0, targets - 1),
+                     (b.slots - 1, 0)]
+    lines = [
+        Line(b, rng, const_bad=const_bad, mu_bad=[(rng.randrange(b.slots), b.bands - 1)]),
+        Line(b, rng, invalid=True),
+    ]
+    if b.slots >= 2:
+        last = seg_slots(b.slots, 2, 0) - 1
+        bad = [(last, targets - 1)] if targets else []
+        lines.append(SegLine(b, rng, 2, invalid_segs=[1], const_bad=bad))
+        lines.append(SegLine(b, rng, 2, invalid_segs=[0]))
+    lines.append(Line(b, rng))
+    for line in lines:
+        if isinstance(line, Line):
+            line.mf_mask = (1 << targets) - 1
+    await bench.run(lines)
+    bench.finish(b.pixels * len(lines))
+    if targets:
+        assert bench.mf_cleared >= b.pixels + 3 * b.lanes, "too few cleared pixels"
+        assert bench.mf_valid > 0, "no valid target"
