@@ -323,6 +323,17 @@ of four mantissas. The norm of the previous slot's pixel uses the same multiplie
 for D/4 cycles of each slot. The cycles of a slot in which the W bank is not
 read are free for scrub write-backs and the walker.
 
+In a build with targets each lane also has one 16 x 24 multiplier of MUL_LAT
+stages per target, which forms x_b x vm_kb while the vector is loaded, the
+coefficients coming with mu_b in the mu word of band b. The products are
+summed exactly in carry-save form, and the constant c_k, read from mu word
+D + k at slot cycle (D - 1) x WPB + 1 + k of the feed slot, is folded in
+after the last band to give F_k = 2\ :sup:`16` acc_k - c_k. F_k waits in the
+lane with the target mask and exponents ev_k of the half, which come with
+W word 0 of the pixel's transform, and all three reach the record former in
+the cycle of d. A pixel that read a bad mu or constant word, or that does
+not exist, gives F_k = 0 and no valid target.
+
 5.4 Record former
 -----------------
 
