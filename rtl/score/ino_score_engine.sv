@@ -84,6 +84,10 @@ module ino_score_engine
   localparam logic [SLOT_W-1:0] SLOT_LAST  = SLOT_W'(SLOTS);
   localparam logic [SLOT_W-1:0] SLOT_FINAL = SLOT_W'(SLOTS + 1);
 
+  // Constant word reads, target 0 one cycle after the last mu read
+  localparam int                CONST_CYC  = (DET_BANDS - 1) * words_per_band(LANES) + 1;
+  localparam logic [SLOT_W-1:0] FEED_SLOTS = SLOT_W'(SLOTS);
+
   // ==========================================================================
   // W reads, slots 1 to SLOTS, cycles 0 to W_WORDS-1
   // ==========================================================================
@@ -285,9 +289,6 @@ module ino_score_engine
   logic            [MF_TARGETS-1:0][EV_W-1:0] lane_ev   [LANES];
 
   if (TARGETS > 0) begin : g_mf
-    localparam int CONST_CYC = (DET_BANDS - 1) * words_per_band(LANES) + 1;
-    localparam logic [SLOT_W-1:0] FEED_SLOTS = SLOT_W'(SLOTS);
-
     typedef struct packed {
       logic                valid;
       logic [TARGET_W-1:0] target;
@@ -380,22 +381,6 @@ module ino_score_engine
       assign lane_mask[k]  = mask_r[k];
       assign lane_ev[k]    = ev_r[k];
     end
-
-`ifndef SYNTHESIS
-    // A constant read takes a cycle without a mu read of the feed, in a
-    // slot that loads pixels
-    a_const_free :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_const_rd |-> ##FEED_OUT_LAT !i_feed_valid);
-
-    a_const_read :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_const_rd |-> i_sched.run && (i_sched.slot < FEED_SLOTS)
-                     && (i_sched.cyc == CYC_W'(CONST_CYC) + CYC_W'(const_target_r))
-                     && (o_const_addr >= CONST_ADDR_W'(DET_BANDS))
-                     && ({1'b0, o_const_addr} < (CONST_ADDR_W + 1)'(DET_BANDS + TARGETS)));
-
-`endif
   end else begin : g_no_mf
     logic unused_mf;
 
@@ -495,6 +480,22 @@ module ino_score_engine
   a_feed_band :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_feed_valid |-> {1'b0, i_feed_band} < 7'(DET_BANDS));
+
+  // A constant read takes a cycle without a mu read of the feed, in a slot
+  // that loads pixels, and target k reads word DET_BANDS + k
+  if (TARGETS > 0) begin : g_mf_checks
+    a_const_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_const_rd |-> ##FEED_OUT_LAT !i_feed_valid);
+
+    a_const_read :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_const_rd |-> i_sched.run && (i_sched.slot < FEED_SLOTS)
+                     && (o_const_addr >= CONST_ADDR_W'(DET_BANDS))
+                     && ({1'b0, o_const_addr} < (CONST_ADDR_W + 1)'(DET_BANDS + TARGETS))
+                     && (i_sched.cyc == CYC_W'(CONST_CYC) + CYC_W'(o_const_addr)
+                                        - CYC_W'(DET_BANDS)));
+  end
 `endif
 
 endmodule

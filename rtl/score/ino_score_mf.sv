@@ -40,12 +40,21 @@ module ino_score_mf
     logic [MF_F_W-1:0] carry;
   } mf_wide_t;
 
+  // Low chunk resolved
   typedef struct packed {
-    logic [MF_F_W-MF_LOW_W-1:0] save;
-    logic [MF_F_W-MF_LOW_W-1:0] carry;
+    logic [MF_F_W-MF_CHUNK_W-1:0] save;
+    logic [MF_F_W-MF_CHUNK_W-1:0] carry;
+    logic                         cin;
+    logic [   MF_CHUNK_W-1:0]     low;
+  } mf_low_t;
+
+  // Two chunks resolved
+  typedef struct packed {
+    logic [MF_F_W-MF_MID_W-1:0] save;
+    logic [MF_F_W-MF_MID_W-1:0] carry;
     logic                       cin;
-    logic [MF_LOW_W-1:0]        low;
-  } mf_half_t;
+    logic [     MF_MID_W-1:0]   low;
+  } mf_mid_t;
 
   function automatic mf_rows_t acc_step(input mf_rows_t acc, input logic [MF_ROW_W-1:0] term);
     mf_rows_t sum;
@@ -70,14 +79,26 @@ module ino_score_mf
     return sum;
   endfunction
 
-  function automatic mf_half_t resolve_half(input mf_wide_t x);
-    mf_half_t          part;
-    logic [MF_LOW_W:0] sum;
-    sum        = {1'b0, x.save[MF_LOW_W-1:0]} + {1'b0, x.carry[MF_LOW_W-1:0]};
-    part.low   = sum[MF_LOW_W-1:0];
-    part.cin   = sum[MF_LOW_W];
-    part.save  = x.save[MF_F_W-1:MF_LOW_W];
-    part.carry = x.carry[MF_F_W-1:MF_LOW_W];
+  function automatic mf_low_t resolve_low(input mf_wide_t x);
+    mf_low_t             part;
+    logic [MF_CHUNK_W:0] sum;
+    sum        = {1'b0, x.save[MF_CHUNK_W-1:0]} + {1'b0, x.carry[MF_CHUNK_W-1:0]};
+    part.low   = sum[MF_CHUNK_W-1:0];
+    part.cin   = sum[MF_CHUNK_W];
+    part.save  = x.save[MF_F_W-1:MF_CHUNK_W];
+    part.carry = x.carry[MF_F_W-1:MF_CHUNK_W];
+    return part;
+  endfunction
+
+  function automatic mf_mid_t resolve_mid(input mf_low_t x);
+    mf_mid_t             part;
+    logic [MF_CHUNK_W:0] sum;
+    sum = {1'b0, x.save[MF_CHUNK_W-1:0]} + {1'b0, x.carry[MF_CHUNK_W-1:0]}
+        + (MF_CHUNK_W + 1)'(x.cin);
+    part.low   = {sum[MF_CHUNK_W-1:0], x.low};
+    part.cin   = sum[MF_CHUNK_W];
+    part.save  = x.save[MF_F_W-MF_CHUNK_W-1:MF_CHUNK_W];
+    part.carry = x.carry[MF_F_W-MF_CHUNK_W-1:MF_CHUNK_W];
     return part;
   endfunction
 
@@ -172,13 +193,15 @@ module ino_score_mf
   // Accumulate, then F = 2^16 acc - c
   // ==========================================================================
   // The sum stays in carry-save rows, which the constant stage folds in
-  // before the two carry-propagate halves. These stages run freely, and
-  // the hand-over takes F once the last product and constant have settled.
-  mf_rows_t                               acc_r  [TARGETS];
-  logic     [MF_CONST_W-1:0]              const_r[TARGETS];
-  mf_wide_t                               fold_r [TARGETS];
-  mf_half_t                               half_r [TARGETS];
-  logic     [   TARGETS-1:0][MF_F_W-1:0]  f_r;
+  // before three carry-propagate stages of a chunk each. These stages run
+  // freely, and the hand-over takes F once the last product and constant
+  // have settled.
+  mf_rows_t                              acc_r  [TARGETS];
+  logic     [MF_CONST_W-1:0]             const_r[TARGETS];
+  mf_wide_t                              fold_r [TARGETS];
+  mf_low_t                               low_r  [TARGETS];
+  mf_mid_t                               mid_r  [TARGETS];
+  logic     [   TARGETS-1:0][MF_F_W-1:0] f_r;
 
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < TARGETS; k++) begin
@@ -190,9 +213,10 @@ module ino_score_mf
         const_r[k] <= i_const.value;
       end
       fold_r[k] <= fold_constant(acc_r[k], const_r[k]);
-      half_r[k] <= resolve_half(fold_r[k]);
-      f_r[k]    <= {half_r[k].save + half_r[k].carry + (MF_F_W - MF_LOW_W)'(half_r[k].cin),
-                    half_r[k].low};
+      low_r[k]  <= resolve_low(fold_r[k]);
+      mid_r[k]  <= resolve_mid(low_r[k]);
+      f_r[k]    <= {mid_r[k].save + mid_r[k].carry + (MF_F_W - MF_MID_W)'(mid_r[k].cin),
+                    mid_r[k].low};
     end
   end
 
@@ -215,17 +239,28 @@ module ino_score_mf
   // ==========================================================================
   // Hand-over, F waits with the pixel until its d
   // ==========================================================================
-  logic                           take;
-  logic [TARGETS-1:0][MF_F_W-1:0] f_act_r;
-  logic [TARGETS-1:0]             mask_act_r;
-  logic [TARGETS-1:0][  EV_W-1:0] ev_act_r;
+  // The take flag is held in one copy per target, each driving the select
+  // of one F word. Its inputs settle four cycles before the hand-over, so a
+  // copy a cycle old is still exact.
+  (* keep *) logic [TARGETS-1:0]             take_r;
+  logic            [TARGETS-1:0][MF_F_W-1:0] f_act_r;
+  logic            [TARGETS-1:0]             mask_act_r;
+  logic            [TARGETS-1:0][  EV_W-1:0] ev_act_r;
 
-  assign take = pix_r && !bad_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      take_r <= '0;
+    end else begin
+      take_r <= {TARGETS{pix_r && !bad_r}};
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (i_hand_over) begin
-      f_act_r <= take ? f_r : '0;
-      o_f     <= f_act_r;
+      for (int k = 0; k < TARGETS; k++) begin
+        f_act_r[k] <= take_r[k] ? f_r[k] : '0;
+      end
+      o_f <= f_act_r;
     end
   end
 
@@ -236,7 +271,7 @@ module ino_score_mf
       o_mask     <= '0;
       o_ev       <= '0;
     end else if (i_hand_over) begin
-      mask_act_r <= take ? half_mask_r : '0;
+      mask_act_r <= half_mask_r & take_r;
       ev_act_r   <= half_ev_r;
       o_mask     <= mask_act_r;
       o_ev       <= ev_act_r;
@@ -246,8 +281,12 @@ module ino_score_mf
   // ==========================================================================
   // Assertions
   // ==========================================================================
+  if (MF_ROW_W < MF_ACC_W) begin : g_rows_short
+    $error("accumulator rows of %0d bits cannot hold acc", MF_ROW_W);
+  end
+
 `ifndef SYNTHESIS
-  localparam int SETTLE = 3;
+  localparam int SETTLE = 4;
 
   logic [TARGET_W:0] const_count_r;
 
@@ -273,13 +312,17 @@ module ino_score_mf
   a_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_hand_over |-> !$past(prod_valid_r[MUL_LAT], 1) && !$past(prod_valid_r[MUL_LAT], 2)
-                    && !$past(prod_valid_r[MUL_LAT], SETTLE)
+                    && !$past(prod_valid_r[MUL_LAT], 3) && !$past(prod_valid_r[MUL_LAT], SETTLE)
                     && !$past(i_const.valid, 1) && !$past(i_const.valid, 2)
-                    && !$past(i_const.valid, SETTLE));
+                    && !$past(i_const.valid, 3) && !$past(i_const.valid, SETTLE));
 
   a_const_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_hand_over && pix_r |-> const_count_r == (TARGET_W + 1)'(TARGETS));
+
+  a_take_steady :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_hand_over |-> take_r == {TARGETS{pix_r && !bad_r}});
 `endif
 
 endmodule

@@ -150,8 +150,9 @@ package ino_score_pkg;
   // ==========================================================================
   // Accumulator rows keep the bits of acc that reach F = 2^16 acc - c, so
   // two rows placed at bit 16 sum to F modulo 2^64 without a resolve first
-  localparam int MF_ROW_W = MF_F_W - MU_FRAC;
-  localparam int MF_LOW_W = MF_F_W / 2;
+  localparam int MF_ROW_W   = MF_F_W - MU_FRAC;
+  localparam int MF_CHUNK_W = (MF_F_W + 2) / 3;
+  localparam int MF_MID_W   = 2 * MF_CHUNK_W;
 
   // Constant word on its way down the lane chain
   typedef struct packed {
