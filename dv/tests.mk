@@ -182,6 +182,10 @@ test-top-long:
 	  if [ -z "$$long" ]; then echo "test-top-long: the runs list holds no long build"; \
 	  else $(TOP_RUN) -j $(NPROC) $$long; fi
 
+# Builds kept out of CI for their length, on the simulator
+test-top-extra:
+	@$(TOP_RUN) -j $(NPROC) $$($(TOP_RUN) -o)
+
 # ============================================================================
 # Long runs outside the regression
 # ============================================================================
@@ -189,7 +193,7 @@ test-top-long:
 # tests on the simulator, in a folder of their own.
 TOP_RUN_SIM := cd $(ROOT) && BUILD_DIR=$(BUILD)/top-sim TOP_VERILATOR_BUILDS= dv/tests/run_top.sh
 
-.PHONY: test-long test-long-sim test-default-window test-default-window-sim \
+.PHONY: test-top-extra test-long test-long-sim test-default-window test-default-window-sim \
         test-segment-window
 
 # Default datapath at BLOCK_LINES 2 and WINDOW_BLOCKS 2, on-board statistics

@@ -7,9 +7,12 @@
 # run_top.sh -x JOB                 run one job of the list
 # run_top.sh -s [BUILD...]          results of the builds' last runs
 # run_top.sh -n                     names of the long builds
+# run_top.sh -o                     names of the builds run outside CI
 # run_top.sh -c                     check the covered list against the builds
 # No build names selects every build but default and the long builds, whose
 # names end in _long: single runs too long for CI, run by make test-top-long.
+# The builds of outside_ci below are left out the same way and run on the
+# simulator by make test-top-extra.
 # The builds named in TOP_VERILATOR_BUILDS (the long builds unless set) run on
 # Verilator without coverage, and every other build runs on the simulator.
 # With TOP_COVERED naming a covered list, a test that a coverage run runs at
@@ -27,7 +30,7 @@ covered_file="${TOP_COVERED:-}"
 jobs=1
 mode=run
 job=""
-while getopts "j:lx:snc" opt; do
+while getopts "j:lx:snco" opt; do
   case "$opt" in
     j) jobs="$OPTARG" ;;
     l) mode=list ;;
@@ -35,7 +38,8 @@ while getopts "j:lx:snc" opt; do
     s) mode=summary ;;
     n) mode=long ;;
     c) mode=check ;;
-    *) echo "usage: run_top.sh [-j JOBS | -l | -x JOB | -s | -n | -c] [BUILD...]" >&2; exit 2 ;;
+    o) mode=outside ;;
+    *) echo "usage: run_top.sh [-j JOBS | -l | -x JOB | -s | -n | -c | -o] [BUILD...]" >&2; exit 2 ;;
   esac
 done
 shift $((OPTIND - 1))
@@ -93,6 +97,10 @@ runs=(
 # because the long tests reach no signal below its ports. One thread is the
 # default because a threaded model slows down badly on a loaded machine.
 verilator_builds="${TOP_VERILATOR_BUILDS-defwin_long fullwin_long segwin_long}"
+
+# Far ends of D and PIXELS and two of the three soaks, each over 5 minutes
+# on the simulator, kept out of CI to hold it near an hour
+outside_ci="range_d64 range_mid target_d64 walker_d36 soak_odd soak_bl4"
 verilator_env=(VERILATOR_COVERAGE=0 VERILATOR_PUBLIC_DEPTH=1
                VERILATOR_OPT="${TOP_VERILATOR_OPT:--O2}"
                VERILATOR_THREADS="${TOP_VERILATOR_THREADS:-1}")
@@ -120,11 +128,16 @@ if [[ "$mode" == long ]]; then
   done
   exit 0
 fi
+if [[ "$mode" == outside ]]; then
+  echo "$outside_ci"
+  exit 0
+fi
 selected=()
 for entry in "${runs[@]}"; do
   name="${entry%% *}"
   if [[ ${#wanted[@]} -eq 0 ]]; then
-    [[ "$name" != "default" && "$name" != *_long ]] && selected+=("$entry")
+    [[ "$name" != "default" && "$name" != *_long && " $outside_ci " != *" $name "* ]] \
+      && selected+=("$entry")
   else
     for w in "${wanted[@]}"; do
       [[ "$w" == "$name" ]] && selected+=("$entry")
