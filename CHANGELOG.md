@@ -1,5 +1,24 @@
 # Changelog
 
+## Unreleased
+
+### Design
+* Matched-filter mode, units not yet joined at the top level: the score
+  lanes' filter multipliers and F_k, the record former's exact threshold
+  compares, best-target choice, binary32 conversion and target record, the
+  coefficient banks' filter words, constant reads and host staging word,
+  the signature table with its block-start commit and background copy, and
+  the matched-filter registers with the C header. Each has a parameter
+  TARGETS, 0 by default, and the block is unchanged.
+* Specification of the mode and of the factorization engine's filter step.
+
+### Verification
+* Model, float64 reference and scenes for the matched-filter mode, unit
+  benches of the new paths at TARGETS 1, 4 and 8, and proofs of the
+  signature table's single access and commit timing.
+* Six long top-level builds run under `make test-top-extra`, outside CI.
+* A mutant row with an equivalence proof tries the proof before its test.
+
 ## 1.1
 
 Release 1.1. Changes since release 1.0.

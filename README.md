@@ -81,6 +81,12 @@ synthesis (Changelog, 1.1).
   by CTRL.SEGMENTED. With the bit clear the block is the global detector.
 * AXI4-Lite register file, C header in `sw/ino_rxd_regs.h`.
 
+The matched-filter mode (Inowroclaw-RXD Specification, sections 10.9 and 12)
+is being built and is not part of the block yet. Its units carry a build
+parameter TARGETS that the top level does not have, so every build is the
+block of release 1.1. Each unit is tested alone at TARGETS 0, 1, 4 and 8
+(known issue 12).
+
 ## Record timing
 
 The record of pixel p of a line leaves the core on the record tap at
@@ -215,6 +221,7 @@ Targets outside CI:
 | `make test-long` | default datapath, BLOCK_LINES 2 and WINDOW_BLOCKS 2, through a window fill, on a Verilator model (`make test-long-sim` on the simulator) | 11 min on one core (75 min on the simulator) |
 | `make test-default-window` | default build through its first window fill and swap (73 lines), on a Verilator model (`make test-default-window-sim` on the simulator) | 131 min on one core with other work on the machine (release 1.1) |
 | `make test-segment-window` | default datapath with SEGMENTS 4, BLOCK_LINES 4 and WINDOW_BLOCKS 2 through a segmented window fill (13 lines), on a Verilator model | 18 min on one core, compile included, beside another long run |
+| `make test-top-extra` | six top-level builds over five minutes each on the simulator: range_d64, range_mid, target_d64, walker_d36, soak_odd and soak_bl4 | about 80 CPU minutes by the job times kept in `dv/tests/top_seconds.txt`, not yet run alone |
 | `make coverage-long` | coverage with the engine at D = 64 | not measured |
 | `make -C formal secded-every-width` | SECDED single and double flips with free data, BDD proofs at every data width from 4 to 256 bits | 22 min on three jobs |
 
@@ -422,3 +429,23 @@ Each item is a missing feature, a missed target or a known weakness.
     and stays outside CI. The gate-level runs other than the start from
     unknown state use cell models written from the Liberty functions,
     because the kit's models are six to seven times slower.
+12. The matched-filter mode is not built yet. The specification (sections
+    10.9 and 12) and the interface (sections 3, 4.7 to 4.9) define it, and
+    the reference model, the float64 reference and the scene generators have
+    it, with self-checks of its roundings and of f_k against float64 within
+    2^-10 at condition numbers up to 1e5 (`make test-model`). The score
+    lanes' filter path, the record former's decisions and target record, the
+    coefficient banks' filter words and host staging, the signature table
+    (with its proofs) and the matched-filter registers are built and pass
+    their unit benches at TARGETS 0, 1, 4 and 8. Not yet built: the
+    factorization engine's filter step, the top-level parameter TARGETS and
+    the wiring of these units, and so every top-level test, coverage point,
+    mutant, synthesis and layout figure of the mode. The units' TARGETS 0
+    logic is kept apart by generate blocks, and no equivalence check against
+    release 1.1 has passed yet (two attempts on single units gave no
+    answer). At integration the constant read cycle of the score lanes
+    ((D - 1) x WPB + 1 + k of a slot) must be brought into line with the
+    specification's (D x WPB + k), and host-written filter exponents are not
+    yet checked against their legal range. The record former alone, with
+    LANES 8 and TARGETS 8 and 375 ps port delays, missed 1,875 ps by 50 ps in
+    synthesis.
