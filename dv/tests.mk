@@ -16,9 +16,7 @@ UNIT_RUN_score      := dv/unit/score/run.sh
 UNIT_RUN_coef       := dv/unit/coef/run_coef.sh $(BUILD)/coef
 UNIT_RUN_record     := dv/unit/record/run_record.sh $(BUILD)/record
 UNIT_RUN_stats      := dv/unit/stats/run.sh
-UNIT_RUN_writer     := INO_ROOT=$(ROOT) $(SIM_COCOTB) -b $(BUILD)/writer/sim \
-                       -t tb_ino_event_writer -f dv/unit/writer/tb.f \
-                       -m test_event_writer -p $(ROOT)/dv/unit/writer -G FIFO_WORDS=16
+UNIT_RUN_writer     := dv/unit/writer/run.sh $(BUILD)/writer
 UNIT_RUN_regs       := dv/unit/regs/run.sh
 
 # ============================================================================

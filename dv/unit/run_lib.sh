@@ -3,16 +3,27 @@
 # run_lib.sh : shared build loop of the unit regression scripts
 # ============================================================================
 # Sourced by a unit script that sets here, root and build. Each run call
-# runs one cocotb build and adds its counts; finish prints the total and
-# sets the exit status. With STOP_AT_FAILURE set, the first failing build
-# ends the script, as the mutant runs want.
+# queues one cocotb build, and finish runs the queue, adds the counts,
+# prints the total and sets the exit status. With STOP_AT_FAILURE set, the
+# first failing build ends the script, as the mutant runs want. FIRST_BUILD
+# (see build_order.sh) moves one build to the front of the queue.
+
+source "$(dirname "${BASH_SOURCE[0]}")/build_order.sh"
 
 runner="$root/tools/run-cocotb.sh"
+unit="$(basename "$here")"
 passed=0
 failed=0
+queue=()
+queue_names=()
 
 # run NAME TOP FILELIST MODULE [runner options]
 run() {
+  queue_names+=("$1")
+  queue+=("$(printf '%q ' "$@")")
+}
+
+run_build() {
   local name="$1" top="$2" flist="$3" module="$4"
   shift 4
   local log="$build/$name.log"
@@ -31,13 +42,23 @@ run() {
   passed=$((passed + p))
   failed=$((failed + f))
   printf '%-24s %3d passed, %3d failed\n' "$name" "$p" "$f"
+  [[ $f -ne 0 ]] && first_failure "$unit" "$name"
   if [[ -n "${STOP_AT_FAILURE:-}" && $f -ne 0 ]]; then
-    finish
+    total
     exit 1
   fi
 }
 
 finish() {
+  local order index
+  order="$(build_order "$unit" "${queue_names[@]}")" || exit 2
+  for index in $order; do
+    eval "run_build ${queue[$index]}"
+  done
+  total
+}
+
+total() {
   echo "$passed passed, $failed failed"
   [[ $failed -eq 0 && $passed -gt 0 ]]
 }

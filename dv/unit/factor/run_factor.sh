@@ -8,10 +8,13 @@
 # run_factor.sh -s [BUILD_DIR]       results of the last jobs
 # BUILD_DIR defaults to build/factor under the repository. FACTOR_BANDS
 # selects the triangles and FACTOR_SPLIT those that run a process a test.
+# FIRST_BUILD names a job that the full run starts with, after the compile
+# that it needs.
 set -uo pipefail
 
 here="$(cd "$(dirname "$0")" && pwd)"
 root="$(cd "$here/../../.." && pwd)"
+source "$here/../build_order.sh"
 runner="$root/tools/run-cocotb.sh"
 module=test_factor_engine
 
@@ -160,9 +163,23 @@ case "$mode" in
     ;;
   all)
     mkdir -p "$build"
-    while read -r entry; do
-      timed_job "${entry%%=*}" || true
-    done < <(job_names)
+    mapfile -t entries < <(job_names)
+    names=("${entries[@]%%=*}")
+    order="$(build_order factor "${names[@]}")" || exit 2
+    # A job that needs a compile follows it to the front
+    read -r first _ <<< "$order"
+    need="${entries[$first]#*=}"
+    for index in "${!names[@]}"; do
+      if [[ -n "$need" && "${names[$index]}" == "$need" ]]; then
+        order="$index $order"
+      fi
+    done
+    done_jobs=" "
+    for index in $order; do
+      [[ "$done_jobs" == *" $index "* ]] && continue
+      done_jobs+="$index "
+      timed_job "${names[$index]}" || first_failure factor "${names[$index]}"
+    done
     summary
     ;;
 esac

@@ -6,6 +6,7 @@ set -euo pipefail
 
 here="$(cd "$(dirname "$0")" && pwd)"
 repo="$(cd "$here/../../.." && pwd)"
+source "$here/../build_order.sh"
 out="${1:-$repo/build/ingest}"
 seed="${SEED:-1}"
 
@@ -21,10 +22,18 @@ builds=(
 # The primitives come from rtl/prim when present, else from PRIM_DIR.
 prim_dir="${PRIM_DIR:-$repo/rtl/prim}"
 
-status=0
+# Each build is named after its folder (p16_i24_d8)
+names=()
 for build in "${builds[@]}"; do
   read -r pixels in_bands det_bands <<<"$build"
-  dir="$out/p${pixels}_i${in_bands}_d${det_bands}"
+  names+=("p${pixels}_i${in_bands}_d${det_bands}")
+done
+order="$(build_order ingest "${names[@]}")" || exit 2
+
+status=0
+for index in $order; do
+  read -r pixels in_bands det_bands <<<"${builds[$index]}"
+  dir="$out/${names[$index]}"
   mkdir -p "$dir"
   {
     echo "$repo/rtl/pkg/ino_pkg.sv"
@@ -39,7 +48,7 @@ for build in "${builds[@]}"; do
   "$repo/tools/run-cocotb.sh" -b "$dir" -t ino_ingest -f "$dir/files.f" \
     -m test_ingest -p "$here" -s "$seed" \
     -G "PIXELS=$pixels" -G "IN_BANDS=$in_bands" -G "DET_BANDS=$det_bands" \
-    || status=1
+    || { status=1; first_failure ingest "${names[$index]}"; }
   if [[ -n "${STOP_AT_FAILURE:-}" && "$status" != 0 ]]; then
     exit 1
   fi

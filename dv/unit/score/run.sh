@@ -9,6 +9,7 @@ here="$(cd "$(dirname "$0")" && pwd)"
 root="$(cd "$here/../../.." && pwd)"
 set_name="${1:-default}"
 seed="${2:-1}"
+source "$here/../build_order.sh"
 
 # DET_BANDS LANES PIXELS
 default_builds=(
@@ -41,16 +42,24 @@ case "$set_name" in
   *) echo "run.sh: unknown set $set_name" >&2; exit 2 ;;
 esac
 
-failed=0
+names=()
 for build in "${builds[@]}"; do
   read -r bands lanes pixels <<< "$build"
-  name="d${bands}_l${lanes}_p${pixels}"
+  names+=("d${bands}_l${lanes}_p${pixels}")
+done
+order="$(build_order score "${names[@]}")" || exit 2
+
+failed=0
+for index in $order; do
+  read -r bands lanes pixels <<< "${builds[$index]}"
+  name="${names[$index]}"
   echo "=== score engine ${name}"
   if ! SCORE_DET_BANDS="$bands" SCORE_LANES="$lanes" SCORE_PIXELS="$pixels" \
       "$root/tools/run-cocotb.sh" -b "$root/build/score/$name" \
       -t ino_score_engine -f "$here/score.f" -m test_score_engine -p "$here" \
       -G "DET_BANDS=$bands" -G "LANES=$lanes" -G "PIXELS=$pixels" -s "$seed"; then
     failed=$((failed + 1))
+    first_failure score "$name"
     [[ -n "${STOP_AT_FAILURE:-}" ]] && break
   fi
 done

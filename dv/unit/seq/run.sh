@@ -15,6 +15,7 @@ here="$(cd "$(dirname "$0")" && pwd)"
 root="$(cd "$here/../../.." && pwd)"
 prim="$(cd "${PRIM_DIR:-$root/rtl/prim}" && pwd)"
 build_root="$root/build/seq"
+source "$here/../build_order.sh"
 
 builds=("$@")
 long_builds=()
@@ -36,29 +37,47 @@ flist="$build_root/files.f"
   echo "$here/ino_sequencer_tb.sv"
 } > "$flist"
 
+# Every build as MODULES|FILTER|SPEC, named after its folder (p16_d8_l4_b2_s1)
+entries=()
+for b in "${builds[@]}"; do
+  entries+=("test_sequencer,test_segments||$b")
+done
+for b in "${long_builds[@]}"; do
+  entries+=("test_sequencer,test_segments|test_sequencer|segment_fields|$b")
+done
+for b in "${run_slot_builds[@]}"; do
+  entries+=("test_segments||$b")
+done
+names=()
+for entry in "${entries[@]}"; do
+  IFS=: read -r pixels bands lanes block segments <<< "${entry##*|}"
+  names+=("p${pixels}_d${bands}_l${lanes}_b${block}_s${segments:-1}")
+done
+order="$(build_order seq "${names[@]}")" || exit 2
+
 failed=0
 run_build() {
-  local modules="$1" filter="$2" pixels bands lanes block segments
+  local modules="$1" filter="$2" name="$4" pixels bands lanes block segments
   IFS=: read -r pixels bands lanes block segments <<< "$3"
   segments="${segments:-1}"
   echo "== sequencer PIXELS=$pixels DET_BANDS=$bands LANES=$lanes BLOCK_LINES=$block" \
     "SEGMENTS=$segments"
-  "$root/tools/run-cocotb.sh" -b "$build_root/p${pixels}_d${bands}_l${lanes}_b${block}_s${segments}" \
+  "$root/tools/run-cocotb.sh" -b "$build_root/$name" \
     -t ino_sequencer_tb -f "$flist" -m "$modules" -p "$here" ${filter:+-e "$filter"} \
     -G "PIXELS=$pixels" -G "DET_BANDS=$bands" -G "LANES=$lanes" \
-    -G "BLOCK_LINES=$block" -G "SEGMENTS=$segments" | grep -E "run-cocotb" || failed=1
+    -G "BLOCK_LINES=$block" -G "SEGMENTS=$segments" | grep -E "run-cocotb" \
+    || { failed=1; first_failure seq "$name"; }
   if [[ -n "${STOP_AT_FAILURE:-}" && "$failed" != 0 ]]; then
     exit 1
   fi
 }
 
-for b in "${builds[@]}"; do
-  run_build test_sequencer,test_segments "" "$b"
-done
-for b in "${long_builds[@]}"; do
-  run_build test_sequencer,test_segments "test_sequencer|segment_fields" "$b"
-done
-for b in "${run_slot_builds[@]}"; do
-  run_build test_segments "" "$b"
+for index in $order; do
+  entry="${entries[$index]}"
+  modules="${entry%%|*}"
+  spec="${entry##*|}"
+  filter="${entry#*|}"
+  filter="${filter%|*}"
+  run_build "$modules" "$filter" "$spec" "${names[$index]}"
 done
 exit "$failed"

@@ -13,6 +13,7 @@ here="$(cd "$(dirname "$0")" && pwd)"
 root="$(cd "$here/../../.." && pwd)"
 prim="${PRIM_DIR:-$root/rtl/prim}"
 out="${BUILD_DIR:-$root/build/stats}"
+source "$here/../build_order.sh"
 
 # ============================================================================
 # Builds
@@ -92,14 +93,24 @@ chosen() {
   fi
 }
 
+chosen_lines=()
+names=()
+while read -r bench name settings; do
+  [[ -z "$bench" ]] && continue
+  chosen "$bench" "$name" || continue
+  chosen_lines+=("$bench $name $settings")
+  names+=("$name")
+done <<< "$builds"
+((${#names[@]})) || { echo "run.sh: no build selected" >&2; exit 2; }
+order="$(build_order stats "${names[@]}")" || exit 2
+
 # ============================================================================
 # Runs
 # ============================================================================
 status=0
 summary=()
-while read -r bench name settings; do
-  [[ -z "$bench" ]] && continue
-  chosen "$bench" "$name" || continue
+for index in $order; do
+  read -r bench name settings <<< "${chosen_lines[$index]}"
   dir="$out/$name"
   mkdir -p "$dir"
   {
@@ -133,9 +144,10 @@ while read -r bench name settings; do
   else
     summary+=("$name: FAIL")
     status=1
+    first_failure stats "$name"
     [[ -n "${STOP_AT_FAILURE:-}" ]] && break
   fi
-done <<< "$builds"
+done
 
 ((${#summary[@]})) || { echo "run.sh: no build selected" >&2; exit 2; }
 printf '%s\n' "${summary[@]}"

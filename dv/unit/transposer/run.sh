@@ -10,6 +10,7 @@ here="$(cd "$(dirname "$0")" && pwd)"
 root="$(cd "$here/../../.." && pwd)"
 prim="$(cd "${PRIM_DIR:-$root/rtl/prim}" && pwd)"
 build_root="$root/build/transposer"
+source "$here/../build_order.sh"
 
 builds=("$@")
 if [[ ${#builds[@]} -eq 0 ]]; then
@@ -29,15 +30,23 @@ flist="$build_root/files.f"
   echo "$here/ino_transposer_tb.sv"
 } > "$flist"
 
-failed=0
+# Each build is named after its folder (p16_d8_l1)
+names=()
 for b in "${builds[@]}"; do
   IFS=: read -r pixels bands lanes <<< "$b"
+  names+=("p${pixels}_d${bands}_l${lanes}")
+done
+order="$(build_order transposer "${names[@]}")" || exit 2
+
+failed=0
+for index in $order; do
+  IFS=: read -r pixels bands lanes <<< "${builds[$index]}"
   echo "== transposer PIXELS=$pixels DET_BANDS=$bands LANES=$lanes"
-  "$root/tools/run-cocotb.sh" -b "$build_root/p${pixels}_d${bands}_l${lanes}" \
+  "$root/tools/run-cocotb.sh" -b "$build_root/${names[$index]}" \
     -t ino_transposer_tb -f "$flist" -m test_transposer \
     -p "$here:$root/dv/unit/seq" \
     -G "PIXELS=$pixels" -G "DET_BANDS=$bands" -G "LANES=$lanes" \
-    | grep -E "run-cocotb|FAIL|Error|error" || failed=1
+    | grep -E "run-cocotb|FAIL|Error|error" || { failed=1; first_failure transposer "${names[$index]}"; }
   if [[ -n "${STOP_AT_FAILURE:-}" && "$failed" != 0 ]]; then
     exit 1
   fi
