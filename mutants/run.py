@@ -14,6 +14,13 @@ Rows run on a thread pool of their own (--jobs), or one row per process
 under make: --record keeps each row's verdict in the build folder, so that
 make can run the rows on its own job slots, and --summary then judges them
 all. --list prints the row ids, longest first.
+
+A killed row records the build that killed it, from the line that the unit
+script prints for its first failing build. first_builds.txt keeps that build
+for each killed row, and the row's test runs it ahead of the others
+(FIRST_BUILD), so that a late build does not wait for every earlier one.
+--write-first and --write-seconds rewrite first_builds.txt and seconds.txt
+from the recorded results.
 """
 
 import argparse
@@ -36,6 +43,7 @@ KNOWN = ROOT / "mutants" / "known_issues.tsv"
 WORK = ROOT / "build" / "mutants"
 RESULTS = WORK / "results"
 SECONDS = ROOT / "mutants" / "seconds.txt"
+FIRST = ROOT / "mutants" / "first_builds.txt"
 COPY_ITEMS = ["rtl", "dv", "sw", "tools", "mutants", "lint", "syn", "formal", "Makefile"]
 
 
@@ -201,10 +209,10 @@ def prove_equivalent(row, dest, proof, timeout):
     return True, "; ".join(notes)
 
 
-def run_one(row, timeout, proof):
+def run_one(row, timeout, proof, first):
     start = time.monotonic()
-    row, verdict, log = check_one(row, timeout, proof)
-    return row, verdict, log, time.monotonic() - start
+    row, verdict, log, killer = check_one(row, timeout, proof, first)
+    return row, verdict, log, time.monotonic() - start, killer
 
 
 def child_env(row):
@@ -222,33 +230,59 @@ def child_env(row):
     return env
 
 
-def check_one(row, timeout, proof):
+def unit_log(row, dest):
+    """The log of the row's unit test in the copy (test-X writes unit-X.log)."""
+    return dest / "build" / "log" / f"unit-{row['test'].removeprefix('test-')}.log"
+
+
+def killing_build(text):
+    """The first failing build that the unit script names, or None."""
+    found = re.findall(r"^\S+: first failing build (\S+)$", text, re.MULTILINE)
+    return found[0] if found else None
+
+
+def check_one(row, timeout, proof, first):
     dest = make_copy(row)
     if dest is None:
-        return row, "line-gone", ""
+        return row, "line-gone", "", None
     build = subprocess.run(["make", "-s", "-C", str(dest), "compile-check"],
                            capture_output=True, text=True, env=child_env(row))
     if build.returncode != 0:
-        return row, "no-build", build.stdout[-2000:] + build.stderr[-2000:]
+        return row, "no-build", build.stdout[-2000:] + build.stderr[-2000:], None
     # A row with a proof tries it first, since an equivalent mutant would
     # run its whole test to no end. An unproved row still runs its test.
     notes = ""
     if proof is not None:
         proved, notes = prove_equivalent(row, dest, proof, timeout)
         if proved:
-            return row, "equivalent", notes
+            return row, "equivalent", notes, None
     env = child_env(row)
+    if first:
+        env["FIRST_BUILD"] = first
     try:
         test = subprocess.run(["make", "-s", "-C", str(dest), row["test"]],
                               capture_output=True, text=True, timeout=timeout,
                               env=env)
     except subprocess.TimeoutExpired:
-        return row, "timeout", notes
+        return row, "timeout", notes, None
     verdict = "killed" if test.returncode != 0 else "survived"
     log = test.stdout[-1500:]
+    try:
+        unit_text = unit_log(row, dest).read_text(errors="replace")
+    except OSError:
+        unit_text = ""
+    # A first build that the unit script does not know stops it before any
+    # build runs, which is no kill
+    refused = re.search(r"^\S+: unknown FIRST_BUILD .*$", unit_text, re.MULTILINE)
+    if refused:
+        verdict = "bad-first-build"
+        log = refused.group(0) + "\n" + log
+    killer = killing_build(unit_text) if verdict == "killed" else None
+    if verdict == "killed" and killer is None:
+        log = f"no first failing build in {unit_log(row, dest).name}\n{log}"
     if notes:
         log = f"proof: {notes}\n{log}"
-    return row, verdict, log
+    return row, verdict, log, killer
 
 
 def row_seconds():
@@ -267,11 +301,27 @@ def row_seconds():
     return seconds
 
 
+def first_builds():
+    """The build that killed each row, from first_builds.txt. A line that is
+    not a comment and not ID BUILD stops the run rather than being skipped."""
+    first = {}
+    if FIRST.exists():
+        for number, line in enumerate(FIRST.read_text().splitlines(), 1):
+            words = line.split()
+            if not words or words[0].startswith("#"):
+                continue
+            if len(words) != 2:
+                sys.exit(f"mutants: {FIRST.name} line {number} is not ID BUILD: {line}")
+            first[words[0]] = words[1]
+    return first
+
+
 def record(result):
-    row, verdict, log, seconds = result
+    row, verdict, log, seconds, killer = result
     RESULTS.mkdir(parents=True, exist_ok=True)
     path = RESULTS / f"{row['id']}.json"
-    path.write_text(json.dumps({"verdict": verdict, "log": log, "seconds": seconds}))
+    path.write_text(json.dumps({"verdict": verdict, "log": log, "seconds": seconds,
+                                "first_build": killer}))
 
 
 def recorded(row):
@@ -279,9 +329,53 @@ def recorded(row):
     path = RESULTS / f"{row['id']}.json"
     try:
         data = json.loads(path.read_text())
-        return row, data["verdict"], data["log"], data["seconds"]
+        return row, data["verdict"], data["log"], data["seconds"], data.get("first_build")
     except (OSError, ValueError, KeyError):
-        return row, "missing", "", 0.0
+        return row, "missing", "", 0.0, None
+
+
+def id_key(name):
+    return (len(name), name)
+
+
+def write_first(rows):
+    """Rewrite first_builds.txt: the recorded killing build of each selected
+    row replaces its entry, a row recorded as not killed loses it, and the
+    other rows keep theirs. A killed row without a parsed build keeps its old
+    entry and fails the command."""
+    table = {r["id"] for r in load(TABLE)}
+    first = {k: v for k, v in first_builds().items() if k in table}
+    unparsed = []
+    for row, verdict, _, _, killer in (recorded(r) for r in rows):
+        if verdict == "missing":
+            continue
+        if verdict != "killed":
+            first.pop(row["id"], None)
+        elif killer is None:
+            unparsed.append(row["id"])
+        else:
+            first[row["id"]] = killer
+    lines = ["# Build that killed each mutant row, which the row's test runs first.",
+             "# Written by python3 mutants/run.py --write-first from the recorded results."]
+    lines += [f"{key} {first[key]}" for key in sorted(first, key=id_key)]
+    FIRST.write_text("\n".join(lines) + "\n")
+    print(f"mutants: {len(first)} rows in {FIRST.name}")
+    if unparsed:
+        print(f"mutants: no killing build in the log of {' '.join(unparsed)}")
+        sys.exit(1)
+
+
+def write_seconds():
+    """Rewrite seconds.txt from the seed file and the recorded results."""
+    table = {r["id"] for r in load(TABLE)}
+    seconds = {k: v for k, v in row_seconds().items() if k in table}
+    lines = ["# Seconds of each row for the longest-first order of run.py. Written by",
+             "# python3 mutants/run.py --write-seconds from the recorded results, which",
+             "# take precedence over this file until then."]
+    lines += [f"{key} {seconds[key]:.0f}"
+              for key in sorted(seconds, key=lambda k: (-seconds[k], id_key(k)))]
+    SECONDS.write_text("\n".join(lines) + "\n")
+    print(f"mutants: {len(seconds)} rows in {SECONDS.name}")
 
 
 def main():
@@ -290,6 +384,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--ids", default="", help="row ids, separated by commas or spaces")
     parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--no-first", action="store_true",
+                        help="run every build in its usual order, ignoring first_builds.txt")
     mode = parser.add_mutually_exclusive_group()
     mode.add_argument("--list", action="store_true",
                       help="print the selected row ids, longest first")
@@ -297,6 +393,10 @@ def main():
                       help="run the selected rows and keep their verdicts for --summary")
     mode.add_argument("--summary", action="store_true",
                       help="judge the kept verdicts of the selected rows")
+    mode.add_argument("--write-first", action="store_true",
+                      help="rewrite first_builds.txt from the kept results")
+    mode.add_argument("--write-seconds", action="store_true",
+                      help="rewrite seconds.txt from the kept results")
     args = parser.parse_args()
 
     rows = load(TABLE)
@@ -314,6 +414,12 @@ def main():
         order = sorted(rows, key=lambda r: (r["id"] in seconds, -seconds.get(r["id"], 0)))
         print(" ".join(r["id"] for r in order))
         return
+    if args.write_first:
+        write_first(rows)
+        return
+    if args.write_seconds:
+        write_seconds()
+        return
     waived = {w["id"]: w["reason"] for w in load(WAIVERS)}
     proofs = {p["id"]: p for p in load(EQUIVALENT)}
     known = {k["id"]: k["reason"] for k in load(KNOWN)}
@@ -325,12 +431,14 @@ def main():
         # A row that ends without a verdict must not leave an older one
         for row in rows:
             (RESULTS / f"{row['id']}.json").unlink(missing_ok=True)
+    first = {} if args.no_first else first_builds()
     results = []
     if args.summary:
         results = [recorded(row) for row in rows]
     else:
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            futures = [pool.submit(run_one, row, args.timeout, proofs.get(row["id"]))
+            futures = [pool.submit(run_one, row, args.timeout, proofs.get(row["id"]),
+                                   first.get(row["id"]))
                        for row in rows]
             for future in concurrent.futures.as_completed(futures):
                 results.append(future.result())
@@ -338,8 +446,9 @@ def main():
                     record(results[-1])
     if args.record:
         # The summary judges the row, as for the top-level jobs
-        for row, verdict, _, seconds in results:
-            print(f"mutant {row['id']}: {verdict} {seconds:.0f} s")
+        for row, verdict, _, seconds, killer in results:
+            via = f" by {killer}" if killer else ""
+            print(f"mutant {row['id']}: {verdict}{via} {seconds:.0f} s")
         return
 
     results.sort(key=lambda item: item[0]["id"])
@@ -348,7 +457,10 @@ def main():
     # that the list is kept true.
     failed = 0
     listed = 0
-    for row, verdict, log, seconds in results:
+    unparsed = []
+    for row, verdict, log, seconds, killer in results:
+        if verdict == "killed" and killer is None:
+            unparsed.append(row["id"])
         if verdict == "missing":
             print(f"{row['id']} {row['unit']:<16} {row['file']}:{row['line']} "
                   f"missing (no recorded result)")
@@ -373,6 +485,8 @@ def main():
             failed += 1
             if log and row["id"] not in proofs:
                 print("    " + log.strip().replace("\n", "\n    ")[-800:])
+    if unparsed:
+        print(f"mutants: no killing build in the log of {' '.join(unparsed)}")
     print(f"mutants: {len(results) - failed - listed} passed, {failed} failed, "
           f"{listed} known issues")
     sys.exit(1 if failed else 0)

@@ -193,7 +193,11 @@ statistics unit tests likewise leave to coverage each scatter, ring and
 statistics bench build whose parameters appear in a coverage list
 (`dv/cov/coverage.mk`), and name those builds in their result line, while
 `make test-stats` alone runs them all. A mutant's test stops at the first
-failing build of its unit, because one failure kills the row.
+failing build of its unit, because one failure kills the row. A killed row
+also starts with the build that killed it last time (`FIRST_BUILD`, listed
+in `mutants/first_builds.txt`), and `mutants/run.py --write-first` and
+`--write-seconds` rewrite that list and the row times from the recorded
+results.
 `make coverage-unique`, after the coverage runs, lists for each run the
 lines, branches and cover points that no other run hits, and the runs that
 can go together without moving a figure. On that basis the coverage lists
