@@ -51,7 +51,7 @@ gflags = $(foreach p,$(BUILD_$(1)),-G $(p))
 vflags = $(foreach p,$(BUILD_$(1)),-G$(p))
 
 .PHONY: all ci lint lint-verilator lint-slang lint-units test test-model test-units \
-        test-top elab mutants compile-check formal formal-ci synth coverage clean
+        test-top elab mutants compile-check formal formal-ci formal-long synth coverage clean
 
 all: ci
 
@@ -156,9 +156,11 @@ mutant-%:
 formal:
 	$(MAKE) -C $(ROOT)/formal
 
+formal-long:
+	$(MAKE) -C $(ROOT)/formal long
+
 # The proofs on the caller's job slots, the longest first
-FORMAL_FIRST := writer/progress_upset seg/planted fifo/progress_upset seg/ring2 writer/progress \
-                seg/ring3 fifo/offer_upset fifo/progress
+FORMAL_FIRST := writer/progress seg/planted fifo/order_upset seg/ring2 seg/ring3 fifo/order
 
 formal-ci:
 	+@list="$$(MAKEFLAGS= $(MAKE) -s --no-print-directory -C $(ROOT)/formal list)"; \

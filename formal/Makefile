@@ -25,11 +25,16 @@ SECDED_WIDTHS := 10 32 69 76 96 128 192
 BDD    := $(foreach width,$(SECDED_WIDTHS),secded/w$(width)_single_bdd secded/w$(width)_double_bdd)
 PROOFS := $(foreach part,$(PARTS),$(addprefix $(part)/,$(call tasks_of,$(part))))
 
+# Proofs of over 15 minutes each, outside CI. CI keeps the FIFO's order,
+# offer and upset order proofs and the writer's progress proof.
+LONG   := fifo/progress fifo/progress_upset fifo/offer_upset fifo/cover_upset \
+          writer/progress_upset
+
 # Every width the codec takes, outside CI
 EVERY_WIDTH := $(filter-out $(BDD),$(foreach width,$(shell seq 4 256), \
                  secded/w$(width)_single_bdd secded/w$(width)_double_bdd))
 
-.PHONY: all list secded-every-width $(PROOFS) $(BDD) $(EVERY_WIDTH) secded/planted seg/planted sig/planted
+.PHONY: all list long secded-every-width $(PROOFS) $(BDD) $(EVERY_WIDTH) secded/planted seg/planted sig/planted
 
 # A failed or undecided task exits non-zero, and so fails the target.
 # ABC hangs under a long TMPDIR, so the runs use /tmp.
@@ -40,7 +45,10 @@ secded-every-width:
 	@$(MAKE) -s -j$(NPROC) -f $(FORM)/Makefile $(BDD) $(EVERY_WIDTH)
 
 list:
-	@printf '%s\n' $(PROOFS) $(BDD) secded/planted seg/planted sig/planted
+	@printf '%s\n' $(filter-out $(LONG),$(PROOFS)) $(BDD) secded/planted seg/planted sig/planted
+
+long:
+	@$(MAKE) -s -j$(NPROC) -f $(FORM)/Makefile $(LONG)
 
 $(PROOFS):
 	@mkdir -p $(BUILD)
