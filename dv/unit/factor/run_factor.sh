@@ -9,7 +9,8 @@
 # BUILD_DIR defaults to build/factor under the repository. FACTOR_BANDS
 # selects the triangles and FACTOR_SPLIT those that run a process a test.
 # FIRST_BUILD names a job that the full run starts with, after the compile
-# that it needs.
+# that it needs. With STOP_AT_FAILURE set the full run ends at its first
+# failing job.
 set -uo pipefail
 
 here="$(cd "$(dirname "$0")" && pwd)"
@@ -178,7 +179,10 @@ case "$mode" in
     for index in $order; do
       [[ "$done_jobs" == *" $index "* ]] && continue
       done_jobs+="$index "
-      timed_job "${names[$index]}" || first_failure factor "${names[$index]}"
+      if ! timed_job "${names[$index]}"; then
+        first_failure factor "${names[$index]}"
+        [[ -n "${STOP_AT_FAILURE:-}" ]] && exit 1
+      fi
     done
     summary
     ;;
