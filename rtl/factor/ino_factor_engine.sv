@@ -254,11 +254,25 @@ module ino_factor_engine
     discard_cause[CAUSE_PENDING] = i_seg_pending[tag_r.seg];
   end
 
+  // The running flag is registered from the next step, so that the run
+  // start, which fans out to the ring, the banks and the sequencer, does not
+  // wait for the step decode behind the voter. It equals run_r.step !=
+  // STEP_IDLE in every cycle.
+  ino_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE('0)
+  ) u_running_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (run_nxt.step != STEP_IDLE),
+      .o_q    (running)
+  );
+
   // The sequencer decides when a segment is filled, and a request that
   // comes while a run is in progress is ignored
   always_comb begin
     restart_line = i_sched.line_start & i_ctx.line.restart;
-    running      = run_r.step != STEP_IDLE;
     run_start    = i_seg.run_start & ~running;
     abandon      = restart_line & running;
     ram_error    = running & ram_rvalid & ram_rerr[0] & ~run_r.stopped;
@@ -802,6 +816,8 @@ module ino_factor_engine
 
   a_one_outcome :
   assert property ($onehot0({run_r.done, run_r.low_count, run_r.pivot_fail, run_r.aborted}));
+
+  assert property (running == (run_r.step != STEP_IDLE));
 
   // Every run ends with exactly one outcome, in its first idle cycle
   a_outcome_at_end :
