@@ -173,6 +173,7 @@ module ino_regs_status
   logic           [      CAUSE_W-1:0] cause_r;
 
   logic           [             31:0] count_r        [     COUNTERS];
+  logic           [             31:0] count_next_r   [     COUNTERS];
   logic           [     COUNTERS-1:0] count_inc;
   logic           [             31:0] fact_count_r   [FACT_COUNTERS];
   logic           [FACT_COUNTERS-1:0] fact_count_inc;
@@ -383,15 +384,19 @@ module ino_regs_status
     end
   end
 
+  // Each counter keeps its successor in a register of its own, so that an
+  // increment strobe only selects and never waits for the carry chain
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int k = 0; k < COUNTERS; k++) begin
-        count_r[k] <= '0;
+        count_r[k]      <= '0;
+        count_next_r[k] <= 32'd1;
       end
     end else begin
       for (int k = 0; k < COUNTERS; k++) begin
         if (count_inc[k]) begin
-          count_r[k] <= count_r[k] + 1'b1;
+          count_r[k]      <= count_next_r[k];
+          count_next_r[k] <= count_next_r[k] + 1'b1;
         end
       end
     end
@@ -593,6 +598,11 @@ module ino_regs_status
   assert property (rd_state_r == RD_DECODE && ar_addr_r >= REG_SEG_STATUS &&
                    ar_addr_r < REG_SEG_STATUS + AXIL_ADDR_W'(4 * MAX_SEGMENTS) &&
                    int'(seg_index) >= SEGMENTS |=> rresp_r == RESP_SLVERR);
+
+  for (genvar k = 0; k < COUNTERS; k++) begin : g_count_next
+    a_count_next :
+    assert property (count_next_r[k] == count_r[k] + 32'd1);
+  end
 
   initial begin
     assert ($bits(seg_status_t) + $bits(seg_mf_status_t) == AXIL_DATA_W)
