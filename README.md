@@ -184,7 +184,10 @@ target of its own, so that no part waits for another to end, and the
 longest jobs start first (the default build's test and the three longest
 mutant rows, then each list longest first). The suites are judged at the
 end by their summaries, and `make ci` fails when any target fails.
-`make mutants` alone still runs every row on NPROC slots.
+`make mutants` alone still runs every row on NPROC slots. Five proofs and
+six top-level builds of over a quarter of an hour or five minutes each are
+left out of CI and run under `make formal-long` and `make test-top-extra`
+(targets outside CI, below).
 
 CI runs a top-level test only once. A test that a coverage run also runs,
 on a build with the same parameters, runs only under coverage, where the
