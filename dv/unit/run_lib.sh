@@ -17,7 +17,9 @@ failed=0
 queue=()
 queue_names=()
 
-# run NAME TOP FILELIST MODULE [runner options]
+# run NAME TOP FILELIST MODULE [--env=NAME=VALUE]... [runner options]
+# The --env words set the environment of that build's run alone, because the
+# builds run later from the queue.
 run() {
   queue_names+=("$1")
   queue+=("$(printf '%q ' "$@")")
@@ -28,9 +30,14 @@ run_build() {
   shift 4
   local log="$build/$name.log"
   local line p f
+  local settings=()
+  while [[ "${1:-}" == --env=* ]]; do
+    settings+=("${1#--env=}")
+    shift
+  done
   mkdir -p "$build"
-  "$runner" -b "$build/$name" -t "$top" -f "$here/$flist" -m "$module" -p "$here" "$@" \
-    > "$log" 2>&1
+  env "${settings[@]}" "$runner" -b "$build/$name" -t "$top" -f "$here/$flist" -m "$module" \
+    -p "$here" "$@" > "$log" 2>&1
   line="$(grep -E '^run-cocotb: [0-9]+ passed' "$log" | tail -n 1)"
   if [[ -z "$line" ]]; then
     p=0

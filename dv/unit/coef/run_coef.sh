@@ -37,7 +37,7 @@ run coef_seg_d8_s3_t4 ino_coef_bank coef.f test_coef_seg,test_coef_filter \
 
 # Upsets in all three copies must be seen. The TMR register's assertions stop
 # a run at such an upset, so this build leaves them out.
-COEF_ASSERTIONS_OFF=1 run coef_d8_t4_unchecked ino_coef_bank coef.f test_coef_filter \
+run coef_d8_t4_unchecked ino_coef_bank coef.f test_coef_filter --env=COEF_ASSERTIONS_OFF=1 \
   -D SYNTHESIS -G DET_BANDS=8 -G TARGETS=4 -e triple_flips
 
 finish
