@@ -116,7 +116,7 @@ TOP_OUT := $(BUILD)/top
 # coverage build that stands for it. The check (run_top.sh -c) fails when the
 # parameters of a pair differ or a pair stands for no test.
 SKIP_COVERED      ?= 0
-TOP_COVERED_PAIRS := range_bl16=top_bl16 small_up=top_small small_l2=top_small \
+TOP_COVERED_PAIRS := small_up=top_small small_l2=top_small \
                      review=top_small odd=top_odd lanes1=top_lanes1 lanes7=top_lanes7 \
                      lanes8=top_lanes8 factor_a=top_factor factor_b=top_factor \
                      corners=top_corners ring_f16=top_ring_f16 seg_bl4=top_seg_bl4

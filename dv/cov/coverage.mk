@@ -57,7 +57,6 @@ top_runs  = $(addprefix $(1).$(2).,$(3))
 
 BUILD_top_small   := 16 12  8 2  2 2 256  2
 BUILD_top_factor  := 16 16  8 4  2 2 256  2
-BUILD_top_bl16    := 24 12  8 5 16 2 256  4
 BUILD_top_odd     := 20 13 12 3  3 3 256  3
 BUILD_top_lanes7  := 28 16  8 7  2 2 256  2
 BUILD_top_lanes8  := 32 16  8 8  2 2 256  2
@@ -72,10 +71,6 @@ SEG_BL4_TESTS := test_segment_pivot_failure test_segment_low_count test_segment_
                  test_mode_change_during_run
 
 SPLIT_RUNS := \
-  $(call top_runs,top_bl16,test_top,test_single_bit_upsets test_reset_mid_traffic \
-    $(filter test_double_bit_%,$(call top_tests,test_top))) \
-  $(call top_runs,top_bl16,test_range,test_window_fill test_window_fill_onboard) \
-  $(call top_runs,top_bl16,test_review,test_reset_first_cycle test_axi_random_backpressure) \
   $(call top_runs,top_seg_bl4,test_segments,$(SEG_BL4_TESTS)) \
   $(call top_runs,top_odd,test_top,test_host_end_to_end test_window_statistics \
     test_double_bit_transposer test_ram_inventory) \
@@ -91,7 +86,7 @@ SPLIT_RUNS := \
   $(call top_runs,top_corners,test_corners,$(call top_tests,test_corners)) \
   $(call top_runs,top_small,test_top,$(filter-out test_full_output_ring,$(call top_tests,test_top))) \
   $(call top_runs,top_small,test_review,$(filter-out test_axi_random_backpressure,$(call top_tests,test_review)))
-SPLIT_BUILDS := top_bl16 top_seg_bl4 top_odd top_lanes8 top_lanes7 top_factor top_corners top_lanes1 top_small
+SPLIT_BUILDS := top_seg_bl4 top_odd top_lanes8 top_lanes7 top_factor top_corners top_lanes1 top_small
 
 run_part = $(word $(2),$(subst ., ,$(1)))
 $(foreach r,$(SPLIT_RUNS),$(eval RUN_$(r) = $(call top_build,$(BUILD_$(call run_part,$(r),1))) \

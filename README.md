@@ -15,7 +15,8 @@ segments with statistics, runs and coefficients of their own.
 
 This is release 1.1: release 1.0 with the segmented statistics, the last
 plain registers of wide effect triplicated and 90 ps of timing margin in
-synthesis (Changelog, 1.1).
+synthesis (Changelog, 1.1). The matched-filter mode is being built on top
+of it and is not yet part of the block (Changelog, Unreleased).
 
 ## Block diagram
 
@@ -316,12 +317,12 @@ on-board statistics.
 | Scatter chains and ring entry access, segmented statistics | every segment's chain ends the block in the final entry of the pair, and no ring entry RAM sees two accesses in one cycle, with the sequencer's schedule and the mode, restarts and segment restarts free, at 3 slots in 2 segments and 4 slots in 3 segments: unbounded proofs (k-induction, depth 12), each also rejecting a planted fault | pass | `make formal` |
 | Coefficient bank access, segmented statistics | no W or mu RAM takes two of a score or feed read, a run write and a host write in one cycle, and the bank's own checks hold, with the schedule, runs and host writes free under the rules of the Inowroclaw-RXD Test Plan, section 6, at 3 slots in 2 segments and 4 slots in 3 segments: unbounded proofs (k-induction, depth 12) in 7 and 9 s; two planted faults (a write steered to the active half, run writes let through in the host-loaded mode) rejected by each | pass | `make formal` |
 | Formal run | every task passes: 56 proofs (42 solver tasks and 14 BDD widths), 8 cover tasks, the five planted codec faults and the eight planted faults of the segment proofs, each rejected; on release 1.1 the 14 BDD widths and the codec faults were rerun alone after a fix of the proof script, the rest in the CI rehearsal | pass | `make formal` |
-| Line and branch coverage | 98.6 % lines (4,466 of 4,531), 98.7 % branches (1,230 of 1,246) over 121 runs, the engine at D = 8, 12 and 36 and the range build range_bl16 included; lowest unit rtl/prim at 91.7 % lines, then rtl/seq at 96.4 %; the same figures as before release 1.1 | 90 % | `make coverage` |
+| Line and branch coverage | 98.6 % lines (4,466 of 4,531), 98.7 % branches (1,230 of 1,246) over 121 runs on release 1.1, the engine at D = 8, 12 and 36 and the range build range_bl16 included (98.3 % lines, 4,476 of 4,554, and the same branches on this version in a CI rehearsal before range_bl16 left the coverage runs); lowest unit rtl/prim at 91.7 % lines, then rtl/seq at 96.4 %; the same figures as before release 1.1 | 90 % | `make coverage` |
 | Cover points | 83 points: 81 hit, among them every point of the per-segment outcomes and mode changes, and 2 unreachable by construction (known issue 3) | every point | `make coverage` |
 | Mutants | 84 rows in every unit, 27 of them drawn in the lines of the segmented statistics: 68 killed, 14 proved equivalent by a sequential miter, each proof also finding a planted fault, 2 waived (M08, M10) | all accounted for | `make mutants` |
-| Synthesis, default build (SEGMENTS 4), slow corner | 620,536 cells, 150,060 registers, 543,106 µm² with SRAM macros | | `make synth-check` |
-| Timing at 1,875 ps, static timing of the synthesized netlist, data pins | worst slack +91.1 ps (the register file's factorization counters), total negative slack 0, no endpoint under +90 ps | 0 or more, with 90 ps of margin | `make synth-check` |
-| Triplicated registers kept by synthesis | 6,610 bits in each of three copies: ring 2,683, coefficient banks 952, writer 720, sequencer 642, ingest 446, register file 397, scatter accumulator 294, factorization engine 268, transposer 202, record former 6 | every copy | `make synth-check` |
+| Synthesis, default build (SEGMENTS 4), slow corner | 621,379 cells, 150,349 registers, 543,156 µm² with SRAM macros | | `make synth-check` |
+| Timing at 1,875 ps, static timing of the synthesized netlist, data pins | worst slack +77.9 ps (the ingest's band map read data), total negative slack 0; units under +90 ps: ingest +77.9 (known issue 5) | 0 or more, with 90 ps of margin | `make synth-check` |
+| Triplicated registers kept by synthesis | 6,611 bits in each of three copies: ring 2,683, coefficient banks 952, writer 720, sequencer 642, ingest 446, register file 397, scatter accumulator 294, factorization engine 269, transposer 202, record former 6 | every copy | `make synth-check` |
 | Equivalence, synthesized default build with SEGMENTS 4 (603,683 cell and macro instances in the written netlist) | proved in the strict form, from any power-up state with x in the RTL free, in 389 s beside a CI run and two long runs, on release 1.1 | exit 0 | `make eq` |
 | Equivalence, routed netlists | both proved in the strict form on release 1.1, top level (SEGMENTS 2) in 117 s, engine in 22 s, beside a CI run | exit 0 | `make eq-pnr` |
 | Gate level, synthesized small build with SEGMENTS 2 (248,011 cells) | from unknown state with the kit's cell models, every control output known from the second reset cycle on; `test_long_line` with cell models written from the Liberty functions, every record at its cycle and in memory | pass | `make gl` |
@@ -353,19 +354,18 @@ score engine.
 
 Each item is a missing feature, a missed target or a known weakness.
 
-1. CI is not near half an hour, and on release 1.1 it has not been timed
-   alone. A rehearsal of release 1.1 in a clean clone took 97 minutes
-   (623 CPU minutes) on 8 cores beside two long runs, a layout and three
-   equivalence checks, at a load of 9 to 14. The code before it took 45
-   minutes (2,714 s) alone. If its CPU time did not grow under the load,
-   release 1.1 takes up to about 78 minutes alone, over the hour. CI runs
-   every part on one set of job slots, no top-level test twice and only the
-   unit bench builds that add a coverage point, so only less work can bring
-   it down further. The top-level coverage runs have not been checked for
-   points of their own (`make coverage-unique` after a full run). The
-   simulators' own cost per cycle sets the floor: about 0.25 ms of CPU a
-   cycle for the smallest top-level build on the simulator and about 1 ms
-   under Verilator with coverage.
+1. CI is not within the hour. A rehearsal of this version in a clean clone,
+   alone on 8 cores with an empty HOME and the distribution's Python, took
+   103 minutes (6,182 s, 778 CPU minutes), and its only failure, a coefficient
+   bank build whose environment the unit build queue dropped, was mended
+   after it and passed alone (`make test-coef`, 196 tests). The five longest
+   proofs, six long top-level builds and the range_bl16 coverage runs have
+   since left CI, and no rehearsal was run after that. The top-level
+   coverage runs are the bulk of the rest: a test under coverage costs about
+   three and a half times its run on the simulator, and by the rehearsal's
+   coverage data 72 of the 97 top-level coverage runs (15,180 CPU s) hit no
+   line, branch or cover point that the others miss, so they can run on the
+   simulator alone without moving a figure.
 2. The mutant proofs use a sequential miter of the original and mutated unit
    proved by abc's `dprove`, each with a planted fault that the same proof
    must find, and not eqy. eqy's SAT strategy was seen to pass a planted
@@ -395,17 +395,19 @@ Each item is a missing feature, a missed target or a known weakness.
    section 7).
 5. Synthesis slack moves by up to about 150 ps with small changes elsewhere
    in the design, because synthesis takes other structures for unchanged
-   logic. This version has at least 90 ps of margin in each of the three
+   logic. Release 1.1 had at least 90 ps of margin in each of the three
    syntheses (`make synth-check` for the default build, `make pnr` for the
    reduced top level and the engine alone): +91.1 ps, +97.3 ps and
-   +162.3 ps. The default build's worst path is the register file's 32-bit
-   factorization counters, whose increment enable synthesis merges into the
-   carry chain, and it has 1.1 ps to spare. In intermediate builds of this
-   version the same path was seen as low as +28.3 ps, and the reduced
-   build's form scale path at +72.0 ps, so the next change can bring either
-   under the margin again. Synthesis meets the clock with buffer trees on
-   nets of 16 or more register pins and a 5 % derate in its layout
-   estimate.
+   +162.3 ps. With the matched-filter units joined to the file list, the
+   default build came out at -27.6 ps (the factorization engine's run
+   start into the coefficient banks and the sequencer) and then at -13.5 ps
+   (a 32-bit register file counter whose increment enable synthesis merged
+   into the carry chain). The engine now registers its running flag from
+   the next step, and each counter keeps its successor in a register, both
+   exact in every cycle, and `make synth-check` gives +77.9 ps (the ingest's
+   band map read data), under the 90 ps margin. `make pnr` was not rerun on
+   this version. Synthesis meets the clock with buffer trees on nets of 16
+   or more register pins and a 5 % derate in its layout estimate.
 6. Some flops stay plain, because one upset there changes one result, like
    any datapath flop, and can neither misplace a stored word nor lose,
    repeat or reorder a record. The factorization engine's datapath, its work
