@@ -327,7 +327,7 @@ on-board statistics.
 | Equivalence, routed netlists | both proved in the strict form on release 1.1, top level (SEGMENTS 2) in 117 s, engine in 22 s, beside a CI run | exit 0 | `make eq-pnr` |
 | Gate level, synthesized small build with SEGMENTS 2 (248,011 cells) | from unknown state with the kit's cell models, every control output known from the second reset cycle on; `test_long_line` with cell models written from the Liberty functions, every record at its cycle and in memory | pass | `make gl` |
 | Gate level, eight lines, release 1.1 (247,514 cells) | `test_host_end_to_end` with cell models written from the Liberty functions passes with every record at its cycle and a worst score error of 2^-14.09, 578 s of simulation beside a CI run | pass | `make gl-long` |
-| CI time, clean clone, empty HOME, 8 cores | 97 min (623 CPU minutes) in a rehearsal of release 1.1 beside two long runs, a layout and three equivalence checks, load 9 to 14 on 8 cores; not measured alone on this version. The code before release 1.1 took 45 min (2,714 s) alone | near 30 min | `.ci/run` |
+| CI time, clean clone, empty HOME, 8 cores | 103 min (6,182 s, 778 CPU minutes) alone, with the five long proofs and six long builds already out of CI; the range_bl16 coverage runs left CI after it, not measured since | near 30 min | `.ci/run` |
 
 The worst setup slack, cells and area of each unit from the same synthesis
 run are listed below (static timing of the synthesized netlist, data pins
@@ -359,8 +359,9 @@ Each item is a missing feature, a missed target or a known weakness.
    103 minutes (6,182 s, 778 CPU minutes), and its only failure, a coefficient
    bank build whose environment the unit build queue dropped, was mended
    after it and passed alone (`make test-coef`, 196 tests). The five longest
-   proofs, six long top-level builds and the range_bl16 coverage runs have
-   since left CI, and no rehearsal was run after that. The top-level
+   proofs and six long top-level builds were already out of CI in that
+   rehearsal. The range_bl16 coverage runs left CI after it, and no
+   rehearsal was run since. The top-level
    coverage runs are the bulk of the rest: a test under coverage costs about
    three and a half times its run on the simulator, and by the rehearsal's
    coverage data 72 of the 97 top-level coverage runs (15,180 CPU s) hit no
