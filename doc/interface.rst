@@ -8,8 +8,13 @@ Inowroclaw-RXD Interface Specification
 The block has one clock and one synchronous active-low reset. Every port is
 sampled or driven on the rising edge of ``i_clk``. While ``i_rst_n`` is low no
 port accepts a transfer: ``o_s_axis_tready``, ``o_s_axil_awready``,
-``o_s_axil_wready`` and ``o_s_axil_arready`` are low, and ``o_m_axi_awvalid``,
-``o_m_axi_wvalid``, ``o_rec_valid`` and ``o_irq`` are low.
+``o_s_axil_wready``, ``o_s_axil_arready`` and ``o_m_axi_bready`` are low, and
+``o_m_axi_awvalid``, ``o_m_axi_wvalid``, ``o_rec_valid`` and ``o_irq`` are low.
+
+The slave on the memory port must be reset together with ``i_rst_n``, so that
+no burst or write response is outstanding across a reset. The bursts in
+flight at a reset are abandoned. A write response that arrives after a reset
+for a burst issued before it stops the event writer until the next reset.
 
 The ports are listed below.
 
@@ -29,7 +34,7 @@ o_s_axil_*          out   ---    AXI4-Lite slave responses
 o_m_axi_aw*         out   ---    AXI4 write address, 32-bit address, ID 0
 o_m_axi_w*          out   ---    AXI4 write data, 128 bits, all strobes set
 i_m_axi_b*          in    ---    AXI4 write response
-o_m_axi_bready      out   1      always high out of reset
+o_m_axi_bready      out   1      low in reset, high otherwise
 o_rec_valid         out   1      record tap valid, one cycle per record
 o_rec_data          out   128    record tap data
 o_irq               out   1      interrupt, level, active high
@@ -45,7 +50,8 @@ event writer.
 A line is IN_BANDS x PIXELS / 4 beats in band-major order, and beat j of
 band b carries pixels 4j to 4j + 3 of that band. ``tuser`` marks the first
 beat and ``tlast`` the last. A beat with ``tuser`` set always starts a new
-line, and a line in progress is then dropped as short. ``i_time_tag`` is
+line, and a line in progress is then dropped as short. A line whose last beat
+comes without ``tlast`` is dropped as long at that beat. ``i_time_tag`` is
 sampled in the handshake cycle of the first beat.
 
 3 Records
@@ -97,7 +103,7 @@ Bits      Field      Content
 118       no_stats   a pixel of the line was scored without statistics
 117       stale      stale flag of the active bank, valid or not
 116       host       a pixel of the line carries the host bit
-115:108   dropped    records dropped since the previous summary, saturating at 255
+115:108   dropped    records dropped since the previous summary was formed, counting that summary if it was dropped, saturating at 255
 107:100   window     live blocks of the run that made the active bank, 0 for a host or invalid bank
 99:88     saturated  saturated pixels of the line
 87:76     excluded   pixels left out of the statistics
@@ -150,8 +156,10 @@ restarts block numbering only.
 ----------
 
 The register port is an AXI4-Lite slave with one read and one write in
-flight. Reads of unmapped addresses return 0 with SLVERR. Writes to
-read-only registers have no effect and return SLVERR. Reads of CMD and of
+flight. A register write is in force from the third cycle after the cycle in
+which it is accepted (section 6), and every rule that samples the register
+sees it from then on. Reads of unmapped addresses return 0 with SLVERR.
+Writes to read-only registers have no effect and return SLVERR. Reads of CMD and of
 the write-only upload windows return 0 with OKAY. The byte strobes are
 merged into the registers of the register file, but a write to a unit window
 (W_EXP, BANDMAP_b, MASK_w, DIAG_SEL, MU_b, W_e, TARGET_EN, SIG_k_b) passes the whole data word,
@@ -188,9 +196,9 @@ Offset     Name           Access Reset        Fields
 0x0044     LOAD_SHIFT     RW     8            [5:0]
 0x0048     MIN_COUNT      RW     0            [31:0] least window pixel count of a run
 0x0050     RING_BASE      RW     0            byte address, bits 3:0 read 0
-0x0054     RING_SIZE      RW     0            ring size in records, 0 holds the writer idle
-0x0058     RING_HEAD      RO     0            next record index to be completed
-0x005C     RING_TAIL      RW     0            next record index the host will read
+0x0054     RING_SIZE      RW     0            [31:0] ring size in records, 0 holds the writer idle
+0x0058     RING_HEAD      RO     0            [31:0] next record index to be completed
+0x005C     RING_TAIL      RW     0            [31:0] next record index the host will read
 0x0060     IRQ_STATUS     W1C    0            see 4.4
 0x0064     IRQ_ENABLE     RW     0            as IRQ_STATUS
 0x0070     LINES_ACC      RO     0            accepted lines
@@ -215,7 +223,11 @@ Offset     Name           Access Reset        Fields
 0x00BC     FACT_STATUS    RO     0            [3:0] OUTCOME, [6:4] CAUSE, [10:8] SEGMENT, see 4.6
 0x0100     ERR_m          RO     0            for memory m at 0x0100 + 16m: +0 corrected, +4 uncorrectable events, +8 not written back
 0x0200     LOG_STATUS     RO     0            [4:0] entries, [8] overflow
-0x0240     LOG_i          RO     0            entry i at 0x0240 + 8i: +0 {[31] dbl, [30] lost, [29] sweep, [27:24] memory, [23:20] instance, [9:0] syndrome}, +4 address
+0x0240     LOG_i          RO     0            entry i at 0x0240 + 8i: +0 {[31] dbl, [30] lost, [29] sweep, [27:24] memory, [23:20] instance, [9:0] syndrome}, +4 address.
+                                              Corrections are logged too. dbl is 1 for an uncorrectable word and 0 for a correction,
+                                              lost marks a correction that was not written back, sweep a word found by a walker read,
+                                              instance the RAM of the memory (the entry for the ring, 2g + b for a bank, the copy for
+                                              a table) and address the word.
 0x0400     W_EXP          RW     0            host upload exponent, signed [7:0]
 0x0404     UPLOAD_SEG     RW     0            [2:0] segment of the next host upload
 0x0500     SEG_STATUS_g   RO     ---          segment g at 0x0500 + 4g, for g < SEGMENTS, see 4.3
@@ -289,7 +301,8 @@ Bit Name             Meaning
 15  SEGMENTED        mode in force, that of the last scheduled line, 0 after reset
 === ================ ============================================================
 
-Bits 7 to 12 report segment 0, which is the whole swath in the global mode.
+Bits 7 to 11 report segment 0, which is the whole swath in the global mode.
+UPLOAD_OPEN reports an upload to any segment.
 The state of every segment is read in SEG_STATUS_g, whose fields are listed
 below. The words of segments SEGMENTS to 7 are unmapped and return SLVERR.
 
@@ -303,7 +316,8 @@ Bits   Field        Meaning
 4      ACTIVE_BANK  index of the active bank of the segment
 5      FILLED       WINDOW_BLOCKS complete blocks since the segment's last restart
 11:8   LIVE_BLOCKS  ring entries that are complete, of the current epoch, in the
-                    window of the current block and not dead in the segment
+                    window of the current block and not dead in the segment, 0 for
+                    a segment that the mode in force leaves idle
 15:12  OUTCOME      outcome code of the segment's last run (4.6), 0 when none
                     since reset
 23:16  TARGETS      target mask of the segment's active half, bit k for target k,
@@ -345,8 +359,8 @@ Offset       Access Content
 0x000+4e     RO     entry e: [31:30] state (0 free, 1 accumulating, 2 complete, 3 dead), [29:26] epoch, [15:0] block number
 0x040+4e     RO     entry e: pixel count of segment 0
 0x100        RW     DIAG_SEL: [3:0] entry, [28:16] word; a write starts a read
-0x104        RO     DIAG_STATUS: [0] done, [1] uncorrectable
-0x108        RO     word bits 31:0, then 0x10C to 0x11C for bits 63:32 to 191:160
+0x104        RO     DIAG_STATUS: [0] done, [1] the word read is uncorrectable, also when it is held and not reported
+0x108        RO     word bits 31:0, then 0x10C to 0x11C for bits 63:32 to 191:160, laid out as in the Inowroclaw-RXD Specification, section 5.5
 0x180+4e     RO     entry e: [7:0] dead flag of each segment's region
 0x400+32e+4g RO     entry e: pixel count of segment g
 ============ ====== ===============================================================
@@ -391,7 +405,9 @@ Code Outcome   Condition                                                       C
                begins while the run is in progress
 ==== ========= =============================================================== ========================= ===================================
 
-After a repeated pass of steps 1 and 2 every cycle above moves by P + 1. The
+A HOST_MODE write counts in these conditions from the cycle in which it is in
+force (section 4.1). After a repeated pass of steps 1 and 2 every cycle above
+moves by P + 1. The
 effects on the banks and the stale flag are those of the Inowroclaw-RXD
 Specification, section 10.10.
 
@@ -458,10 +474,9 @@ CTRL.DETECT selects the detector: 0 RX (the detector of release 1.1), 1
 matched filter, 2 RX and matched filter. The value 3 is reserved. A CTRL
 write whose DETECT field holds 3 after the byte strobes is refused with
 SLVERR, and CTRL keeps all its fields. DETECT, MF_THRESHOLD_k and
-MF_EXCL_THRESHOLD_k are sampled together in the handshake cycle of a line's
-first beat, like FLAG_THR, and hold for that line. A write accepted in that
-cycle or later is used from the next line on. The thresholds reset to the
-largest value of the format, just below 32768.
+MF_EXCL_THRESHOLD_k are sampled together at a line's first beat with the
+lead of FLAG_THR (section 6), and hold for that line. The thresholds reset to
+the largest value of the format, just below 32768.
 
 The signature words and TARGET_EN are the shadow copy of the signature table
 and are reached through its window, so they take whole data words and are
@@ -638,8 +653,10 @@ The band-map lead is 69 cycles at DET_BANDS = 64. Each host read of the
 band-map window that reaches the table while the check runs delays the
 check, and so the lead, by one cycle. CMD.STATS_RESTART has a lead of 2
 cycles on the same terms, and it marks the first accepted line whose first
-beat meets that lead. The copies are swapped at every first beat on the
-sensor port, also that of a line that is later dropped or is discarded while
+beat meets that lead. FLAG_THR, EXCL_THR, SAT_LEVEL and CTRL.ENABLE have a
+lead of 3 cycles, and a line uses the values that are in force at its first
+beat. The table copies are swapped at every first beat on the sensor port,
+also that of a line that is later dropped or is discarded while
 CTRL.ENABLE is clear, and a line in progress keeps the copy it started with.
 A refused band map is never swapped in and does not restart the statistics.
 
@@ -662,9 +679,9 @@ SIG_COMMIT in the cycle of the signature swap           joins the commit that ta
 SIG_COMMIT while SIG_BUSY is set                        waits for the first line of a block after the copy ends
 Band-map commit while the band map is busy              refused, BANDMAP_REFUSED set, the table is unchanged
 Mask commit while the mask is busy                      ignored, the table is unchanged
-Host bank write in the cycle of a swap                  the write goes to the bank that is inactive after the swap
+Host bank write 0 to 3 cycles before a swap             the write goes to the bank that is inactive after the swap, and a pending bank is swapped in whole
 Upload started while the inactive bank is pending       the pending and valid flags are cleared, nothing is swapped in
-CMD.UPLOAD_DONE in the cycle of a swap                  the upload's bank is swapped in at the next block
+CMD.UPLOAD_DONE 0 to 3 cycles before a swap             the upload's bank is swapped in at the next block
 STATS_RESTART and BANDMAP_COMMIT in one write           one restart, at the first line under the new band map, when both leads are met at the same first beat, else the line that meets only the restart's lead restarts under the old band map and the first line under the new one restarts again
 Statistics restart while a factorization run is going   the run is abandoned at the first line under the new configuration, nothing is written, FACT_ABANDONS counts
 CTRL.SEGMENTED change with a lead of 2 cycles or more   the first accepted line whose first beat meets the lead of CMD.STATS_RESTART sees the new value, and restarts in the new mode if it differs from the mode in force
@@ -675,7 +692,7 @@ CTRL.SEGMENTED change and STATS_RESTART at one line     one restart line, in the
 UPLOAD_DONE before a CTRL.SEGMENTED change              the host bank of that upload is invalidated at the restart line of the change, and a host bank whose UPLOAD_DONE follows the CTRL write is kept
 UPLOAD_SEG change while an upload is open               refused with SLVERR, the register and the upload's segment are unchanged
 CTRL write with DETECT 3                                refused with SLVERR, every CTRL field is unchanged
-DETECT or MF threshold write in a first-beat cycle      the line of that first beat keeps the old value, and the next line sees the new one
+DETECT or MF threshold write short of its lead          the line of the first beat that it misses keeps the old value, and the next line sees the new one
 UPLOAD_SEG write just before the first upload write     the upload takes the new segment, because the register port takes one write at a time
 HOST_MODE set while a run writes the inactive bank      the remaining writes and the end of the run are ignored, the bank stays invalid, FACT_STOPS counts
 HOST_MODE, an open upload or a pending bank at step 5   the run result is discarded without a failure, FACT_DISCARDS counts (Inowroclaw-RXD Specification, section 10.10)
