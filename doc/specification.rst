@@ -270,10 +270,10 @@ line.
 default tables, and high from then on. A line has IN_BANDS x PIXELS / 4
 beats in band-major order, four pixels per beat. A line that ends early
 (``tlast`` early, or a new first beat) is dropped as short, and a first beat
-that cuts a line short starts the next line. A line that passes its count
-without ``tlast`` is dropped as long. After a drop, beats are discarded until
-the next first beat. While CTRL.ENABLE is clear, lines are discarded without
-counts.
+that cuts a line short starts the next line. A line whose last beat comes
+without ``tlast`` is dropped as long at that beat. After a drop, beats are
+discarded until the next first beat. CTRL.ENABLE is sampled at a line's first
+beat, and a line that finds it clear is discarded without counts.
 
 A sample at or above SAT_LEVEL, or with bit 14 or 15 set, marks its pixel
 saturated for the line. Only samples of input bands inside a bin count. The
@@ -397,11 +397,12 @@ was issued while its entry belonged to the pair. A walker or diagnostic read
 issued in the last cycles of an entry's old block returns after the block
 start that reuses the entry, with a word that the new block overwrites
 before it reads it, so the new block stays alive. Block numbers are 16 bits wide and ages are taken modulo
-2\ :sup:`16`, so the numbering can wrap. Word w < W_WORDS holds the sums of x_i x_j for packed entries
-e = i(i+1)/2 + j at word floor(e / 4), value e mod 4. The last D/4 words hold
-the band sums. The count, block number, state (free, accumulating, complete
-or dead) and epoch of every entry are held in triplicated registers. The
-window is never kept as a running sum.
+2\ :sup:`16`, so the numbering can wrap. A ring word holds value v in bits
+48v + 47 to 48v. The sum of x_i x_j for packed entry e = i(i+1)/2 + j is in
+word floor(e / 4), value e mod 4, and the sum of band i is in word
+W_WORDS + floor(i / 4), value i mod 4. The count, block number, state (free,
+accumulating, complete or dead) and epoch of every entry are held in
+triplicated registers. The window is never kept as a running sum.
 
 5.6 Coefficient banks
 ---------------------
@@ -824,10 +825,11 @@ a word must be written in one group. Host writes to the banks are refused
 while HOST_MODE is clear. Clearing HOST_MODE closes an open upload and leaves
 the inactive bank invalid and not pending, and CMD.UPLOAD_DONE is ignored
 unless HOST_MODE is set and an upload is open. An upload that ends in the
-cycle of a swap is swapped in at the next block. The host-loaded bit of the
-records follows section 3.1. A host bank that turns invalid after an
-uncorrectable word gives records with the no-statistics bit and without the
-host-loaded bit from the pixel slot that loses its statistics on.
+cycle of a swap or up to 3 cycles before it is swapped in at the next block.
+The host-loaded bit of the records follows section 3.1. A host bank that
+turns invalid after an uncorrectable word gives records with the
+no-statistics bit and without the host-loaded bit from the pixel slot that
+loses its statistics on.
 
 In a build with TARGETS > 0 an upload also carries the coefficients, the
 constants, the exponents ev_k and the target mask of the bank, in windows
@@ -854,8 +856,8 @@ discarded rather than completed. Host banks are kept. An on-board result
 that waits for its swap is dropped before the swap of that line is decided,
 so a pending host bank is swapped in as usual and an on-board one never is.
 A line already in its schedule completes under its own configuration.
-Thresholds and SAT_LEVEL take effect at the next first beat without a
-restart, and so does the mask, after its commit lead.
+Thresholds and SAT_LEVEL take effect without a restart at the first beat
+that meets their lead, and so does the mask, after its commit lead.
 
 10 Factorization Engine
 =======================
