@@ -653,11 +653,15 @@ module ino_table_ram
         err_r <= 1'b0;
       end
 
+      // A check's end only sets the flag, because a commit refused while it
+      // ran must stay refused. The commit taken for checking clears it.
       if (CHECK) begin
         if (i_commit && (ctl_r.state != ST_IDLE)) begin
           refused_r <= 1'b1;
-        end else if (chk_done) begin
-          refused_r <= chk_fail_final;
+        end else if (i_commit) begin
+          refused_r <= 1'b0;
+        end else if (chk_done && chk_fail_final) begin
+          refused_r <= 1'b1;
         end
         refuse_r <= (i_commit && (ctl_r.state != ST_IDLE)) || (chk_done && chk_fail_final);
       end
@@ -752,6 +756,19 @@ module ino_table_ram
   a_rd_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd |-> (int'(i_rd_addr) < ENTRIES))
   else $error("owner read out of range");
+
+  // A refusal holds until a commit is taken for checking
+  if (CHECK) begin : g_check_refused
+    a_refused_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_refused && !(i_commit && (ctl_r.state == ST_IDLE)) |=> o_refused)
+    else $error("band map refusal cleared without a new commit");
+
+    a_refused_set :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_commit && (ctl_r.state != ST_IDLE)) || (chk_done && chk_fail_final) |=> o_refused)
+    else $error("band map commit refused without the refused flag");
+  end
 `endif
 
 endmodule
