@@ -420,6 +420,73 @@ async def test_bandmap_refused(dut):
     await env.finish()
 
 
+async def commit_twice(env, second):
+    """Commit the band map, then commit again while the first is busy.
+
+    second is the cycle count from the first commit, or "last" for the final
+    cycle of the first commit's check.
+    """
+    dut = env.dut
+    await RisingEdge(dut.i_clk)
+    dut.i_bandmap_commit.value = 1
+    await RisingEdge(dut.i_clk)
+    dut.i_bandmap_commit.value = 0
+    if second == "last":
+        for _ in range(4 * env.det_bands):
+            await FallingEdge(dut.i_clk)
+            if int(dut.u_bandmap.chk_done.value):
+                break
+        else:
+            raise AssertionError("band map check never ended")
+    else:
+        for _ in range(second - 1):
+            await RisingEdge(dut.i_clk)
+    dut.i_bandmap_commit.value = 1
+    await RisingEdge(dut.i_clk)
+    dut.i_bandmap_commit.value = 0
+
+
+@cocotb.test()
+async def test_bandmap_refused_kept(dut):
+    """A commit refused while the table is busy stays refused after the swap."""
+    env = await ready_env(dut, 13)
+    refusals = [0]
+
+    async def count_refusals():
+        while True:
+            await RisingEdge(dut.i_clk)
+            refusals[0] += int(dut.o_bandmap_refuse.value)
+
+    cocotb.start_soon(count_refusals())
+    d = env.det_bands
+    pending = d + 20
+    for second in (1, 5, 10, "last", pending):
+        runs = ref.random_map(env.rng, d, env.in_bands)
+        for b, (first, width) in enumerate(runs):
+            err, _ = await env.host("bandmap", 4 * b, True, ref.encode_entry(first, width))
+            assert not err, f"band map write {b} refused"
+        before = refusals[0]
+        await commit_twice(env, second)
+        await env.idle(2)
+        assert int(dut.o_bandmap_refused.value), f"second commit at {second} not refused"
+        await env.idle(d + 8)
+        env.runs = runs
+        await env.good_line(f"second_{second}", restart=1)
+        await env.wait_not_busy("bandmap")
+        assert refusals[0] == before + 1, \
+            f"second commit at {second}: {refusals[0] - before} refusal events"
+        assert int(dut.o_bandmap_refused.value), \
+            f"second commit at {second}: BANDMAP_REFUSED clear once the table is idle"
+
+    # A commit that passes its check clears the refusal
+    await env.load_tables(ref.identity_map(d))
+    assert int(dut.o_bandmap_busy.value), "valid map refused"
+    await env.good_line("identity", restart=1)
+    await env.wait_not_busy("bandmap")
+    assert not int(dut.o_bandmap_refused.value), "valid map refused"
+    await env.finish()
+
+
 @cocotb.test()
 async def test_restart_pending(dut):
     """A statistics restart survives a dropped line and marks one line."""
