@@ -814,7 +814,7 @@ WRITER_PICKS = (
     ("u_b_index_reg", lambda w: 0),
     ("u_beat_reg", lambda w: 5 if value(w.w_pending) else None),
     ("u_err_reg", lambda w: 0),
-    ("u_written_reg", lambda w: 0),
+    ("u_written_reg", lambda w: 0 if value(w.written_r) >= 2 else None),
     ("u_dropped_reg", lambda w: 7),
 ) + tuple((f"g_burst[{slot}].u_issued_reg", slot_pick("b_index_r", "aw_index_r", slot, 0))
           for slot in range(MAX_FLIGHT)) + tuple(
