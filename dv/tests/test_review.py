@@ -419,7 +419,7 @@ async def test_reset_first_cycle(dut):
     dut.rst_n.value = 0
     env.in_reset = True
     quiet = ["s_axis_tready", "s_axil_awready", "s_axil_wready", "s_axil_arready",
-             "m_axi_awvalid", "m_axi_wvalid", "rec_valid", "irq"]
+             "m_axi_awvalid", "m_axi_wvalid", "m_axi_bready", "rec_valid", "irq"]
     for _ in range(8):
         await FallingEdge(dut.clk)
         high = [name for name in quiet if int(getattr(dut, name).value)]

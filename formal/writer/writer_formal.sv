@@ -18,7 +18,7 @@ module writer_formal
     localparam int SAMPLE_W   = 7 * HALF_W + 5 + ADDR_W + ADDR_W / 2,
     localparam int SPAN_W     = 3 * PTR_W + 3 + AXI_ADDR_W,
     localparam int COPY_W     = 1 + 4 + PTR_W + SAMPLE_W + SPAN_W + 3 * LEN_W + 1 + LEN_W + 1
-                                + 2 * PTR_W + AVAIL_W + 3 * INDEX_W + 2 * LEN_W + 1 + 8 + 8
+                                + 2 * PTR_W + AVAIL_W + 3 * INDEX_W + 2 * LEN_W + 1 + 1 + 8 + 8
                                 + FLIGHT * (2 * LEN_W + PTR_W),
     localparam int BIT_W      = $clog2(COPY_W)
 ) (
@@ -120,7 +120,7 @@ module writer_formal
   always_ff @(posedge i_clk) begin
     first_r <= 1'b0;
     if (i_rst_n) begin
-      b_owed_r <= b_owed_r + 3'(beat && wlast) - 3'(bvalid);
+      b_owed_r <= b_owed_r + 3'(beat && wlast) - 3'(bvalid && bready);
       held_r   <= held_r + COUNT_W'(kept) - COUNT_W'(beat);
       idle_r   <= (held_r != '0 && !beat) ? idle_r + 1'b1 : '0;
     end
@@ -147,8 +147,8 @@ module writer_formal
     u_writer.u_sample_reg.SIGNAL, u_writer.u_span_reg.SIGNAL, u_writer.u_limit_reg.SIGNAL, \
     u_writer.u_len_reg.SIGNAL, u_writer.u_issue_ptr_reg.SIGNAL, u_writer.u_head_reg.SIGNAL, \
     u_writer.u_avail_reg.SIGNAL, u_writer.u_aw_index_reg.SIGNAL, u_writer.u_w_index_reg.SIGNAL, \
-    u_writer.u_b_index_reg.SIGNAL, u_writer.u_beat_reg.SIGNAL, u_writer.u_err_reg.SIGNAL, \
-    u_writer.u_written_reg.SIGNAL, u_writer.u_dropped_reg.SIGNAL, \
+    u_writer.u_b_index_reg.SIGNAL, u_writer.u_beat_reg.SIGNAL, u_writer.u_bready_reg.SIGNAL, \
+    u_writer.u_err_reg.SIGNAL, u_writer.u_written_reg.SIGNAL, u_writer.u_dropped_reg.SIGNAL, \
     u_writer.g_burst[0].u_issued_reg.SIGNAL, u_writer.g_burst[0].u_good_reg.SIGNAL, \
     u_writer.g_burst[1].u_issued_reg.SIGNAL, u_writer.g_burst[1].u_good_reg.SIGNAL, \
     u_writer.g_burst[2].u_issued_reg.SIGNAL, u_writer.g_burst[2].u_good_reg.SIGNAL, \

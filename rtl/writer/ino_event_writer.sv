@@ -202,6 +202,7 @@ module ino_event_writer
   logic                            w_pending;
   logic                            w_last;
   logic                            w_done;
+  logic                            bready_r;
   logic                            b_fire;
   logic                            b_okay;
   logic                            b_error;
@@ -593,10 +594,22 @@ module ino_event_writer
   // ==========================================================================
   // B channel
   // ==========================================================================
+  // Response ready, low in reset
+  ino_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_bready_reg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .i_d    (1'b1),
+      .o_q    (bready_r)
+  );
+
   // An error response still moves HEAD past its burst, and its records are
   // not counted as written. Later bursts already in flight complete normally.
-  assign o_m_axi_bready = 1'b1;
-  assign b_fire         = i_m_axi_bvalid;
+  assign o_m_axi_bready = bready_r;
+  assign b_fire         = i_m_axi_bvalid & bready_r;
   assign b_okay         = (i_m_axi_bresp == RESP_OKAY);
   assign b_error        = b_fire & ~b_okay;
 
@@ -675,6 +688,11 @@ module ino_event_writer
   assert property (in_flight <= INDEX_W'(MAX_FLIGHT));
   a_b_expected :
   assert property (i_m_axi_bvalid |-> in_flight != '0);
+
+  // Checked through the reset, so the default disable is overridden
+  a_bready_in_reset :
+  assert property (disable iff (1'b0) !$past(i_rst_n) |-> !o_m_axi_bready);
+
   a_burst_length :
   assert property (aw_fire |-> len_r != '0 && len_r <= LEN_W'(MAX_BURST));
   a_no_page_cross :

@@ -19,6 +19,7 @@ MAX_BURST = 16
 MAX_FLIGHT = 4
 RAM_BYTES = 1 << 20
 RAM_PATH = ("u_writer", "u_fifo", "u_edac_ram", "u_ram", "mem")
+RESET_HOLD = 6
 
 
 # ============================================================================
@@ -349,6 +350,53 @@ async def test_size_zero_idle(dut):
     assert [env.slot(i) for i in range(len(records))] == records
 
 
+@cocotb.test()
+async def test_response_in_reset(dut):
+    """A response offered in reset is not taken, and the ring runs from the first cycle after."""
+    env = Env(dut)
+    await env.start(base=0x5000, size=256)
+    cocotb.start_soon(env.host())
+    before = [pixel_record(i) for i in range(20)]
+    await env.push(before)
+    await env.drain(len(before))
+    assert env.received == before
+    assert int(dut.m_axi_bready.value) == 1
+    written = env.written
+
+    # Reset in mid-run, with a response offered from its second cycle on
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    env.set_ring(env.base, env.size, 0)
+    for cycle in range(RESET_HOLD):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        assert int(dut.m_axi_bready.value) == 0, f"bready high in reset cycle {cycle}"
+        await FallingEdge(dut.clk)
+        if cycle == 0:
+            dut.m_axi_bid.value = 0
+            dut.m_axi_bresp.value = 0
+            dut.m_axi_bvalid.value = 1
+    dut.m_axi_bvalid.value = 0
+    dut.rst_n.value = 1
+
+    # Records from the first cycle after reset
+    env.issue_ptr = 0
+    env.received = []
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert int(dut.m_axi_bready.value) == 1, "bready low in the first cycle after reset"
+    await FallingEdge(dut.clk)
+    cocotb.start_soon(env.host())
+    after = [pixel_record(i) for i in range(100, 160)]
+    await env.push(after)
+    await env.drain(len(after))
+    assert env.drop_full == 0 and env.drop_uncorr == 0
+    assert env.received == after
+    assert env.written - written == len(after)
+    assert env.head() == len(after)
+    assert all(burst["done"] for burst in env.bursts)
+
+
 # ============================================================================
 # Upsets in the FIFO's triplicated registers
 # ============================================================================
@@ -671,8 +719,8 @@ async def test_fifo_triple_upsets_seen(dut):
 # ============================================================================
 WRITER_TMR = ("u_rec_valid_reg", "u_ctl_reg", "u_size_reg", "u_sample_reg", "u_span_reg",
               "u_limit_reg", "u_len_reg", "u_issue_ptr_reg", "u_head_reg", "u_avail_reg",
-              "u_aw_index_reg", "u_w_index_reg", "u_b_index_reg", "u_beat_reg", "u_err_reg",
-              "u_written_reg", "u_dropped_reg") + tuple(
+              "u_aw_index_reg", "u_w_index_reg", "u_b_index_reg", "u_beat_reg", "u_bready_reg",
+              "u_err_reg", "u_written_reg", "u_dropped_reg") + tuple(
                   f"g_burst[{slot}].{name}" for slot in range(MAX_FLIGHT)
                   for name in ("u_issued_reg", "u_good_reg"))
 
@@ -813,6 +861,7 @@ WRITER_PICKS = (
     ("u_w_index_reg", lambda w: 0),
     ("u_b_index_reg", lambda w: 0),
     ("u_beat_reg", lambda w: 5 if value(w.w_pending) else None),
+    ("u_bready_reg", lambda w: 0 if value(w.i_m_axi_bvalid) else None),
     ("u_err_reg", lambda w: 0),
     ("u_written_reg", lambda w: 0 if value(w.written_r) >= 2 else None),
     ("u_dropped_reg", lambda w: 7),
