@@ -114,13 +114,15 @@ TOP_OUT := $(BUILD)/top
 # same parameters is not run again on the simulator, and the summary counts
 # the coverage run's status. Each pair names a build of run_top.sh and the
 # coverage build that stands for it. The check (run_top.sh -c) fails when the
-# parameters of a pair differ or a pair stands for no test.
+# parameters of a pair differ, a pair stands for no test, or a spare coverage
+# run (COV_TOP_SPARE_RUNS) has no simulator build in CI or more than one.
 SKIP_COVERED      ?= 0
 TOP_COVERED_PAIRS := small_up=top_small small_l2=top_small \
                      review=top_small odd=top_odd lanes1=top_lanes1 lanes7=top_lanes7 \
                      lanes8=top_lanes8 factor_a=top_factor factor_b=top_factor \
                      corners=top_corners ring_f16=top_ring_f16 seg_bl4=top_seg_bl4
 TOP_COVERED_FILE  := $(TOP_OUT)/covered.txt
+TOP_SPARE_FILE    := $(TOP_OUT)/spare.txt
 
 pair_sim = $(firstword $(subst =, ,$(1)))
 pair_cov = $(word 2,$(subst =, ,$(1)))
@@ -133,6 +135,12 @@ covered_whole = $(foreach r,$(filter $(call pair_cov,$(1)),$(WHOLE_RUNS)),\
   $(foreach t,$(TESTS_$(r)),"$(call pair_sim,$(1)) $(strip $(BUILD_$(r))) $(t) $(COV_BUILD)/$(r)"))
 covered_lines = $(foreach p,$(TOP_COVERED_PAIRS),$(call covered_split,$(p)) $(call covered_whole,$(p)))
 
+# One line per spare run: parameters, MODULE.TEST and the run's name
+spare_build = $(BUILD_$(if $(BUILD_$(1)),$(1),$(call run_part,$(1),1)))
+spare_tests = $(or $(TESTS_$(1)),$(call run_part,$(1),2).$(call run_part,$(1),3))
+spare_lines = $(foreach r,$(COV_TOP_SPARE_RUNS),\
+  $(foreach t,$(call spare_tests,$(r)),"$(strip $(call spare_build,$(r))) $(t) $(r)"))
+
 # Coverage runs of the pairs, whose status the summary reads
 covered_runs  = $(foreach p,$(TOP_COVERED_PAIRS),$(foreach r,$(SPLIT_RUNS),$(if \
   $(filter $(call pair_cov,$(p)),$(call run_part,$(r),1)),$(r))) \
@@ -143,7 +151,9 @@ covered_runs  = $(foreach p,$(TOP_COVERED_PAIRS),$(foreach r,$(SPLIT_RUNS),$(if 
 top-covered:
 	@mkdir -p $(TOP_OUT)
 	@printf '%s\n' $(covered_lines) | tr -s ' ' > $(TOP_COVERED_FILE)
-	@cd $(ROOT) && TOP_COVERED=$(TOP_COVERED_FILE) dv/tests/run_top.sh -c
+	@printf '%s\n' $(spare_lines) | tr -s ' ' | sed '/^$$/d' > $(TOP_SPARE_FILE)
+	@cd $(ROOT) && TOP_COVERED=$(TOP_COVERED_FILE) TOP_SPARE=$(TOP_SPARE_FILE) \
+	  dv/tests/run_top.sh -c
 
 ifeq ($(SKIP_COVERED),1)
 TOP_RUN := cd $(ROOT) && BUILD_DIR=$(TOP_OUT) TOP_COVERED=$(TOP_COVERED_FILE) dv/tests/run_top.sh

@@ -8,7 +8,7 @@
 # run_top.sh -s [BUILD...]          results of the builds' last runs
 # run_top.sh -n                     names of the long builds
 # run_top.sh -o                     names of the builds run outside CI
-# run_top.sh -c                     check the covered list against the builds
+# run_top.sh -c                     check the covered and spare lists against the builds
 # No build names selects every build but default and the long builds, whose
 # names end in _long: single runs too long for CI, run by make test-top-long.
 # The builds of outside_ci below are left out the same way and run on the
@@ -17,7 +17,8 @@
 # Verilator without coverage, and every other build runs on the simulator.
 # With TOP_COVERED naming a covered list, a test that a coverage run runs at
 # the same parameters is not run again, and the summary takes the result of
-# that coverage run.
+# that coverage run. With -c, TOP_SPARE names the coverage runs left out of
+# CI, each of which must be run here by one build.
 set -uo pipefail
 
 here="$(cd "$(dirname "$0")" && pwd)"
@@ -69,10 +70,10 @@ runs=(
   "lanes3     test_top               24   16   8  3  2  2  256  2  test_(host_end_to_end|window_statistics|ram_inventory)$"
   "lanes8     test_top,test_review   32   16   8  8  2  2  256  2  test_(host_end_to_end|no_statistics|double_bit_w_bank|ram_inventory|axi_random_backpressure)$"
   "lanes1     test_top,test_segments 16    8   8  1  2  2  256  2  test_(host_end_to_end|no_statistics|ram_inventory|segmented_window_fill)$"
-  "lanes7     test_top,test_walker   28   16   8  7  2  2  256  2  test_(host_end_to_end|window_statistics|walker_sweep_period)$"
+  "lanes7     test_top,test_walker   28   16   8  7  2  2  256  2  test_(host_end_to_end|window_statistics|ram_inventory|walker_sweep_period)$"
   "ring_f16   test_top               32    8   8  4  2  2   16  2  test_full_output_ring"
   "factor_a   test_factor_top        16   16   8  4  2  2  256  2  test_(onboard_window_fill|pivot_failure_midstream|uniform_from_start|ring_error_at_swap|ring_error_restart_then_abort|double_bit_work_ram)$"
-  "factor_b   test_factor_top        16   16   8  4  2  2  256  2  test_(bandmap_change_onboard|background_change|host_mode_toggle|pending_bank_not_written|single_bit_work_ram|reset_mid_run|factor_targets|factor_target_beyond_range|factor_target_near_limit)$"
+  "factor_b   test_factor_top        16   16   8  4  2  2  256  2  \.test_(?!(onboard_window_fill|pivot_failure_midstream|uniform_from_start|ring_error_at_swap|ring_error_restart_then_abort|double_bit_work_ram)$)\w+$"
   "outcomes   test_outcomes          16   16   8  4  2  2  256  2  test_outcome_\w+$"
   "once       test_outcomes          16   16   8  4  2  2  256  2  test_report_once_\w+$"
   "factor_odd test_factor_top        20   13  12  3  3  3  256  3  test_(onboard_window_fill|ring_error_at_swap|pivot_failure_midstream|factor_targets)$"
@@ -81,7 +82,7 @@ runs=(
   "soak_bl4   test_soak              32   16   8  4  4  2  256  4  test_soak"
   "corners    test_corners           64   16   8  4  2  2   16  2  test_corners\.test_\w+$"
   "seg_runs   test_segments        1024    8   8  1  2  2  256  5  test_(materials_by_segment|segment_run_slots)$"
-  "seg_bl4    test_segments          32   16   8  4  4  2  256  4  test_(segment_\w+|upload_by_segment|walker_global_mode|diagnostic_window_regions|mode_changes|mode_change_during_run)$"
+  "seg_bl4    test_segments          32   16   8  4  4  2  256  4  \.test_(?!(segmented_window_fill|materials_by_segment)$)\w+$"
   "default    test_top_default     1024  256  64  4  8  8  256  4  test_default_two_lines$"
   "defwin_long  test_top_default     1024  256  64  4  2  2  256  2  test_default_window_fill$"
   "fullwin_long test_top_default     1024  256  64  4  8  8  256  4  test_default_first_window$"
@@ -184,6 +185,7 @@ for path in (seed, measured):
 # run, so that an edit of either list cannot skip a test silently.
 covered = {}
 params = {}
+selects = {}
 if covered_path:
     try:
         with open(covered_path) as handle:
@@ -210,6 +212,7 @@ for order, entry in enumerate(os.environ["ENTRIES"].splitlines()):
     if not found:
         print(f"run_top: build {name} selects no test", file=sys.stderr)
         sys.exit(2)
+    selects[name] = found
     for (build, test), (values, run) in covered.items():
         if build == name and values != words[2:10]:
             print(f"run_top: build {name} ({' '.join(words[2:10])}) differs from its "
@@ -242,6 +245,30 @@ if covered_path and os.environ.get("CHECK") == "1":
             status = 2
         else:
             print(f"run_top: {build}: {len(skip)} of {len(mine)} tests run under coverage")
+
+    # Spare list: the eight parameters, MODULE.TEST and the coverage run's
+    # name. Each spare run must be the test of exactly one build here, at
+    # its parameters and not left to coverage, so that it runs once.
+    spare_path = os.environ.get("TOP_SPARE", "")
+    if spare_path:
+        with open(spare_path) as handle:
+            spare = [line.split() for line in handle if line.strip()]
+        placed = 0
+        for words in spare:
+            if len(words) != 10:
+                print(f"run_top: spare list: bad line {' '.join(words)}", file=sys.stderr)
+                status = 2
+                continue
+            values, test, run = words[:8], words[8], words[9]
+            homes = [b for b in params if params[b] == values and test in selects[b]
+                     and (b, test) not in covered]
+            if len(homes) != 1:
+                where = ", ".join(homes) if homes else "no build"
+                print(f"run_top: spare coverage run {run} runs in {where}", file=sys.stderr)
+                status = 2
+            else:
+                placed += 1
+        print(f"run_top: {placed} of {len(spare)} spare coverage runs run on the simulator")
     sys.exit(status)
 
 # A compile goes ahead of its longest test
