@@ -117,9 +117,8 @@ TOP_OUT := $(BUILD)/top
 # parameters of a pair differ, a pair stands for no test, or a spare coverage
 # run (COV_TOP_SPARE_RUNS) has no simulator build in CI or more than one.
 SKIP_COVERED      ?= 0
-TOP_COVERED_PAIRS := small_up=top_small small_l2=top_small \
-                     review=top_small odd=top_odd lanes1=top_lanes1 lanes7=top_lanes7 \
-                     lanes8=top_lanes8 factor_a=top_factor factor_b=top_factor \
+TOP_COVERED_PAIRS := small_up=top_small small_l2=top_small review=top_small \
+                     lanes7=top_lanes7 factor_a=top_factor factor_b=top_factor \
                      corners=top_corners ring_f16=top_ring_f16 seg_bl4=top_seg_bl4
 TOP_COVERED_FILE  := $(TOP_OUT)/covered.txt
 TOP_SPARE_FILE    := $(TOP_OUT)/spare.txt

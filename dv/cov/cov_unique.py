@@ -51,8 +51,14 @@ def main():
     parser.add_argument("--root", required=True)
     parser.add_argument("--build", required=True)
     parser.add_argument("--cover-module", action="append", default=[])
+    parser.add_argument("--keep", action="append", default=[])
+    parser.add_argument("--chosen", action="append", default=[])
     parser.add_argument("runs", nargs="+")
     args = parser.parse_args()
+    strays = sorted(set(args.keep + args.chosen) - set(args.runs))
+    if strays:
+        print(f"coverage: not in the run list: {' '.join(strays)}", file=sys.stderr)
+        return 2
 
     hits = {}
     held = {}
@@ -87,7 +93,8 @@ def main():
 
     # Runs that can go together, the costliest first: a run goes when the
     # runs still kept hit every point that it hits and hold every point that
-    # it holds, so that neither the hits nor the total of the report move
+    # it holds, so that neither the hits nor the total of the report move.
+    # The runs of --keep never go.
     seconds = {run: cost for run, cost, _ in rows}
     hit_count = {}
     held_count = {}
@@ -97,7 +104,7 @@ def main():
         for point in held[run]:
             held_count[point] = held_count.get(point, 0) + 1
     dropped = []
-    for run in sorted(args.runs, key=lambda r: -seconds[r]):
+    for run in sorted(set(args.runs) - set(args.keep), key=lambda r: (-seconds[r], r)):
         if all(hit_count[p] > 1 for p in hits[run]) and \
            all(held_count[p] > 1 for p in held[run]):
             for point in hits[run]:
@@ -109,6 +116,32 @@ def main():
           f"{sum(seconds[r] for r in dropped)} CPU s:")
     for run in dropped:
         print(f"  {run}")
+    if not args.chosen:
+        return 0
+
+    # A chosen set must hit and hold what the whole list does
+    chosen_hits = set().union(*(hits[run] for run in args.chosen))
+    chosen_held = set().union(*(held[run] for run in args.chosen))
+    all_hits = set(hit_count)
+    all_held = set(held_count)
+    print(f"{'Points':<13} {'all runs, hit / held':>22} {'chosen, hit / held':>22}")
+    for kind, label in (("line", "line blocks"), ("branch", "branches"), ("cover", "cover points")):
+        counts = [sum(1 for p in group if p[0] == kind)
+                  for group in (all_hits, all_held, chosen_hits, chosen_held)]
+        print(f"{label:<13} {counts[0]:>10} / {counts[1]:>9} {counts[2]:>10} / {counts[3]:>9}")
+    lost = sorted((all_hits - chosen_hits) | (all_held - chosen_held), key=str)
+    for point in lost:
+        kind, name, line, column, comment = point
+        state = "hit" if point in all_hits else "held"
+        print(f"coverage: the chosen runs miss a point that another run {state}s: "
+              f"{kind} {name}:{line}.{column} {comment}")
+    spare = len(set(args.runs) - set(args.chosen))
+    if lost:
+        print(f"coverage: FAIL, {len(args.chosen)} chosen runs miss {len(lost)} "
+              f"point{'' if len(lost) == 1 else 's'} of the other {spare}")
+        return 1
+    print(f"coverage: {len(args.chosen)} chosen runs hit and hold every point of all "
+          f"{len(args.runs)}")
     return 0
 
 

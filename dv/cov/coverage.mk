@@ -46,12 +46,12 @@ top_env     = INO_BUILD=$(subst $(space),$(comma),$(strip $(1)))
 BUILD_top_ring_f16 := 32  8  8 4 2 2  16  2
 RUN_top_ring_f16   = $(call top_build,$(BUILD_top_ring_f16)) -m test_top -e 'test_full_output_ring'
 TESTS_top_ring_f16 := test_top.test_full_output_ring
-WHOLE_RUNS         := top_ring_f16
-$(foreach r,$(WHOLE_RUNS),$(eval ENV_$(r) = $(call top_env,$(BUILD_$(r)))))
+TOP_WHOLE_ALL      := top_ring_f16
+$(foreach r,$(TOP_WHOLE_ALL),$(eval ENV_$(r) = $(call top_env,$(BUILD_$(r)))))
 
-# Builds whose tests run one per process on one shared compile, longest
-# first. A run is named BUILD.MODULE.TEST, and the test lists are read from
-# the test files so that new tests join.
+# Builds whose tests run one per process on one shared compile. A run is
+# named BUILD.MODULE.TEST, and the test lists are read from the test files
+# so that new tests join.
 top_tests = $(shell sed -nE 's/^async def (test_[a-z0-9_]+).*/\1/p' $(COV_ROOT)/dv/tests/$(1).py)
 top_runs  = $(addprefix $(1).$(2).,$(3))
 
@@ -70,7 +70,7 @@ SEG_BL4_TESTS := test_segment_pivot_failure test_segment_low_count test_segment_
                  test_segment_run_abort test_segment_restart_at_block_start \
                  test_mode_change_during_run
 
-SPLIT_RUNS := \
+TOP_SPLIT_ALL := \
   $(call top_runs,top_seg_bl4,test_segments,$(SEG_BL4_TESTS)) \
   $(call top_runs,top_odd,test_top,test_host_end_to_end test_window_statistics \
     test_double_bit_transposer test_ram_inventory) \
@@ -89,15 +89,44 @@ SPLIT_RUNS := \
 SPLIT_BUILDS := top_seg_bl4 top_odd top_lanes8 top_lanes7 top_factor top_corners top_lanes1 top_small
 
 run_part = $(word $(2),$(subst ., ,$(1)))
-$(foreach r,$(SPLIT_RUNS),$(eval RUN_$(r) = $(call top_build,$(BUILD_$(call run_part,$(r),1))) \
+$(foreach r,$(TOP_SPLIT_ALL),$(eval RUN_$(r) = $(call top_build,$(BUILD_$(call run_part,$(r),1))) \
   -m $(call run_part,$(r),2) -e '$(call run_part,$(r),2)\.$(call run_part,$(r),3)$$$$'))
-$(foreach r,$(SPLIT_RUNS),$(eval ENV_$(r) = $(call top_env,$(BUILD_$(call run_part,$(r),1))) \
+$(foreach r,$(TOP_SPLIT_ALL),$(eval ENV_$(r) = $(call top_env,$(BUILD_$(call run_part,$(r),1))) \
   VERILATOR_OBJ=$(COV_BUILD)/$(call run_part,$(r),1)/obj))
-$(foreach r,$(SPLIT_RUNS),$(eval $(COV_BUILD)/$(r)/status: \
+$(foreach r,$(TOP_SPLIT_ALL),$(eval $(COV_BUILD)/$(r)/status: \
   $(COV_BUILD)/$(call run_part,$(r),1)/compiled))
 $(foreach b,$(SPLIT_BUILDS),$(eval RUN_$(b)_compile = $(call top_build,$(BUILD_$(b))) -m test_top))
 
-COV_TOP_RUNS := $(SPLIT_RUNS) $(WHOLE_RUNS)
+# ============================================================================
+# Top-level runs kept in CI
+# ============================================================================
+# CI keeps the top-level runs below, longest first, which hit and hold every
+# line, branch and cover point that all the runs above do, with the unit
+# runs beside them (make coverage-top-spare). The spare runs, and any test
+# that joins a test file, run on the simulator in CI (dv/tests.mk).
+COV_TOP_RUNS := \
+  $(call top_runs,top_seg_bl4,test_segments,test_segment_low_count test_mode_change_during_run \
+    test_segment_run_abort test_segment_pivot_failure test_upload_by_segment) \
+  top_ring_f16 \
+  $(call top_runs,top_factor,test_factor_top,test_single_bit_work_ram test_ring_error_at_swap) \
+  $(call top_runs,top_lanes7,test_top,test_host_end_to_end) \
+  $(call top_runs,top_corners,test_corners,test_second_correction_lost test_double_bit_mu_bank \
+    test_host_mode_clear_during_upload test_row_accumulator_upsets test_fifo_fill_under_stall \
+    test_single_bit_fifo) \
+  $(call top_runs,top_small,test_review,test_commit_at_first_beat test_table_busy_refusals) \
+  $(call top_runs,top_small,test_top,test_double_bit_bandmap test_double_bit_w_bank \
+    test_double_bit_mask test_double_bit_fifo test_double_bit_transposer test_axi_error_response \
+    test_irq test_long_line)
+
+COV_TOP_ALL        := $(TOP_SPLIT_ALL) $(TOP_WHOLE_ALL)
+COV_TOP_SPARE_RUNS := $(filter-out $(COV_TOP_RUNS),$(COV_TOP_ALL))
+SPLIT_RUNS         := $(filter $(COV_TOP_RUNS),$(TOP_SPLIT_ALL))
+WHOLE_RUNS         := $(filter $(COV_TOP_RUNS),$(TOP_WHOLE_ALL))
+
+# A renamed or removed test must not leave a kept run behind
+ifneq ($(filter-out $(COV_TOP_ALL),$(COV_TOP_RUNS)),)
+$(error COV_TOP_RUNS names no top-level run: $(filter-out $(COV_TOP_ALL),$(COV_TOP_RUNS)))
+endif
 
 # Primitives (run_prim.sh)
 PRIM = $(COV_UNIT)/prim
@@ -286,7 +315,7 @@ COV_LONG_RUNS := factor_d64
 # Rules
 # ============================================================================
 .PHONY: coverage coverage-runs coverage-report coverage-ci coverage-long coverage-unique \
-        coverage-spare coverage-clean cov-force
+        coverage-spare coverage-top-spare coverage-clean cov-force
 
 coverage:
 	@$(MAKE) -f $(COV_DIR)/coverage.mk --no-print-directory -j$(COV_JOBS) coverage-runs
@@ -337,10 +366,16 @@ coverage-long:
 	@python3 $(COV_REPORT) $(COV_REPORT_OPTS) $(COV_LONG_RUNS) $(COV_RUNS)
 
 # Points that only one run hits, by run, after the runs, and the runs that
-# can go together without moving a figure. COV_UNIQUE_RUNS narrows the list.
+# can go together without moving a figure. COV_UNIQUE_RUNS narrows the list,
+# COV_UNIQUE_KEEP names runs that stay whatever they hit, and
+# COV_UNIQUE_CHOSEN names a choice whose points must equal those of the list.
+COV_UNIQUE_OPTS = --root $(COV_ROOT) --build $(COV_BUILD) \
+                  --cover-module ino_rxd_cover --cover-module ino_factor_cover \
+                  $(addprefix --keep ,$(COV_UNIQUE_KEEP)) \
+                  $(addprefix --chosen ,$(COV_UNIQUE_CHOSEN))
+
 coverage-unique:
-	@python3 $(COV_DIR)/cov_unique.py --root $(COV_ROOT) --build $(COV_BUILD) \
-	  --cover-module ino_rxd_cover --cover-module ino_factor_cover $(or $(COV_UNIQUE_RUNS),$(COV_RUNS))
+	@python3 $(COV_DIR)/cov_unique.py $(COV_UNIQUE_OPTS) $(or $(COV_UNIQUE_RUNS),$(COV_RUNS))
 
 # The unit runs with the spare builds, to check the choice of the _RUNS lists
 coverage-spare:
@@ -348,6 +383,16 @@ coverage-spare:
 	  $(foreach r,$(COV_UNIT_RUNS) $(COV_SPARE_RUNS),$(COV_BUILD)/$(r)/status)
 	@$(MAKE) -f $(COV_DIR)/coverage.mk --no-print-directory coverage-unique \
 	  COV_UNIQUE_RUNS="$(COV_UNIT_RUNS) $(COV_SPARE_RUNS)"
+
+# Every CI run with the spare top-level runs, to check the choice of
+# COV_TOP_RUNS. Only top-level runs may go, and the check fails when the
+# kept runs miss a point that the spare runs hit or hold.
+coverage-top-spare:
+	@$(MAKE) -f $(COV_DIR)/coverage.mk --no-print-directory -j$(COV_JOBS) \
+	  $(foreach r,$(COV_RUNS) $(COV_TOP_SPARE_RUNS),$(COV_BUILD)/$(r)/status)
+	@$(MAKE) -f $(COV_DIR)/coverage.mk --no-print-directory coverage-unique \
+	  COV_UNIQUE_RUNS="$(COV_RUNS) $(COV_TOP_SPARE_RUNS)" COV_UNIQUE_KEEP="$(COV_UNIT_RUNS)" \
+	  COV_UNIQUE_CHOSEN="$(COV_RUNS)"
 
 coverage-clean:
 	rm -rf $(COV_BUILD)
