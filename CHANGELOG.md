@@ -17,6 +17,9 @@
   benches of the new paths at TARGETS 1, 4 and 8, and proofs of the
   signature table's single access and commit timing.
 * Six long top-level builds run under `make test-top-extra`, outside CI.
+* CI keeps 25 of the 85 top-level coverage runs, which hit and hold every
+  point that the 85 do, and runs the other 60 on the simulator.
+  `make coverage-top-spare` checks the choice.
 * A mutant row with an equivalence proof tries the proof before its test.
 
 ## 1.1

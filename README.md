@@ -215,7 +215,19 @@ of the unit benches keep 19 of their 74 builds, which hit and hold every
 line and branch point that the 74 do, for 916 of 4,065 CPU seconds
 (`make coverage-spare` runs the other 55 and repeats the check). Every one
 of the 74 builds still runs in the unit regressions on the simulator, but
-for the four statistics builds that CI leaves to coverage.
+for the four statistics builds that CI leaves to coverage. The top-level
+coverage runs went through the same cut. CI keeps 25 of the 85
+(`COV_TOP_RUNS`), from six of the nine builds, which with the unit runs hit
+and hold every line, branch and cover point that all 109 runs do, for 3,954
+of 11,695 CPU seconds with the compiles. The other 60 run once each on the
+simulator, in the build of `run_top.sh` with the same parameters, and
+`run_top.sh -c` fails when one of them has no such build or more than one.
+`make coverage-top-spare` runs them under coverage beside the CI runs and
+repeats the check, which fails when the kept runs miss a point. A test added
+to `test_top.py`, `test_review.py`, `test_corners.py`, `test_factor_top.py`
+or `test_segments.py` runs on the simulator in CI (in small_l2 or small_up,
+review, corners, factor_b or seg_bl4), and under coverage only once it is
+added to `COV_TOP_RUNS`.
 
 Targets outside CI:
 
@@ -361,12 +373,13 @@ Each item is a missing feature, a missed target or a known weakness.
    after it and passed alone (`make test-coef`, 196 tests). The five longest
    proofs and six long top-level builds were already out of CI in that
    rehearsal. The range_bl16 coverage runs left CI after it, and no
-   rehearsal was run since. The top-level
-   coverage runs are the bulk of the rest: a test under coverage costs about
-   three and a half times its run on the simulator, and by the rehearsal's
-   coverage data 72 of the 97 top-level coverage runs (15,180 CPU s) hit no
-   line, branch or cover point that the others miss, so they can run on the
-   simulator alone without moving a figure.
+   rehearsal was run since. The top-level coverage runs were the bulk of the
+   rest: a test under coverage costs about three and a half times its run on
+   the simulator, and by the rehearsal's coverage data 72 of the 97
+   top-level coverage runs (15,180 CPU s) hit no line, branch or cover point
+   that the others miss. By the coverage data of a later run, 60 of the 85
+   that were left have since moved to the simulator with every figure
+   unchanged.
 2. The mutant proofs use a sequential miter of the original and mutated unit
    proved by abc's `dprove`, each with a planted fault that the same proof
    must find, and not eqy. eqy's SAT strategy was seen to pass a planted
