@@ -117,7 +117,7 @@ module ino_rxd_tb
   end
 
   always @(posedge checks_off) begin
-    $assertoff(0, u_dut);
+    $assertkill(0, u_dut);
   end
 
   // The synthesized netlist has its build fixed and takes no parameters

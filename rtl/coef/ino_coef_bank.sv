@@ -806,7 +806,7 @@ module ino_coef_bank
   else $error("upload to a segment outside the build");
 
   a_upload_seg_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) upload_open_r && $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n ##1 upload_open_r && $past(
       upload_open_r
   ) |-> $stable(
       upload_seg_r

@@ -679,7 +679,7 @@ module ino_coef_seg
   // ==========================================================================
 `ifndef SYNTHESIS
   a_swap_at_block_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (active_r != $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n ##1 (active_r != $past(
       active_r
   )) |-> $past(
       i_line_start & i_block_first & i_in_use
@@ -760,7 +760,7 @@ module ino_coef_seg
 
   a_mode_change_drops :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    mode_now && !i_upload_done && !i_fact_done
+    i_rst_n && mode_now && !i_upload_done && !i_fact_done
     |=> (valid_r & ~(host_r & ~(mode_r ^ {BANKS{$past(
       i_new_mode
   )}}))) == '0)
@@ -768,7 +768,8 @@ module ino_coef_seg
 
   a_segment_restart_drops :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_line_start && i_seg_restart && !i_fact_done |=> ((valid_r | pending_r) & ~host_r) == '0)
+    i_rst_n && i_line_start && i_seg_restart && !i_fact_done
+    |=> ((valid_r | pending_r) & ~host_r) == '0)
   else $error("segment %0d: on-board half survives a segment restart", SEG);
 
   a_done_exclusive :

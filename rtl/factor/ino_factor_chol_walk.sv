@@ -207,7 +207,7 @@ module ino_factor_chol_walk
 
   a_done_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    walk_r.state == ST_DONE |=> walk_r.state == ST_IDLE);
+    i_rst_n && walk_r.state == ST_DONE |=> walk_r.state == ST_IDLE);
 
   a_start_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

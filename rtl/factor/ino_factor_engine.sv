@@ -790,7 +790,7 @@ module ino_factor_engine
 
   // Run segment and mode
   a_run_seg_held :
-  assert property (!run_start |-> $stable(o_run_seg));
+  assert property (i_rst_n ##1 !run_start |-> $stable(o_run_seg));
 
   a_run_seg_used :
   assert property (int'(o_run_seg) < SEGMENTS);
@@ -821,10 +821,10 @@ module ino_factor_engine
 
   // Every run ends with exactly one outcome, in its first idle cycle
   a_outcome_at_end :
-  assert property (running ##1 !running |-> run_r.outcome != OUTCOME_NONE);
+  assert property (i_rst_n && running ##1 !running |-> run_r.outcome != OUTCOME_NONE);
 
   a_outcome_idle :
-  assert property (run_r.outcome != OUTCOME_NONE |-> !running && $past(running));
+  assert property (i_rst_n ##1 (run_r.outcome != OUTCOME_NONE) |-> !running && $past(running));
 
   a_outcome_flags :
   assert property (run_r.low_count == (run_r.outcome == OUTCOME_LOW)
@@ -836,10 +836,10 @@ module ino_factor_engine
   assert property ((run_r.outcome == OUTCOME_DISCARD) == (run_r.cause != '0));
 
   a_done_after_output :
-  assert property (o_fact_done |-> $past(out_done));
+  assert property (i_rst_n ##1 o_fact_done |-> $past(out_done));
 
   a_no_write_after_stop :
-  assert property (run_r.stopped |-> !o_fact_wr && !o_fact_mu_wr && !o_fact_done
+  assert property (i_rst_n && run_r.stopped |-> !o_fact_wr && !o_fact_mu_wr && !o_fact_done
                    && o_outcome != OUTCOME_GOOD ##1 !o_fact_wr && !o_fact_mu_wr && !o_fact_done
                    && o_outcome != OUTCOME_GOOD && !o_fact_fail);
 

@@ -238,10 +238,14 @@ module ino_factor_form_scale
   end
 
   a_max_after_exp :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_set_max |-> $past(i_set_exp));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n ##1 i_set_max |-> $past(
+      i_set_exp
+  ));
 
   a_load_after_max :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_set_load |-> $past(i_set_max));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n ##1 i_set_load |-> $past(
+      i_set_max
+  ));
 `endif
 
 endmodule

@@ -392,8 +392,9 @@ module ino_factor_out
 
   a_idle_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !run_r && !i_start |=> !o_ram_req && o_ram_addr == '0 && o_mul_a == '0 && o_mul_b == '0
-                           && !o_fact_wr && !o_fact_mu_wr);
+    i_rst_n && !run_r && !i_start
+    |=> !o_ram_req && o_ram_addr == '0 && o_mul_a == '0 && o_mul_b == '0 && !o_fact_wr
+        && !o_fact_mu_wr);
 
   a_word_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

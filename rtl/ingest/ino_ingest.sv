@@ -749,7 +749,8 @@ module ino_ingest
   // ==========================================================================
 `ifndef SYNTHESIS
   a_tready_stays :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_s_axis_tready |=> o_s_axis_tready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && o_s_axis_tready |=> o_s_axis_tready)
   else $error("tready dropped after the reset sweep");
 
   a_bm_one_read :
@@ -770,7 +771,8 @@ module ino_ingest
   else $error("registered mask read differs from stage 1");
 
   a_acc_lat :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_line_acc |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n [*ACC_LAT] ##1 o_line_acc |-> $past(
       beat_acc && i_s_axis_tlast, ACC_LAT
   ))
   else $error("line strobe not ACC_LAT after a last beat");
@@ -800,7 +802,9 @@ module ino_ingest
   else $error("mode change line without a restart");
 
   a_mode_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !accept |=> $stable(mode_r.in_force))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !accept |=> $stable(
+      mode_r.in_force
+  ))
   else $error("mode in force changed without an accepted line");
 
   a_one_drop :

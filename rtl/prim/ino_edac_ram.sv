@@ -471,7 +471,8 @@ module ino_edac_ram
 
   // The read of a waiting walker is not taken
   a_walk_wait :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_ready && !walk_go |=> !walk_read_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_rst_n && walk_ready && !walk_go |=> !walk_read_r);
 
   // An owner write cancels a correction of its word, held or on its way
   a_superseded_not_held :
@@ -479,7 +480,7 @@ module ino_edac_ram
 
   a_owner_write_cancels :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   owner_write && hold_valid_r && (i_addr == hold_addr_r) && !capture
+                   i_rst_n && owner_write && hold_valid_r && (i_addr == hold_addr_r) && !capture
                    |=> !hold_valid_r);
 
   // A correction that leaves the holding register as it is must be of the
@@ -494,13 +495,14 @@ module ino_edac_ram
   if (WRITE_BACK != 0) begin : g_hold_checks
     a_capture_holds_read :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     capture && hold_load
+                     i_rst_n && capture && hold_load
                      |=> hold_valid_r && (hold_addr_r == $past(read_addr_r))
                          && (hold_code_r == $past({read_check, read_data})));
 
     a_held_word_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     hold_valid_r && !hold_load |=> $stable(hold_addr_r) && $stable(hold_code_r));
+                     i_rst_n && hold_valid_r && !hold_load
+                     |=> $stable(hold_addr_r) && $stable(hold_code_r));
   end
 
   // Every held address is held once, and a reported bad word takes one

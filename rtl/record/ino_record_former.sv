@@ -605,11 +605,11 @@ module ino_record_former
   else $error("pixel record and summary in one cycle");
 
   a_record_cycle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s3_flag_r |-> $past(any_valid, RECF_LAT))
+    i_rst_n [*RECF_LAT] ##1 s3_flag_r |-> $past(any_valid, RECF_LAT))
   else $error("pixel record not RECF_LAT after its d");
 
   a_incl_cycle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (|o_incl_valid) |-> $past(any_valid, EXCL_LAT))
+    i_rst_n [*EXCL_LAT] ##1 (|o_incl_valid) |-> $past(any_valid, EXCL_LAT))
   else $error("include decision not EXCL_LAT after its d");
 
   a_summary_after_pixels : assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -624,7 +624,7 @@ module ino_record_former
 
   a_rec_seg_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s1_valid_r && (s1_lane_r != '0) |-> rec_seg == $past(
+    i_rst_n ##1 (s1_valid_r && (s1_lane_r != '0)) |-> rec_seg == $past(
       rec_seg
   ))
   else $error("segment changed inside a slot");

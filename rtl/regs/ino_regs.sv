@@ -445,7 +445,7 @@ module ino_regs
   assert property (win_done |-> u_status.rd_state_r == RD_WINDOW ||
                    u_config.wr_state_r == WR_WINDOW);
   a_mf_ctx_held :
-  assert property (!$past(i_line_first) |-> $stable(o_mf_ctx));
+  assert property (i_rst_n ##1 !$past(i_line_first) |-> $stable(o_mf_ctx));
 `endif
 
 endmodule

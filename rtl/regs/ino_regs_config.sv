@@ -624,7 +624,7 @@ module ino_regs_config
   default clocking cb @(posedge i_clk);
   endclocking
   default disable iff (!i_rst_n); a_bvalid_stable :
-  assert property (o_s_axil_bvalid && !i_s_axil_bready |=> o_s_axil_bvalid && $stable(
+  assert property (i_rst_n && o_s_axil_bvalid && !i_s_axil_bready |=> o_s_axil_bvalid && $stable(
       o_s_axil_bresp
   ));
   a_no_ready_in_reset :
@@ -636,20 +636,21 @@ module ino_regs_config
   a_upload_seg_in_range :
   assert property (int'(upload_seg_q) < SEGMENTS);
   a_upload_seg_held_while_open :
-  assert property ($changed(upload_seg_q) |-> !$past(i_upload_open));
+  assert property (i_rst_n ##1 $changed(upload_seg_q) |-> !$past(i_upload_open));
   a_upload_seg_refused_kept :
-  assert property (wr_local && aw_addr_r == REG_UPLOAD_SEG && upload_seg_refused |=> $stable(
+  assert property (i_rst_n && wr_local && aw_addr_r == REG_UPLOAD_SEG && upload_seg_refused
+                   |=> $stable(
       upload_seg_q
   ));
   a_detect_not_reserved :
   assert property (detect_q != DETECT_W'(3));
   a_detect_refused_answered :
-  assert property (wr_local && aw_addr_r == REG_CTRL && detect_refused
+  assert property (i_rst_n && wr_local && aw_addr_r == REG_CTRL && detect_refused
                    |=> o_s_axil_bvalid && o_s_axil_bresp == RESP_SLVERR && $stable(
       ctrl_q
   ));
   a_upload_seg_refused_answered :
-  assert property (wr_local && aw_addr_r == REG_UPLOAD_SEG && upload_seg_refused
+  assert property (i_rst_n && wr_local && aw_addr_r == REG_UPLOAD_SEG && upload_seg_refused
                    |=> o_s_axil_bvalid && o_s_axil_bresp == RESP_SLVERR);
 `endif
 

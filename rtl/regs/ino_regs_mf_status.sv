@@ -118,9 +118,9 @@ module ino_regs_mf_status
   for (genvar k = 0; k < TARGETS; k++) begin : g_assert
     for (genvar c = 0; c < MF_OUTCOMES; c++) begin : g_outcome
       a_count_steps :
-      assert property (count_r[k][c] != $past(
+      assert property (i_rst_n ##1 (count_r[k][c] != $past(
           count_r[k][c]
-      ) |-> $past(
+      )) |-> $past(
           count_inc[k][c]
       ) && count_r[k][c] == $past(
           count_r[k][c]

@@ -579,7 +579,7 @@ module ino_regs_status
   default clocking cb @(posedge i_clk);
   endclocking
   default disable iff (!i_rst_n); a_rvalid_stable :
-  assert property (o_s_axil_rvalid && !i_s_axil_rready |=> o_s_axil_rvalid && $stable(
+  assert property (i_rst_n && o_s_axil_rvalid && !i_s_axil_rready |=> o_s_axil_rvalid && $stable(
       o_s_axil_rdata
   ) && $stable(
       o_s_axil_rresp
@@ -589,13 +589,13 @@ module ino_regs_status
   a_grant_in_decode :
   assert property (i_win_grant |-> rd_window);
   a_irq_set_wins :
-  assert property ((|irq_set) |=> ((irq_status_r & $past(irq_set)) == $past(irq_set)));
+  assert property (i_rst_n && (|irq_set) |=> ((irq_status_r & $past(irq_set)) == $past(irq_set)));
   a_fact_seg_in_range :
   assert property (i_fact_outcome != OUTCOME_NONE |-> int'(i_fact_seg) < SEGMENTS);
   a_seg_outcome_matches_last :
   assert property (seg_status[fact_seg_r].outcome == fact_outcome_e'(outcome_r));
   a_unused_segment_unmapped :
-  assert property (rd_state_r == RD_DECODE && ar_addr_r >= REG_SEG_STATUS &&
+  assert property (i_rst_n && rd_state_r == RD_DECODE && ar_addr_r >= REG_SEG_STATUS &&
                    ar_addr_r < REG_SEG_STATUS + AXIL_ADDR_W'(4 * MAX_SEGMENTS) &&
                    int'(seg_index) >= SEGMENTS |=> rresp_r == RESP_SLVERR);
 

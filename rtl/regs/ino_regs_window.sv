@@ -220,7 +220,7 @@ module ino_regs_window
   a_one_hot :
   assert property (i_start |-> $onehot(i_select));
   a_done_bound :
-  assert property (i_start |-> ##[2:TIMEOUT+2] done_r);
+  assert property (i_rst_n && i_start |-> ##[2:TIMEOUT+2] done_r);
   a_single_window :
   assert property ($onehot0(select_r));
 `endif

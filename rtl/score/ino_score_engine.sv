@@ -445,7 +445,8 @@ module ino_score_engine
   // W word 0 is in lane 0 at LANE_BASE after the start of a scored slot
   a_w_chain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_sched.run && i_sched.slot_start && (i_sched.slot != '0) && (i_sched.slot <= SLOT_LAST)
+    i_rst_n && i_sched.run && i_sched.slot_start && (i_sched.slot != '0)
+    && (i_sched.slot <= SLOT_LAST)
     |-> ##LANE_BASE (w_r[0].valid && w_r[0].first));
 
   // No word is tracked while the tracker is cleared
@@ -466,13 +467,13 @@ module ino_score_engine
   // returns the exponent that word 0 brought
   a_seg_steady :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_w_rd && (o_w_addr != '0) |-> i_seg.score_seg == $past(
+    i_rst_n ##1 (o_w_rd && (o_w_addr != '0)) |-> i_seg.score_seg == $past(
       i_seg.score_seg
   ));
 
   a_exp_steady :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rd_d2_r && !rd_first_d2_r |-> i_w_exp == $past(
+    i_rst_n ##1 (rd_d2_r && !rd_first_d2_r) |-> i_w_exp == $past(
       i_w_exp
   ));
 
@@ -486,7 +487,7 @@ module ino_score_engine
   if (TARGETS > 0) begin : g_mf_checks
     a_const_free :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_const_rd |-> ##FEED_OUT_LAT !i_feed_valid);
+      i_rst_n && o_const_rd |-> ##FEED_OUT_LAT !i_feed_valid);
 
     a_const_read :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

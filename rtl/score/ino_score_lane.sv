@@ -831,9 +831,8 @@ module ino_score_lane
 
   // W word 0 arrives two cycles after the slot start
   a_w_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_w.valid && i_w.first |-> $past(
-      i_ctl.start, 2
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n [*2] ##1 (i_w.valid && i_w.first) |-> $past(i_ctl.start, 2));
 
   // Exactly one d per norm window, at the lane's d cycle
   a_d_once :

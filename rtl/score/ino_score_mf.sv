@@ -311,7 +311,8 @@ module ino_score_mf
   // hand-over takes it, and every constant of a loaded pixel came
   a_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_hand_over |-> !$past(prod_valid_r[MUL_LAT], 1) && !$past(prod_valid_r[MUL_LAT], 2)
+    i_rst_n [*SETTLE] ##1 i_hand_over
+    |-> !$past(prod_valid_r[MUL_LAT], 1) && !$past(prod_valid_r[MUL_LAT], 2)
                     && !$past(prod_valid_r[MUL_LAT], 3) && !$past(prod_valid_r[MUL_LAT], SETTLE)
                     && !$past(i_const.valid, 1) && !$past(i_const.valid, 2)
                     && !$past(i_const.valid, 3) && !$past(i_const.valid, SETTLE));

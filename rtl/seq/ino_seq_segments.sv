@@ -303,7 +303,7 @@ module ino_seq_segments
 
     // Runs start only where a run slot starts
     a_run_at_slot :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_seg.run_start |-> $past(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n ##1 o_seg.run_start |-> $past(
         i_start
     ) || (run_r.cyc == '0));
 `endif
@@ -385,7 +385,8 @@ module ino_seq_segments
 
   // Segment restarts come with a line start, never in a restart line
   a_seg_restart_line :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_seg.seg_restart != '0) |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n ##1 (o_seg.seg_restart != '0) |-> $past(
       i_start
   ) && !slot_r.restart);
 
@@ -399,7 +400,7 @@ module ino_seq_segments
                         && o_seg.filled[o_seg.run_seg]);
 
   a_filled_at_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n ##1 !$past(
       i_start
   ) |-> $stable(
       o_seg.filled

@@ -337,9 +337,7 @@ module ino_sequencer
 
   // Accepted last beat two cycles before line_acc had gap_ok
   a_gap_rule :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_line_acc && $past(
-      i_rst_n, 2
-  ) |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n [* 2] ##1 i_line_acc |-> $past(
       o_gap_ok, 2
   ));
 
@@ -370,16 +368,18 @@ module ino_sequencer
   // Fixed start latency, and a schedule that runs its full length
   a_fixed_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_line_acc |-> ##(INGEST_LAT - ACC_LAT) sched_r.line_start);
+    i_rst_n && i_line_acc |-> ##(INGEST_LAT - ACC_LAT) sched_r.line_start);
 
   a_start_from_line :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sched_r.line_start |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n [*(INGEST_LAT - ACC_LAT)] ##1 sched_r.line_start
+    |-> $past(
       i_line_acc, INGEST_LAT - ACC_LAT
   ));
 
   a_schedule_advance :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    sched_r.run && !sched_end |=> sched_r.run
+    i_rst_n && sched_r.run && !sched_end |=> sched_r.run
       && (sched_r.cyc == (($past(
       sched_r.cyc
   ) == CYC_W'(SC - 1)) ? '0 : $past(
@@ -388,7 +388,7 @@ module ino_sequencer
 
   a_schedule_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    sched_end |=> o_line_done && (!sched_r.run || sched_r.line_start));
+    i_rst_n && sched_end |=> o_line_done && (!sched_r.run || sched_r.line_start));
 
   // Segment schedule follows the scheduled line
   a_seg_mode :

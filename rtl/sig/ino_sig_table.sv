@@ -485,11 +485,12 @@ module ino_sig_table
 
   // Exactly once: the request is spent in the swap cycle
   a_swap_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_swap |=> !o_pending && o_busy)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && o_swap |=> !o_pending && o_busy)
   else $error("commit still waiting after its swap");
 
   a_swap_gen :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ##1 o_gen == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n |=> o_gen == $past(
       o_gen
   ) + MF_GEN_W'($past(
       o_swap
@@ -497,7 +498,7 @@ module ino_sig_table
   else $error("generation differs from the swap count");
 
   a_swap_select :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ##1 ctl_r.active == ($past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n |=> ctl_r.active == ($past(
       ctl_r.active
   ) ^ $past(
       o_swap

@@ -566,7 +566,8 @@ module ino_scatter_accum
   else $error("scatter write out of order");
 
   a_write_run_whole :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_scat_wr && !a_wr_end) |=> o_scat_wr)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && o_scat_wr && !a_wr_end |=> o_scat_wr)
   else $error("scatter write run cut short");
 
   a_write_region :
@@ -625,7 +626,7 @@ module ino_scatter_accum
 
   a_chain_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (slot_go && line_pos_r.block_last && a_seg_last_r) |=> counter_r.sel == FINAL_SEL)
+    i_rst_n && slot_go && line_pos_r.block_last && a_seg_last_r |=> counter_r.sel == FINAL_SEL)
   else $error("segment chain ends in the other entry of the pair");
 
   a_block_sel :

@@ -225,11 +225,12 @@ module ino_stat_ring_host
 
 `ifndef SYNTHESIS
   a_host_ack :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_host_req.req |=> o_host_rsp.ack);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && i_host_req.req |=> o_host_rsp.ack);
 
   a_refused_select :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    host_diag_write && !diag_sel_ok
+    i_rst_n && host_diag_write && !diag_sel_ok
     |=> $stable(
       diag_entry_r
   ) && $stable(

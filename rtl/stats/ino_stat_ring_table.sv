@@ -646,7 +646,8 @@ module ino_stat_ring_table
     (i_sched.line_start && i_ctx.block_first) |-> (pick_first_ok && pick_second_ok));
 
   a_scatter_read_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) scat_rd_entry_d[EDAC_RD_LAT-1] == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n [*EDAC_RD_LAT] |=> scat_rd_entry_d[EDAC_RD_LAT-1] == $past(
       scat_rd_entry, EDAC_RD_LAT
   ))
   else $error("scatter read data taken from another entry");

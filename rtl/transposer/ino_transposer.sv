@@ -536,7 +536,7 @@ module ino_transposer
   // The early schedule leads the broadcast one by exactly one cycle
   a_start_early :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $past(start_next) == i_sched.line_start);
+    i_rst_n |=> $past(start_next) == i_sched.line_start);
 
   a_slot_early :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

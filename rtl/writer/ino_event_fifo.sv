@@ -399,7 +399,7 @@ module ino_event_fifo
   a_out_committed :
   assert property (out_committed <= (OUT_CNT_W + 2)'(OUT_RECORDS));
   a_read_latency :
-  assert property (ram_rd |-> ##EDAC_RD_LAT ram_rvalid);
+  assert property (i_rst_n && ram_rd |-> ##EDAC_RD_LAT ram_rvalid);
   a_no_bypass_and_read :
   assert property (!(bypass && word_in));
   a_no_sweep :
@@ -448,7 +448,7 @@ module ino_event_fifo
   // Nothing lost or duplicated, and records leave in push order. A record
   // read with an uncorrectable part carries no data to compare.
   a_record_count :
-  assert property (1 |=> a_records == $past(a_records) + RECORDS_W'($past(a_kept))
+  assert property (i_rst_n |=> a_records == $past(a_records) + RECORDS_W'($past(a_kept))
                                       - RECORDS_W'($past(i_pop)));
   a_scoreboard_count :
   assert property (a_records == RECORDS_W'(a_queue.size()));
@@ -461,7 +461,7 @@ module ino_event_fifo
 
   // A held record is offered within five cycles
   a_offer_bound :
-  assert property (a_records != '0 |-> ##[0:4] o_pop_valid);
+  assert property (i_rst_n && a_records != '0 |-> ##[0:4] o_pop_valid);
 `endif
 
 endmodule

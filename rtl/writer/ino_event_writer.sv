@@ -660,13 +660,13 @@ module ino_event_writer
   default clocking cb @(posedge i_clk);
   endclocking
   default disable iff (!i_rst_n); a_aw_stable :
-  assert property (o_m_axi_awvalid && !i_m_axi_awready |=> o_m_axi_awvalid && $stable(
+  assert property (i_rst_n && o_m_axi_awvalid && !i_m_axi_awready |=> o_m_axi_awvalid && $stable(
       o_m_axi_awaddr
   ) && $stable(
       o_m_axi_awlen
   ));
   a_w_stable :
-  assert property (o_m_axi_wvalid && !i_m_axi_wready |=> o_m_axi_wvalid && $stable(
+  assert property (i_rst_n && o_m_axi_wvalid && !i_m_axi_wready |=> o_m_axi_wvalid && $stable(
       o_m_axi_wdata
   ) && $stable(
       o_m_axi_wlast
@@ -718,7 +718,7 @@ module ino_event_writer
 
   // Every push that finds the FIFO full is counted
   a_drop_counted :
-  assert property (push_drop |=> dropped_r == 8'(DROPPED_MAX)
+  assert property (i_rst_n && push_drop |=> dropped_r == 8'(DROPPED_MAX)
                                   || dropped_r >= ($past(i_sum_taken) ? 8'd1 : $past(dropped_r) + 8'd1));
 `endif
 

@@ -330,7 +330,7 @@ module tb_ino_regs
   // register file's own assertions are held off until the reset after it.
   always @(checks_off) begin
     if (checks_off === 1'b1) begin
-      $assertoff(0, u_regs);
+      $assertkill(0, u_regs);
     end else begin
       $asserton(0, u_regs);
     end

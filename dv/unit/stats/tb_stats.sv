@@ -215,7 +215,7 @@ module tb_stats
     // that follows it.
     always @(i_checks_off) begin
       if (i_checks_off === 1'b1) begin
-        $assertoff(0, u_accum.u_count_reg);
+        $assertkill(0, u_accum.u_count_reg);
       end else begin
         $asserton(0, u_accum.u_count_reg);
       end

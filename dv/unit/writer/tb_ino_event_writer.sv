@@ -98,7 +98,7 @@ module tb_ino_event_writer
   // writer's own assertions are held off until the reset after it.
   always @(checks_off) begin
     if (checks_off === 1'b1) begin
-      $assertoff(0, u_writer);
+      $assertkill(0, u_writer);
     end else begin
       $asserton(0, u_writer);
     end

@@ -18,6 +18,9 @@
   signature table's single access and commit timing.
 * Six long top-level builds run under `make test-top-extra`, outside CI.
 * A mutant row with an equivalence proof tries the proof before its test.
+* Every concurrent assertion that compares values of more than one cycle
+  takes the sampled reset in its antecedent over those cycles, so that it
+  holds after a reset of one or two cycles.
 
 ## 1.1
 
