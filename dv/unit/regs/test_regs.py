@@ -1018,6 +1018,28 @@ async def test_upload_open_edge(dut):
 
 
 @cocotb.test()
+async def test_short_reset_with_upload_open(dut):
+    """Resets of one and two cycles clear UPLOAD_SEG while an upload is open."""
+    env = Env(dut, master=False)
+    await env.start()
+    top = build(dut)["SEGMENTS"] - 1
+    for cycles in (1, 2):
+        assert await env.write(REG_UPLOAD_SEG, top) == OKAY
+        dut.upload_open.value = 1
+        await ClockCycles(dut.clk, 3)
+
+        # the bank's upload flag falls with the reset, one edge late
+        reset = cocotb.start_soon(env.reset_with_access(REG_UPLOAD_SEG, REG_UPLOAD_SEG, 0, cycles))
+        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        dut.upload_open.value = 0
+        (data, rresp, _), (bresp, _) = await reset
+        assert (data, rresp) == (0, OKAY), cycles
+        assert bresp == OKAY, cycles
+        assert int(dut.upload_seg.value) == 0, cycles
+
+
+@cocotb.test()
 async def test_mode_status(dut):
     """STATUS.SEGMENTED follows the mode in force, not CTRL."""
     env = Env(dut)

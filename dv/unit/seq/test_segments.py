@@ -363,3 +363,35 @@ async def runs_and_restarts(dut):
         await bench.line(segmented=1)
     await bench.finish()
     assert any(g == top for _, g in bench.runs), "the last segment never ran"
+
+
+@cocotb.test()
+async def short_resets(dut):
+    """Resets of one and two cycles in a filled window, at random cycles of a line."""
+    bench = SegBench(dut)
+    await bench.start()
+    b = bench.build
+    await bench.line(segmented=1, mode_change=1)
+    for cycles in (1, 2, 1, 2):
+        for _ in range((bench.window + 1) * b.block_lines - 1):
+            await bench.line(segmented=1)
+        await FallingEdge(dut.i_clk)
+        assert int(dut.o_filled.value) != 0, "window never filled"
+
+        # The reset lands anywhere from the line start to the end of its runs
+        span = max(b.sched_cycles, b.runs_per_line * b.factor_cycles)
+        await bench.wait_until(bench.lines[-1].start + bench.rng.randrange(span))
+        dut.i_rst_n.value = 0
+        await ClockCycles(dut.i_clk, cycles)
+        dut.i_rst_n.value = 1
+        await FallingEdge(dut.i_clk)
+        assert int(dut.o_filled.value) == 0, "window still filled after the reset"
+
+        # The next line starts its schedule at the fixed latency
+        bench.lines = []
+        await bench.line(segmented=1, mode_change=1)
+        for delay in range(START_AFTER_ACC + 2):
+            await FallingEdge(dut.i_clk)
+            if int(dut.o_line_start.value):
+                break
+        assert delay == START_AFTER_ACC - 1, f"line start {delay + 1} cycles after the accept"

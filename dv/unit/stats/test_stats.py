@@ -3,10 +3,10 @@
 # ============================================================================
 
 import cocotb
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 from stats_bench import (COUNT_W, HELD_WORDS, RING_CODE_W, STATE_ACCUM, STATE_COMPLETE,
-                         STATE_DEAD, AccessLog, CopyUpsets, StatsBench, entry_rows,
+                         STATE_DEAD, STATE_FREE, AccessLog, CopyUpsets, StatsBench, entry_rows,
                          run_schedule, window_run)
 from stats_model import STAT_W, BlockStats, unpack_word
 
@@ -552,3 +552,62 @@ async def test_count_copy_upsets(dut):
     want = bench.blocks[blk].count
     dut._log.info("count bit %d flipped in all copies: the ring holds %d for %d", bit, got, want)
     assert got == want ^ (1 << bit), f"ring count {got} for block {blk}, count {want}"
+
+
+# ----------------------------------------------------------------------------
+# Short resets
+# ----------------------------------------------------------------------------
+async def reset_at_read(dut, table, cycles, late):
+    """Reset for `cycles` cycles from the cycle after a scatter read.
+
+    The read is one of an entry other than 0, the value that the reset leaves in
+    the read-entry pipeline, or any read once late["any"] is set, for builds
+    whose scatter reads entry 0 alone.
+    """
+    while True:
+        await RisingEdge(dut.i_clk)
+        await ReadOnly()
+        if int(dut.scat_rd.value) and (late["any"] or int(table.scat_rd_entry.value) != 0):
+            break
+    await RisingEdge(dut.i_clk)
+    dut.i_rst_n.value = 0
+    await ClockCycles(dut.i_clk, cycles)
+    dut.i_rst_n.value = 1
+
+
+async def short_reset_in_scatter(dut, cycles):
+    """A reset of `cycles` cycles while a scatter reads the pair, then blocks as after a start.
+
+    The ring's read-entry check compares values two cycles apart, so resets shorter
+    than three cycles are the ones that reach across it.
+    """
+    bench = await Bench.started(dut)
+    b = bench.build
+    late = {"any": False}
+    reset = cocotb.start_soon(reset_at_read(dut, bench.ring.u_table, cycles, late))
+    for line in range(3 * b.block_lines):
+        late["any"] = line >= 2 * b.block_lines
+        xs, incl = bench.random_pixels()
+        await bench.run_line(xs, incl)
+        if reset.done():
+            break
+    assert reset.done(), "no scatter read"
+
+    bench.line_ctx(restart=True)
+    rows = await bench.table()
+    assert all(r["state"] == STATE_FREE for r in rows), [r["state"] for r in rows]
+    for blk in range(b.window + 2):
+        await bench.run_checked_block(blk)
+    assert bench.events.doubles() == [0] * b.entries, bench.events.doubles()
+
+
+@cocotb.test()
+async def test_reset_one_cycle_in_scatter(dut):
+    """A one-cycle reset during a scatter leaves the unit as after a start."""
+    await short_reset_in_scatter(dut, 1)
+
+
+@cocotb.test()
+async def test_reset_two_cycles_in_scatter(dut):
+    """A two-cycle reset during a scatter leaves the unit as after a start."""
+    await short_reset_in_scatter(dut, 2)
