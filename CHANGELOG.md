@@ -21,6 +21,9 @@
   point that the 85 do, and runs the other 60 on the simulator.
   `make coverage-top-spare` checks the choice.
 * A mutant row with an equivalence proof tries the proof before its test.
+* Every concurrent assertion that compares values of more than one cycle
+  takes the sampled reset in its antecedent over those cycles, so that it
+  holds after a reset of one or two cycles.
 
 ## 1.1
 
