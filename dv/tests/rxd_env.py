@@ -883,23 +883,29 @@ async def bring_up(dut, host=True, lines=8, mask=(5,), flag=FLAG_D, excl=EXCL_D,
     env = RxdEnv(dut)
     await env.reset()
     b = env.build
-    await env.set_ring(ring)
     bandmap = bandmap or small_bandmap(b)
-    accepted, status = await env.load_bandmap(bandmap)
+    scene = make_scene(b, bandmap, lines, seed=seed)
+    scene.saturate(3, 1, bandmap[0][0])
+    scene.saturate(4, 2 % b.pixels, bandmap[-1][0] + bandmap[-1][1] - 1, 0x4001)
+    fit = await configure(env, scene, host, mask, flag, excl, ring)
+    return env, scene, fit
+
+
+async def configure(env, scene, host=True, mask=(5,), flag=FLAG_D, excl=EXCL_D, ring=2048):
+    """ring, tables, thresholds, CTRL and upload after a reset; the fit for host mode"""
+    b = env.build
+    await env.set_ring(ring)
+    accepted, status = await env.load_bandmap(scene.bandmap)
     assert accepted and not status & ST_BANDMAP_REFUSED
     await env.load_mask(mask)
     await env.set_thresholds(flag, excl)
     await env.set_ctrl(True, host)
-    scene = make_scene(b, bandmap, lines, seed=seed)
-    scene.saturate(3, 1, bandmap[0][0])
-    scene.saturate(4, 2 % b.pixels, bandmap[-1][0] + bandmap[-1][1] - 1, 0x4001)
-    fit = None
-    if host:
-        wm, ew, mu, mean, cov = fit_host_coefficients(
-            scene.x[:2].reshape(-1, b.det_bands), load_shift=8)
-        await env.upload(wm, ew, mu)
-        fit = (mean, cov)
-    return env, scene, fit
+    if not host:
+        return None
+    wm, ew, mu, mean, cov = fit_host_coefficients(
+        scene.x[:2].reshape(-1, b.det_bands), load_shift=8)
+    await env.upload(wm, ew, mu)
+    return mean, cov
 
 
 async def send_scene(env, scene, first, count):

@@ -8,11 +8,11 @@ import random
 
 import cocotb
 import numpy as np
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 import rxd_env as env_mod
 import rxd_model as rm
-from rxd_env import (EXCL_D, FLAG_D, bring_up, finish, fit_host_coefficients,
+from rxd_env import (EXCL_D, FLAG_D, bring_up, configure, finish, fit_host_coefficients,
                      send_scene, small_bandmap)
 
 TIMEOUT_MS = 40
@@ -149,6 +149,12 @@ async def raw_read(env, addr):
     accepted = env.cycle
     response = await env.axil.read_if.r_channel.recv()
     return accepted, int(response.rdata), int(response.rresp)
+
+
+async def write_at(env, cycle, addr, value):
+    """a raw write presented in the given cycle; returns its acceptance cycle and BRESP"""
+    await env.wait_cycle(cycle)
+    return await env.raw_write(addr, value)
 
 
 async def host_reader(env, collected, rng, stop):
@@ -299,6 +305,72 @@ async def test_table_busy_refusals(dut):
     assert masked_pixels(lines[2]) == set(second_mask)
     assert lines[1].block == 0 and lines[2].block == 0
     assert not problems, problems
+
+
+# ============================================================================
+# Band-map commit refused while an accepted commit is busy
+# ============================================================================
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_bandmap_refusal_kept(dut):
+    probe = env_mod.build_from_env(dut)
+    lead = probe.bandmap_commit_lead
+
+    # Second commit in every cycle from the earliest through the end of the
+    # check, and once while the accepted commit waits for its first beat. The
+    # register port takes the next write 4 cycles after the last one at the
+    # earliest, because it holds one write until its response is taken.
+    offsets = tuple(range(4, lead + 2)) + (4 * lead,)
+    env, scene, _ = await bring_up(dut, lines=len(offsets) + 2, flag=0)
+    b = env.build
+    model = env.model
+    maps = (small_bandmap(b, widths=(2, 1)), small_bandmap(b))
+    await env.send_line(scene.beats(2))
+
+    problems = []
+    for k, offset in enumerate(offsets):
+        new_map = maps[k % 2]
+        await write_bandmap_shadow(env, new_map)
+        second = []
+
+        def follow(offset=offset, second=second):
+            second.append(cocotb.start_soon(write_at(env, env.cycle + offset, env_mod.REG_CMD,
+                                                     env_mod.CMD_BANDMAP_COMMIT)))
+
+        first, resp = await env.raw_write(env_mod.REG_CMD, env_mod.CMD_BANDMAP_COMMIT, follow)
+        assert resp == env_mod.RESP_OKAY
+        assert model.commit_bandmap()
+        refused, resp = await second[0]
+        assert resp == env_mod.RESP_OKAY
+        assert refused == first + offset, \
+            f"second commit accepted at cycle {refused}, {offset} cycles after {first} wanted"
+
+        # The first beat swaps in the first commit's table
+        await env.send_line(rendered(scene, new_map, 3 + k))
+        status = await wait_status_clear(env, env_mod.ST_BANDMAP_BUSY)
+        irq = await env.read(env_mod.REG_IRQ_STATUS)
+        if not status & env_mod.ST_BANDMAP_REFUSED:
+            problems.append(f"commits at cycles {first} and {refused} (+{offset}): STATUS 0x{status:x} "
+                            f"once BANDMAP_BUSY is clear, BANDMAP_REFUSED expected")
+        if not irq & env_mod.IRQ_BANDMAP_REFUSED:
+            problems.append(f"commits at cycles {first} and {refused} (+{offset}): "
+                            f"IRQ_STATUS 0x{irq:x}, BANDMAP_REFUSED expected")
+        await env.write(env_mod.REG_IRQ_STATUS, env_mod.IRQ_BANDMAP_REFUSED)
+
+    # An accepted commit alone clears the bit
+    last_map = maps[len(offsets) % 2]
+    await write_bandmap_shadow(env, last_map)
+    await env.write(env_mod.REG_CMD, env_mod.CMD_BANDMAP_COMMIT)
+    assert model.commit_bandmap()
+    await env.send_line(rendered(scene, last_map, 3 + len(offsets)))
+    status = await wait_status_clear(env, env_mod.ST_BANDMAP_BUSY)
+    if status & env_mod.ST_BANDMAP_REFUSED:
+        problems.append(f"STATUS 0x{status:x} after an accepted commit, BANDMAP_REFUSED clear expected")
+
+    for text in problems:
+        dut._log.error(text)
+    await finish(env)
+    assert await env.read(env_mod.REG_BANDMAP) == bandmap_word(*last_map[0])
+    assert not problems, f"{len(problems)} refusals lost: {problems[0]}"
 
 
 # ============================================================================
