@@ -566,6 +566,116 @@ async def test_reset_first_cycle(dut):
 
 
 # ============================================================================
+# Resets of one and two cycles during a scatter
+# ============================================================================
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_short_reset_in_scatter(dut):
+    env, scene, _ = await bring_up(dut, lines=6, flag=0)
+    b = env.build
+
+    # Five cycles into the scatter of pixel slot 0
+    into_scatter = rm.INGEST_LAT + 2 * b.slot_cycles + b.scatter_offset + 5
+    line = 2
+    for cycles in (1, 2):
+        task = await env.line_in_background(scene.beats(line))
+        await env.wait_cycle(env.last_beat + into_scatter)
+        await task
+        start = env.cycle
+        dut.rst_n.value = 0
+        env.in_reset = True
+        for _ in range(cycles):
+            await FallingEdge(dut.clk)
+
+        # A read and a write are offered as the reset ends
+        env.model.reset()
+        env.seen = []
+        env.beats = []
+        dut.rst_n.value = 1
+        env.in_reset = False
+        released = env.cycle
+        read = cocotb.start_soon(raw_read(env, env_mod.REG_ID))
+        write = cocotb.start_soon(env.raw_write(env_mod.REG_SAT_LEVEL, 0x3FF0))
+        read_cycle, value, read_resp = await read
+        accepted, resp = await write
+        dut._log.info("%d-cycle reset from cycle %d, schedule cycle %d of line %d",
+                      cycles, start, start - env.last_beat - rm.INGEST_LAT, line)
+        assert read_cycle == released + 1 and accepted == released + 1, \
+            (f"reset ended in cycle {released}: read accepted in cycle {read_cycle}, "
+             f"write in cycle {accepted}, both expected in cycle {released + 1}")
+        assert value == env_mod.ID_VALUE and read_resp == env_mod.RESP_OKAY, (value, read_resp)
+        assert resp == env_mod.RESP_OKAY
+
+        # Registers as after any reset, then normal traffic
+        await env.wait_ready()
+        assert await env.read(env_mod.REG_SAT_LEVEL) == 0x3FF0
+        env.model.sat_level = 0x3FF0
+        counters = await env.counters()
+        assert all(counters[k] == 0 for k in ("accepted", "short", "long", "records")), counters
+        assert await env.read(env_mod.REG_RING_HEAD) == 0
+        assert not await env.read(env_mod.REG_IRQ_STATUS)
+        await configure(env, scene, flag=0, ring=512)
+        await send_scene(env, scene, line + 1, 2)
+        await finish(env)
+        line += 3
+
+
+# ============================================================================
+# Memory port in reset with a write response due
+# ============================================================================
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_reset_with_response_due(dut):
+    env, scene, _ = await bring_up(dut, lines=4, flag=0)
+    reset_cycles = 4
+
+    # Bursts written with their responses held back
+    env.ram.b_channel.pause = True
+    await env.send_line(scene.beats(2))
+    start = env.cycle
+    while not env.ram.b_channel.count():
+        assert env.cycle - start < 4000, "no burst completed its data"
+        await env.cycles(8)
+
+    # The memory model is reset with the block and drops its responses, so
+    # the response that was due is driven here in every reset cycle.
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    env.in_reset = True
+    await Timer(1, "ns")
+    dut.m_axi_bid.value = 0
+    dut.m_axi_bresp.value = 0
+    dut.m_axi_bvalid.value = 1
+    bready = []
+    for _ in range(reset_cycles):
+        await RisingEdge(dut.clk)
+        bready.append(int(dut.m_axi_bready.value))
+    await FallingEdge(dut.clk)
+    dut.m_axi_bvalid.value = 0
+    env.model.reset()
+    env.seen = []
+    env.beats = []
+    dut.rst_n.value = 1
+    env.in_reset = False
+    env.ram.b_channel.pause = False
+
+    # The first reset edge still sees the outputs of before the reset
+    problems = []
+    if any(bready[1:]):
+        problems.append(f"o_m_axi_bready {bready} at the {reset_cycles} edges that sample "
+                        f"i_rst_n low with BVALID high, 0 expected from the second")
+    for text in problems:
+        dut._log.error(text)
+
+    # The ring is written as after any reset
+    checker = WriteChannelChecker(env)
+    await env.wait_ready()
+    await configure(env, scene, flag=0, ring=512)
+    await send_scene(env, scene, 3, 2)
+    await finish(env)
+    assert checker.bursts and not checker.check(), checker.faults[:6]
+    assert not problems, problems[0]
+
+
+# ============================================================================
 # Random memory-port stalls over a longer run
 # ============================================================================
 @cocotb.test(timeout_time=3 * TIMEOUT_MS, timeout_unit="ms")
