@@ -195,6 +195,6 @@ module ino_rxd_tb
   assert property (@(posedge clk)
     !rst_n ##1 !rst_n |-> !s_axis_tready && !s_axil_awready && !s_axil_wready
                && !s_axil_arready && !m_axi_awvalid && !m_axi_wvalid
-               && !rec_valid);
+               && !m_axi_bready && !rec_valid);
 
 endmodule
