@@ -349,8 +349,9 @@ async def test_bandmap_refusal_kept(dut):
         status = await wait_status_clear(env, env_mod.ST_BANDMAP_BUSY)
         irq = await env.read(env_mod.REG_IRQ_STATUS)
         if not status & env_mod.ST_BANDMAP_REFUSED:
-            problems.append(f"commits at cycles {first} and {refused} (+{offset}): STATUS 0x{status:x} "
-                            f"once BANDMAP_BUSY is clear, BANDMAP_REFUSED expected")
+            problems.append(f"commits at cycles {first} and {refused} (+{offset}): "
+                            f"STATUS 0x{status:x} once BANDMAP_BUSY is clear, "
+                            f"BANDMAP_REFUSED expected")
         if not irq & env_mod.IRQ_BANDMAP_REFUSED:
             problems.append(f"commits at cycles {first} and {refused} (+{offset}): "
                             f"IRQ_STATUS 0x{irq:x}, BANDMAP_REFUSED expected")
@@ -364,7 +365,8 @@ async def test_bandmap_refusal_kept(dut):
     await env.send_line(rendered(scene, last_map, 3 + len(offsets)))
     status = await wait_status_clear(env, env_mod.ST_BANDMAP_BUSY)
     if status & env_mod.ST_BANDMAP_REFUSED:
-        problems.append(f"STATUS 0x{status:x} after an accepted commit, BANDMAP_REFUSED clear expected")
+        problems.append(f"STATUS 0x{status:x} after an accepted commit, "
+                        f"BANDMAP_REFUSED clear expected")
 
     for text in problems:
         dut._log.error(text)
