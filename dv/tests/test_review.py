@@ -8,11 +8,11 @@ import random
 
 import cocotb
 import numpy as np
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 import rxd_env as env_mod
 import rxd_model as rm
-from rxd_env import (EXCL_D, FLAG_D, bring_up, finish, fit_host_coefficients,
+from rxd_env import (EXCL_D, FLAG_D, bring_up, configure, finish, fit_host_coefficients,
                      send_scene, small_bandmap)
 
 TIMEOUT_MS = 40
@@ -149,6 +149,12 @@ async def raw_read(env, addr):
     accepted = env.cycle
     response = await env.axil.read_if.r_channel.recv()
     return accepted, int(response.rdata), int(response.rresp)
+
+
+async def write_at(env, cycle, addr, value):
+    """a raw write presented in the given cycle; returns its acceptance cycle and BRESP"""
+    await env.wait_cycle(cycle)
+    return await env.raw_write(addr, value)
 
 
 async def host_reader(env, collected, rng, stop):
@@ -299,6 +305,74 @@ async def test_table_busy_refusals(dut):
     assert masked_pixels(lines[2]) == set(second_mask)
     assert lines[1].block == 0 and lines[2].block == 0
     assert not problems, problems
+
+
+# ============================================================================
+# Band-map commit refused while an accepted commit is busy
+# ============================================================================
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_bandmap_refusal_kept(dut):
+    probe = env_mod.build_from_env(dut)
+    lead = probe.bandmap_commit_lead
+
+    # Second commit in every cycle from the earliest through the end of the
+    # check, and once while the accepted commit waits for its first beat. The
+    # register port takes the next write 4 cycles after the last one at the
+    # earliest, because it holds one write until its response is taken.
+    offsets = tuple(range(4, lead + 2)) + (4 * lead,)
+    env, scene, _ = await bring_up(dut, lines=len(offsets) + 2, flag=0)
+    b = env.build
+    model = env.model
+    maps = (small_bandmap(b, widths=(2, 1)), small_bandmap(b))
+    await env.send_line(scene.beats(2))
+
+    problems = []
+    for k, offset in enumerate(offsets):
+        new_map = maps[k % 2]
+        await write_bandmap_shadow(env, new_map)
+        second = []
+
+        def follow(offset=offset, second=second):
+            second.append(cocotb.start_soon(write_at(env, env.cycle + offset, env_mod.REG_CMD,
+                                                     env_mod.CMD_BANDMAP_COMMIT)))
+
+        first, resp = await env.raw_write(env_mod.REG_CMD, env_mod.CMD_BANDMAP_COMMIT, follow)
+        assert resp == env_mod.RESP_OKAY
+        assert model.commit_bandmap()
+        refused, resp = await second[0]
+        assert resp == env_mod.RESP_OKAY
+        assert refused == first + offset, \
+            f"second commit accepted at cycle {refused}, {offset} cycles after {first} wanted"
+
+        # The first beat swaps in the first commit's table
+        await env.send_line(rendered(scene, new_map, 3 + k))
+        status = await wait_status_clear(env, env_mod.ST_BANDMAP_BUSY)
+        irq = await env.read(env_mod.REG_IRQ_STATUS)
+        if not status & env_mod.ST_BANDMAP_REFUSED:
+            problems.append(f"commits at cycles {first} and {refused} (+{offset}): "
+                            f"STATUS 0x{status:x} once BANDMAP_BUSY is clear, "
+                            f"BANDMAP_REFUSED expected")
+        if not irq & env_mod.IRQ_BANDMAP_REFUSED:
+            problems.append(f"commits at cycles {first} and {refused} (+{offset}): "
+                            f"IRQ_STATUS 0x{irq:x}, BANDMAP_REFUSED expected")
+        await env.write(env_mod.REG_IRQ_STATUS, env_mod.IRQ_BANDMAP_REFUSED)
+
+    # An accepted commit alone clears the bit
+    last_map = maps[len(offsets) % 2]
+    await write_bandmap_shadow(env, last_map)
+    await env.write(env_mod.REG_CMD, env_mod.CMD_BANDMAP_COMMIT)
+    assert model.commit_bandmap()
+    await env.send_line(rendered(scene, last_map, 3 + len(offsets)))
+    status = await wait_status_clear(env, env_mod.ST_BANDMAP_BUSY)
+    if status & env_mod.ST_BANDMAP_REFUSED:
+        problems.append(f"STATUS 0x{status:x} after an accepted commit, "
+                        f"BANDMAP_REFUSED clear expected")
+
+    for text in problems:
+        dut._log.error(text)
+    await finish(env)
+    assert await env.read(env_mod.REG_BANDMAP) == bandmap_word(*last_map[0])
+    assert not problems, f"{len(problems)} refusals lost: {problems[0]}"
 
 
 # ============================================================================
@@ -491,6 +565,116 @@ async def test_reset_first_cycle(dut):
     await send_scene(env, scene, 2, 3)
     await finish(env)
     assert env.model.lines[0].line == 0
+
+
+# ============================================================================
+# Resets of one and two cycles during a scatter
+# ============================================================================
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_short_reset_in_scatter(dut):
+    env, scene, _ = await bring_up(dut, lines=6, flag=0)
+    b = env.build
+
+    # Five cycles into the scatter of pixel slot 0
+    into_scatter = rm.INGEST_LAT + 2 * b.slot_cycles + b.scatter_offset + 5
+    line = 2
+    for cycles in (1, 2):
+        task = await env.line_in_background(scene.beats(line))
+        await env.wait_cycle(env.last_beat + into_scatter)
+        await task
+        start = env.cycle
+        dut.rst_n.value = 0
+        env.in_reset = True
+        for _ in range(cycles):
+            await FallingEdge(dut.clk)
+
+        # A read and a write are offered as the reset ends
+        env.model.reset()
+        env.seen = []
+        env.beats = []
+        dut.rst_n.value = 1
+        env.in_reset = False
+        released = env.cycle
+        read = cocotb.start_soon(raw_read(env, env_mod.REG_ID))
+        write = cocotb.start_soon(env.raw_write(env_mod.REG_SAT_LEVEL, 0x3FF0))
+        read_cycle, value, read_resp = await read
+        accepted, resp = await write
+        dut._log.info("%d-cycle reset from cycle %d, schedule cycle %d of line %d",
+                      cycles, start, start - env.last_beat - rm.INGEST_LAT, line)
+        assert read_cycle == released + 1 and accepted == released + 1, \
+            (f"reset ended in cycle {released}: read accepted in cycle {read_cycle}, "
+             f"write in cycle {accepted}, both expected in cycle {released + 1}")
+        assert value == env_mod.ID_VALUE and read_resp == env_mod.RESP_OKAY, (value, read_resp)
+        assert resp == env_mod.RESP_OKAY
+
+        # Registers as after any reset, then normal traffic
+        await env.wait_ready()
+        assert await env.read(env_mod.REG_SAT_LEVEL) == 0x3FF0
+        env.model.sat_level = 0x3FF0
+        counters = await env.counters()
+        assert all(counters[k] == 0 for k in ("accepted", "short", "long", "records")), counters
+        assert await env.read(env_mod.REG_RING_HEAD) == 0
+        assert not await env.read(env_mod.REG_IRQ_STATUS)
+        await configure(env, scene, flag=0, ring=512)
+        await send_scene(env, scene, line + 1, 2)
+        await finish(env)
+        line += 3
+
+
+# ============================================================================
+# Memory port in reset with a write response due
+# ============================================================================
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_reset_with_response_due(dut):
+    env, scene, _ = await bring_up(dut, lines=4, flag=0)
+    reset_cycles = 4
+
+    # Bursts written with their responses held back
+    env.ram.b_channel.pause = True
+    await env.send_line(scene.beats(2))
+    start = env.cycle
+    while not env.ram.b_channel.count():
+        assert env.cycle - start < 4000, "no burst completed its data"
+        await env.cycles(8)
+
+    # The memory model is reset with the block and drops its responses, so
+    # the response that was due is driven here in every reset cycle.
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    env.in_reset = True
+    await Timer(1, "ns")
+    dut.m_axi_bid.value = 0
+    dut.m_axi_bresp.value = 0
+    dut.m_axi_bvalid.value = 1
+    bready = []
+    for _ in range(reset_cycles):
+        await RisingEdge(dut.clk)
+        bready.append(int(dut.m_axi_bready.value))
+    await FallingEdge(dut.clk)
+    dut.m_axi_bvalid.value = 0
+    env.model.reset()
+    env.seen = []
+    env.beats = []
+    dut.rst_n.value = 1
+    env.in_reset = False
+    env.ram.b_channel.pause = False
+
+    # The first reset edge still sees the outputs of before the reset
+    problems = []
+    if any(bready[1:]):
+        problems.append(f"o_m_axi_bready {bready} at the {reset_cycles} edges that sample "
+                        f"i_rst_n low with BVALID high, 0 expected from the second")
+    for text in problems:
+        dut._log.error(text)
+
+    # The ring is written as after any reset
+    checker = WriteChannelChecker(env)
+    await env.wait_ready()
+    await configure(env, scene, flag=0, ring=512)
+    await send_scene(env, scene, 3, 2)
+    await finish(env)
+    assert checker.bursts and not checker.check(), checker.faults[:6]
+    assert not problems, problems[0]
 
 
 # ============================================================================
