@@ -256,23 +256,23 @@ reduced build keeps every datapath width (25 x 25 lane multipliers, the
 36 x 36 engine multiplier, 48-bit sums, the 72-bit form) and places SRAM
 macros. No legal build comes near 40,000 cells, because memories under the
 macro limit stay in flops. The figures below were measured by `make pnr`
-on release 1.1, whose reduced build has SEGMENTS 2, in 11 minutes on three
-cores beside a CI run, and `make eq-pnr` proves both routed netlists equal
-to the RTL in the strict form (top level in 117 s, engine in 22 s). Both
-syntheses before layout have at least 90 ps of setup margin, +97.3 ps for
-the top level and +162.3 ps for the engine.
+on this version, whose reduced build has SEGMENTS 2, in 10 minutes on four
+cores beside other runs, and `make eq-pnr` proves both routed netlists equal
+to the RTL in the strict form (top level in 267 s, engine in 73 s). Both
+syntheses before layout have at least 90 ps of setup margin, +164.7 ps for
+the top level and +105.4 ps for the engine.
 
 | Figure | Top level (32 / 12 / 12 / 1 / 2 / 2, SEGMENTS 2) | Factorization engine (D = 64) |
 |---|---|---|
-| Cells after synthesis | 213,331 | 46,841 |
-| Cells after layout | 225,808 | 52,812 |
+| Cells after synthesis | 214,525 | 46,753 |
+| Cells after layout | 229,330 | 53,681 |
 | SRAM macros | 59 | 3 |
-| Setup worst slack and TNS, slow corner | +321.09 ps, 0 | +232.73 ps, 0 |
-| Setup worst slack and TNS, fast corner | +910.58 ps, 0 | +818.20 ps, 0 |
-| Hold worst slack and TNS, slow corner | +35.62 ps, 0 | +36.86 ps, 0 |
-| Hold worst slack and TNS, fast corner | +7.01 ps, 0 | +5.65 ps, 0 |
-| Core area, utilization | 95,506.9 µm², 42.1 % | 42,462.4 µm², 41.7 % |
-| Unrouted nets | 0 of 232,138 | 0 of 54,433 |
+| Setup worst slack and TNS, slow corner | +283.38 ps, 0 | +188.88 ps, 0 |
+| Setup worst slack and TNS, fast corner | +892.51 ps, 0 | +859.83 ps, 0 |
+| Hold worst slack and TNS, slow corner | +35.59 ps, 0 | +41.24 ps, 0 |
+| Hold worst slack and TNS, fast corner | +6.05 ps, 0 | +6.96 ps, 0 |
+| Core area, utilization | 95,958.1 µm², 42.3 % | 42,462.4 µm², 42.0 % |
+| Unrouted nets | 0 of 235,654 | 0 of 55,275 |
 | Router DRC violations | 0 | 0 |
 
 The build of the top level is PIXELS / IN_BANDS / DET_BANDS / LANES /
@@ -332,11 +332,11 @@ on-board statistics.
 | Line and branch coverage | 98.6 % lines (4,466 of 4,531), 98.7 % branches (1,230 of 1,246) over 121 runs on release 1.1, the engine at D = 8, 12 and 36 and the range build range_bl16 included (98.3 % lines, 4,476 of 4,554, and the same branches on this version in a CI rehearsal before range_bl16 left the coverage runs); lowest unit rtl/prim at 91.7 % lines, then rtl/seq at 96.4 %; the same figures as before release 1.1 | 90 % | `make coverage` |
 | Cover points | 83 points: 81 hit, among them every point of the per-segment outcomes and mode changes, and 2 unreachable by construction (known issue 3) | every point | `make coverage` |
 | Mutants | 84 rows in every unit, 27 of them drawn in the lines of the segmented statistics: 68 killed, 14 proved equivalent by a sequential miter, each proof also finding a planted fault, 2 waived (M08, M10) | all accounted for | `make mutants` |
-| Synthesis, default build (SEGMENTS 4), slow corner | 621,379 cells, 150,349 registers, 543,156 µm² with SRAM macros | | `make synth-check` |
-| Timing at 1,875 ps, static timing of the synthesized netlist, data pins | worst slack +77.9 ps (the ingest's band map read data), total negative slack 0; units under +90 ps: ingest +77.9 (known issue 5) | 0 or more, with 90 ps of margin | `make synth-check` |
-| Triplicated registers kept by synthesis | 6,611 bits in each of three copies: ring 2,683, coefficient banks 952, writer 720, sequencer 642, ingest 446, register file 397, scatter accumulator 294, factorization engine 269, transposer 202, record former 6 | every copy | `make synth-check` |
+| Synthesis, default build (SEGMENTS 4), slow corner | 620,873 cells, 150,352 registers, 543,215 µm² with SRAM macros | | `make synth-check` |
+| Timing at 1,875 ps, static timing of the synthesized netlist, data pins | worst slack +116.5 ps (a coefficient bank's mu RAM walker address), total negative slack 0; every unit at +116.5 ps or more | 0 or more, with 90 ps of margin | `make synth-check` |
+| Triplicated registers kept by synthesis | 6,612 bits in each of three copies: ring 2,683, coefficient banks 952, writer 721, sequencer 642, ingest 446, register file 397, scatter accumulator 294, factorization engine 269, transposer 202, record former 6 | every copy | `make synth-check` |
 | Equivalence, synthesized default build with SEGMENTS 4 (603,683 cell and macro instances in the written netlist) | proved in the strict form, from any power-up state with x in the RTL free, in 389 s beside a CI run and two long runs, on release 1.1 | exit 0 | `make eq` |
-| Equivalence, routed netlists | both proved in the strict form on release 1.1, top level (SEGMENTS 2) in 117 s, engine in 22 s, beside a CI run | exit 0 | `make eq-pnr` |
+| Equivalence, routed netlists | both proved in the strict form, top level (SEGMENTS 2) in 267 s, engine in 73 s, beside other runs | exit 0 | `make eq-pnr` |
 | Gate level, synthesized small build with SEGMENTS 2 (248,011 cells) | from unknown state with the kit's cell models, every control output known from the second reset cycle on; `test_long_line` with cell models written from the Liberty functions, every record at its cycle and in memory | pass | `make gl` |
 | Gate level, eight lines, release 1.1 (247,514 cells) | `test_host_end_to_end` with cell models written from the Liberty functions passes with every record at its cycle and a worst score error of 2^-14.09, 578 s of simulation beside a CI run | pass | `make gl-long` |
 | CI time, clean clone, empty HOME, 8 cores | 103 min (6,182 s, 778 CPU minutes) alone, with the five long proofs and six long builds already out of CI; the range_bl16 coverage runs left CI after it, not measured since | near 30 min | `.ci/run` |
@@ -349,18 +349,18 @@ score engine.
 
 | Unit | Slack (ps) | Cells | Area (µm²) |
 |---|---|---|---|
-| score engine (lanes included) | +132.3 | 225,395 | 34,037.9 |
-| scatter accumulator (lanes included) | +256.1 | 63,175 | 9,598.5 |
-| ingest | +203.3 | 32,313 | 7,314.6 |
-| transposer | +375.0 | 7,979 | 162,097.5 |
-| statistics ring | +127.4 | 93,011 | 260,746.1 |
-| coefficient banks | +156.4 | 110,871 | 43,284.4 |
-| record former | +211.5 | 3,553 | 426.8 |
-| event writer | +215.1 | 19,375 | 5,629.0 |
-| error log | +203.8 | 11,832 | 1,567.6 |
-| register file | +91.1 | 9,121 | 1,166.8 |
-| sequencer | +247.3 | 7,884 | 1,035.5 |
-| factorization engine | +164.8 | 47,447 | 16,967.4 |
+| score engine (lanes included) | +146.8 | 225,343 | 34,013.2 |
+| scatter accumulator (lanes included) | +251.9 | 61,966 | 9,547.0 |
+| ingest | +270.1 | 32,379 | 7,327.2 |
+| transposer | +361.7 | 8,010 | 162,094.9 |
+| statistics ring | +145.2 | 93,261 | 260,759.3 |
+| coefficient banks | +116.5 | 110,622 | 43,265.8 |
+| record former | +153.8 | 3,522 | 422.2 |
+| event writer | +146.1 | 19,400 | 5,631.7 |
+| error log | +218.3 | 11,818 | 1,574.5 |
+| register file | +117.5 | 10,357 | 1,328.2 |
+| sequencer | +143.4 | 7,865 | 1,034.5 |
+| factorization engine | +158.0 | 47,439 | 16,977.3 |
 
 ## Known issues
 
@@ -409,19 +409,12 @@ Each item is a missing feature, a missed target or a known weakness.
    section 7).
 5. Synthesis slack moves by up to about 150 ps with small changes elsewhere
    in the design, because synthesis takes other structures for unchanged
-   logic. Release 1.1 had at least 90 ps of margin in each of the three
-   syntheses (`make synth-check` for the default build, `make pnr` for the
-   reduced top level and the engine alone): +91.1 ps, +97.3 ps and
-   +162.3 ps. With the matched-filter units joined to the file list, the
-   default build came out at -27.6 ps (the factorization engine's run
-   start into the coefficient banks and the sequencer) and then at -13.5 ps
-   (a 32-bit register file counter whose increment enable synthesis merged
-   into the carry chain). The engine now registers its running flag from
-   the next step, and each counter keeps its successor in a register, both
-   exact in every cycle, and `make synth-check` gives +77.9 ps (the ingest's
-   band map read data), under the 90 ps margin. `make pnr` was not rerun on
-   this version. Synthesis meets the clock with buffer trees on nets of 16
-   or more register pins and a 5 % derate in its layout estimate.
+   logic, so an unrelated change can take away the 90 ps margin. This
+   version has at least 90 ps of margin in each of the three syntheses
+   (`make synth-check` for the default build, `make pnr` for the reduced
+   top level and the engine alone): +116.5 ps, +164.7 ps and +105.4 ps.
+   Synthesis meets the clock with buffer trees on nets of 16 or more
+   register pins and a 5 % derate in its layout estimate.
 6. Some flops stay plain, because one upset there changes one result, like
    any datapath flop, and can neither misplace a stored word nor lose,
    repeat or reorder a record. The factorization engine's datapath, its work
@@ -436,8 +429,8 @@ Each item is a missing feature, a missed target or a known weakness.
    address). Record data registers in the FIFO and the writer change bits
    of one record only, and the register file's read data and response codes
    change one response only.
-7. The top level's layout is at 225,808 cells, not near 40,000, and the
-   hold margins at the fast corner are +7.01 ps (top level) and +5.65 ps
+7. The top level's layout is at 229,330 cells, not near 40,000, and the
+   hold margins at the fast corner are +6.05 ps (top level) and +6.96 ps
    (engine). The SRAM macros
    have one typical Liberty view, read at both corners.
 8. The engine's abandon path (a statistics restart during a run) cannot be
