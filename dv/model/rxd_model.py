@@ -700,6 +700,9 @@ class RxdModel:
         self.restart_request = False
         self.restart_from = None
         self.restart_armed = False
+
+        # STATUS.BANDMAP_REFUSED, the outcome of the last band-map commit.
+        # The sticky IRQ_STATUS bit is the event "bandmap_refused".
         self.bandmap_refused = False
         self.seg_banks = [[Bank(b.det_bands), Bank(b.det_bands)] for _ in range(b.segments)]
         self.seg_active = [0] * b.segments
@@ -832,13 +835,32 @@ class RxdModel:
         self.bandmap_shadow[band] = (first, width)
 
     def commit_bandmap(self, cycle=None):
-        """cycle: acceptance of the CMD write, None for one accepted well ahead"""
+        """cycle: acceptance of the CMD write, None for one accepted well ahead;
+        False when the commit is refused"""
+        # A commit waiting for its first beat keeps the table busy, so a
+        # second one is refused and leaves the waiting commit as it is. The
+        # busy time of the check of a refused map and of the background copy
+        # after a swap is not modelled.
+        if self.bandmap_commit:
+            self._refuse_bandmap()
+            return False
+
+        # A commit taken for checking clears the status, and its check may set it again
+        self.bandmap_refused = False
         if not bandmap_valid(self.bandmap_shadow, self.build.in_bands):
-            self.bandmap_refused = True
+            self._refuse_bandmap()
             return False
         self.bandmap_commit = True
         self.bandmap_from = None if cycle is None else cycle + self.build.bandmap_commit_lead
         return True
+
+    def _refuse_bandmap(self):
+        self.bandmap_refused = True
+        self.irq_events.add("bandmap_refused")
+
+    def clear_irq(self, *events):
+        """W1C write to IRQ_STATUS of the named events"""
+        self.irq_events.difference_update(events)
 
     def write_mask_word(self, word, bits):
         for k in range(32):

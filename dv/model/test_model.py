@@ -397,6 +397,53 @@ def test_bandmap_change_restarts_blocks():
     assert model.epoch == 2
 
 
+def valid_shifted_bandmap(model):
+    model.write_bandmap(0, 0, 2)
+    for band in range(1, model.build.det_bands):
+        model.write_bandmap(band, band + 1, 1)
+
+
+def test_bandmap_refused_status_and_event():
+    b = SMALL
+    beats = [0x0800080008000800] * b.beats_per_line
+    model = rm.RxdModel(b)
+    model.set_ctrl(True, False)
+    feed(model, beats, 100, 0)
+
+    # Invalid map: status and event
+    model.write_bandmap(1, 0, 1)
+    assert not model.commit_bandmap()
+    assert model.bandmap_refused and "bandmap_refused" in model.irq_events
+
+    # A commit taken for checking clears the status, not the event
+    valid_shifted_bandmap(model)
+    start = 10 ** 5
+    assert model.commit_bandmap(start - b.bandmap_commit_lead)
+    assert not model.bandmap_refused and "bandmap_refused" in model.irq_events
+    model.clear_irq("bandmap_refused")
+    assert "bandmap_refused" not in model.irq_events
+
+    # Commit while the first waits for its first beat: refused, first kept
+    assert not model.commit_bandmap(start - 4)
+    assert model.bandmap_refused and "bandmap_refused" in model.irq_events
+    res, last = feed(model, beats, start, 0)
+    assert res is not None
+    assert model.bandmap_active[0] == (0, 2) and model.bandmap_active[1] == (2, 1)
+    assert model.bandmap_refused
+
+    # Idle again: the next commit is checked and accepted
+    model.clear_irq("bandmap_refused")
+    for band in range(b.det_bands):
+        model.write_bandmap(band, band, 1)
+    assert model.commit_bandmap()
+    assert not model.bandmap_refused and not model.irq_events
+    feed(model, beats, last + b.line_min + 4, 0)
+    assert model.bandmap_active[0] == (0, 1)
+
+    model.reset()
+    assert not model.bandmap_refused and not model.irq_events
+
+
 def test_commit_lead():
     b = SMALL
     beats = [0x0800080008000800] * b.beats_per_line

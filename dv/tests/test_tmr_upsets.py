@@ -212,7 +212,7 @@ async def state_problems(env, registers, head, line_done=True):
     irq = ((env_mod.IRQ_LINE_DONE if line_done else 0)
            | (env_mod.IRQ_LINE_DROP if drops else 0)
            | (env_mod.IRQ_PIVOT if "pivot" in model.irq_events else 0)
-           | (env_mod.IRQ_BANDMAP_REFUSED if model.bandmap_refused else 0)
+           | (env_mod.IRQ_BANDMAP_REFUSED if "bandmap_refused" in model.irq_events else 0)
            | (env_mod.IRQ_LOW_COUNT if "low_count" in model.irq_events else 0))
     await read("IRQ_STATUS", env_mod.REG_IRQ_STATUS, irq, mask=0x1FF)
 
