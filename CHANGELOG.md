@@ -11,6 +11,16 @@
   the matched-filter registers with the C header. Each has a parameter
   TARGETS, 0 by default, and the block is unchanged.
 * Specification of the mode and of the factorization engine's filter step.
+* STATUS.BANDMAP_REFUSED stays set when a commit is refused while an
+  earlier commit's check runs. The end of a check sets the flag only when
+  it refuses its own commit, and a commit taken for checking clears it.
+* `o_m_axi_bready` is low while `i_rst_n` is low, so no write response is
+  taken in reset. A response counts only on its handshake.
+* The specifications state the lead of a register write, the framing of a
+  line whose last beat lacks tlast, the swap window of host writes and
+  UPLOAD_DONE, the fields of the error log, the layout of a ring word, the
+  idle segments' LIVE_BLOCKS, UPLOAD_OPEN for every segment, the summary's
+  dropped count and the reset rule of the memory port.
 
 ### Verification
 * Model, float64 reference and scenes for the matched-filter mode, unit
@@ -24,6 +34,11 @@
 * Every concurrent assertion that compares values of more than one cycle
   takes the sampled reset in its antecedent over those cycles, so that it
   holds after a reset of one or two cycles.
+* Top-level tests of a band-map commit refused during a check, of resets
+  of one and two cycles during a scatter and of the memory port in reset,
+  and a testbench check that every ready and valid output is low in reset.
+* The reference model keeps STATUS.BANDMAP_REFUSED as the result of the
+  last commit and the interrupt event apart from it.
 
 ## 1.1
 
