@@ -157,6 +157,16 @@ async def write_at(env, cycle, addr, value):
     return await env.raw_write(addr, value)
 
 
+async def expect_reset_state(env):
+    """Counters, ring and interrupts as after a reset, SAT_LEVEL as written then"""
+    assert await env.read(env_mod.REG_SAT_LEVEL) == 0x3FF0
+    env.model.sat_level = 0x3FF0
+    counters = await env.counters()
+    assert all(counters[k] == 0 for k in ("accepted", "short", "long", "records")), counters
+    assert await env.read(env_mod.REG_RING_HEAD) == 0
+    assert not await env.read(env_mod.REG_IRQ_STATUS)
+
+
 async def host_reader(env, collected, rng, stop):
     """read records from TAIL up to HEAD at random times and move TAIL"""
     tail = 0
@@ -545,12 +555,7 @@ async def test_reset_first_cycle(dut):
     await env.axis.send(rest)
     await env.axis.wait()
     assert env.beats and env.beats[0][0] == first_beat and env.beats[0][1] == 1
-    assert await env.read(env_mod.REG_SAT_LEVEL) == 0x3FF0
-    env.model.sat_level = 0x3FF0
-    counters = await env.counters()
-    assert all(counters[k] == 0 for k in ("accepted", "short", "long", "records")), counters
-    assert await env.read(env_mod.REG_RING_HEAD) == 0
-    assert not await env.read(env_mod.REG_IRQ_STATUS)
+    await expect_reset_state(env)
 
     # Normal traffic after reset
     await env.set_ring(512)
@@ -609,12 +614,7 @@ async def test_short_reset_in_scatter(dut):
 
         # Registers as after any reset, then normal traffic
         await env.wait_ready()
-        assert await env.read(env_mod.REG_SAT_LEVEL) == 0x3FF0
-        env.model.sat_level = 0x3FF0
-        counters = await env.counters()
-        assert all(counters[k] == 0 for k in ("accepted", "short", "long", "records")), counters
-        assert await env.read(env_mod.REG_RING_HEAD) == 0
-        assert not await env.read(env_mod.REG_IRQ_STATUS)
+        await expect_reset_state(env)
         await configure(env, scene, flag=0, ring=512)
         await send_scene(env, scene, line + 1, 2)
         await finish(env)

@@ -376,18 +376,24 @@ async def test_framing_drops(dut):
                             "after_overrun", "after_disabled"], env.accepted
 
 
-@cocotb.test()
-async def test_bandmap_refused(dut):
-    """Invalid maps are refused at commit and the previous map stays."""
-    env = await ready_env(dut, 11)
+def count_refusals(dut):
+    """Band-map refusal pulses, counted in element 0 from now on"""
     refusals = [0]
 
-    async def count_refusals():
+    async def count():
         while True:
             await RisingEdge(dut.i_clk)
             refusals[0] += int(dut.o_bandmap_refuse.value)
 
-    cocotb.start_soon(count_refusals())
+    cocotb.start_soon(count())
+    return refusals
+
+
+@cocotb.test()
+async def test_bandmap_refused(dut):
+    """Invalid maps are refused at commit and the previous map stays."""
+    env = await ready_env(dut, 11)
+    refusals = count_refusals(dut)
     d = env.det_bands
     good = ref.random_map(env.rng, d, env.in_bands)
     await env.load_tables(good)
@@ -450,14 +456,7 @@ async def commit_twice(env, second):
 async def test_bandmap_refused_kept(dut):
     """A commit refused while the table is busy stays refused after the swap."""
     env = await ready_env(dut, 13)
-    refusals = [0]
-
-    async def count_refusals():
-        while True:
-            await RisingEdge(dut.i_clk)
-            refusals[0] += int(dut.o_bandmap_refuse.value)
-
-    cocotb.start_soon(count_refusals())
+    refusals = count_refusals(dut)
     d = env.det_bands
     pending = d + 20
     for second in (1, 5, 10, "last", pending):
