@@ -335,7 +335,7 @@ on-board statistics.
 | Synthesis, default build (SEGMENTS 4), slow corner | 620,873 cells, 150,352 registers, 543,215 µm² with SRAM macros | | `make synth-check` |
 | Timing at 1,875 ps, static timing of the synthesized netlist, data pins | worst slack +116.5 ps (a coefficient bank's mu RAM walker address), total negative slack 0; every unit at +116.5 ps or more | 0 or more, with 90 ps of margin | `make synth-check` |
 | Triplicated registers kept by synthesis | 6,612 bits in each of three copies: ring 2,683, coefficient banks 952, writer 721, sequencer 642, ingest 446, register file 397, scatter accumulator 294, factorization engine 269, transposer 202, record former 6 | every copy | `make synth-check` |
-| Equivalence, synthesized default build with SEGMENTS 4 (603,683 cell and macro instances in the written netlist) | proved in the strict form, from any power-up state with x in the RTL free, in 389 s beside a CI run and two long runs, on release 1.1 | exit 0 | `make eq` |
+| Equivalence, synthesized default build with SEGMENTS 4 (604,802 cell and macro instances in the written netlist) | proved in the strict form, from any power-up state with x in the RTL free, in 700 s beside a CI run | exit 0 | `make eq` |
 | Equivalence, routed netlists | both proved in the strict form, top level (SEGMENTS 2) in 267 s, engine in 73 s, beside other runs | exit 0 | `make eq-pnr` |
 | Gate level, synthesized small build with SEGMENTS 2 (248,011 cells) | from unknown state with the kit's cell models, every control output known from the second reset cycle on; `test_long_line` with cell models written from the Liberty functions, every record at its cycle and in memory | pass | `make gl` |
 | Gate level, eight lines, release 1.1 (247,514 cells) | `test_host_end_to_end` with cell models written from the Liberty functions passes with every record at its cycle and a worst score error of 2^-14.09, 578 s of simulation beside a CI run | pass | `make gl-long` |
