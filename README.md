@@ -237,7 +237,7 @@ Targets outside CI:
 | `make pnr` | synthesis and layout of the two layouts below, with their report | 10 min on 3 cores |
 | `make eq` | equivalence of the synthesized default build with the RTL, after `make synth` | about 8 min on 3 threads |
 | `make eq-pnr` | equivalence of both routed netlists with the RTL, after `make pnr` | 2 to 7 min |
-| `make gl-long` | synthesized small build through `test_host_end_to_end` (eight lines) | synthesis, then 5 to 16 min (10 min on release 1.1 beside a CI run) |
+| `make gl-long` | synthesized small build through `test_host_end_to_end` (eight lines) | synthesis, then 5 to 16 min (10 min beside a CI run) |
 | `make test-long` | default datapath, BLOCK_LINES 2 and WINDOW_BLOCKS 2, through a window fill, on a Verilator model (`make test-long-sim` on the simulator) | 11 min on one core (75 min on the simulator) |
 | `make test-default-window` | default build through its first window fill and swap (73 lines), on a Verilator model (`make test-default-window-sim` on the simulator) | 131 min on one core with other work on the machine (release 1.1) |
 | `make test-segment-window` | default datapath with SEGMENTS 4, BLOCK_LINES 4 and WINDOW_BLOCKS 2 through a segmented window fill (13 lines), on a Verilator model | 18 min on one core, compile included, beside another long run |
@@ -337,8 +337,8 @@ on-board statistics.
 | Triplicated registers kept by synthesis | 6,612 bits in each of three copies: ring 2,683, coefficient banks 952, writer 721, sequencer 642, ingest 446, register file 397, scatter accumulator 294, factorization engine 269, transposer 202, record former 6 | every copy | `make synth-check` |
 | Equivalence, synthesized default build with SEGMENTS 4 (604,802 cell and macro instances in the written netlist) | proved in the strict form, from any power-up state with x in the RTL free, in 700 s beside a CI run | exit 0 | `make eq` |
 | Equivalence, routed netlists | both proved in the strict form, top level (SEGMENTS 2) in 267 s, engine in 73 s, beside other runs | exit 0 | `make eq-pnr` |
-| Gate level, synthesized small build with SEGMENTS 2 (248,011 cells) | from unknown state with the kit's cell models, every control output known from the second reset cycle on; `test_long_line` with cell models written from the Liberty functions, every record at its cycle and in memory | pass | `make gl` |
-| Gate level, eight lines, release 1.1 (247,514 cells) | `test_host_end_to_end` with cell models written from the Liberty functions passes with every record at its cycle and a worst score error of 2^-14.09, 578 s of simulation beside a CI run | pass | `make gl-long` |
+| Gate level, synthesized small build with SEGMENTS 2 (248,378 cells) | from unknown state with the kit's cell models, every control output known from the second reset cycle on; `test_long_line` with cell models written from the Liberty functions, every record at its cycle and in memory | pass | `make gl` |
+| Gate level, eight lines (248,378 cells) | `test_host_end_to_end` with cell models written from the Liberty functions passes with every record at its cycle and a worst score error of 2^-14.09, 601 s of simulation beside a CI run | pass | `make gl-long` |
 | CI time, clean clone, empty HOME, 8 cores | 103 min (6,182 s, 778 CPU minutes) alone, with the five long proofs and six long builds already out of CI; the range_bl16 coverage runs left CI after it, not measured since | near 30 min | `.ci/run` |
 
 The worst setup slack, cells and area of each unit from the same synthesis
