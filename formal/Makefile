@@ -25,9 +25,9 @@ SECDED_WIDTHS := 10 32 69 76 96 128 192
 BDD    := $(foreach width,$(SECDED_WIDTHS),secded/w$(width)_single_bdd secded/w$(width)_double_bdd)
 PROOFS := $(foreach part,$(PARTS),$(addprefix $(part)/,$(call tasks_of,$(part))))
 
-# Proofs of over 15 minutes each, outside CI. CI keeps the FIFO's order,
-# offer and upset order proofs and the writer's progress proof.
-LONG   := fifo/progress fifo/progress_upset fifo/offer_upset fifo/cover_upset \
+# Proofs of over 15 minutes each, outside CI. CI keeps the FIFO's order
+# and upset order proofs and the writer's progress proof.
+LONG   := fifo/progress fifo/offer fifo/progress_upset fifo/offer_upset fifo/cover_upset \
           writer/progress_upset
 
 # Every width the codec takes, outside CI
