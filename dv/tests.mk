@@ -174,6 +174,13 @@ $(foreach j,$(TOP_LIST) $(TOP_DEFAULT_LIST),$(if $(call top_need,$(j)),\
 top-job-%: | $(if $(filter 1,$(SKIP_COVERED)),top-covered)
 	@$(TOP_RUN) -x $* || true
 
+# The default build has no coverage run, so its jobs wait for no covered
+# list. Behind that list make was seen to start the longest job of CI last.
+TOP_RUN_PLAIN := cd $(ROOT) && BUILD_DIR=$(TOP_OUT) dv/tests/run_top.sh
+
+$(addprefix top-job-,$(TOP_DEFAULT_JOBS)): top-job-%:
+	@$(TOP_RUN_PLAIN) -x $* || true
+
 top-jobs: $(addprefix top-job-,$(TOP_JOBS))
 top-default-jobs: $(addprefix top-job-,$(TOP_DEFAULT_JOBS))
 
@@ -181,7 +188,7 @@ test-top: top-jobs $(TOP_COVERED_DEPS)
 	@$(TOP_RUN) -s
 
 test-top-default: top-default-jobs
-	@$(TOP_RUN) -s default
+	@$(TOP_RUN_PLAIN) -s default
 
 # Long single runs, outside CI, on run_top.sh's own NPROC slots
 test-top-long:
