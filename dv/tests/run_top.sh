@@ -54,8 +54,10 @@ wanted=("$@")
 runs=(
   "range_d64    test_range                                     16   64  64  1  2  2  256  2  test_window_fill(_onboard)?$"
   "range_mid    test_range                                   1028   40  36  7  2  2  256  2  test_window_fill(_onboard)?$"
-  "range_bl16   test_range,test_top,test_review                24   12   8  5 16  2  256  4  test_(window_fill|window_fill_onboard|single_bit_upsets|double_bit_\w+|reset_mid_traffic|reset_first_cycle|axi_backpressure|axi_random_backpressure)$"
-  "range_wb8    test_range,test_top,test_review,test_walker    24   16   8  6  2  8  256  2  test_(window_fill|window_fill_onboard|walker_sweep_period|single_bit_upsets|double_bit_\w+|reset_mid_traffic|reset_first_cycle|axi_backpressure|axi_random_backpressure)$"
+  "range_bl16   test_range                                     24   12   8  5 16  2  256  4  test_window_fill(_onboard)?$"
+  "range_wb8    test_range,test_walker                         24   16   8  6  2  8  256  2  test_(window_fill|window_fill_onboard|walker_sweep_period)$"
+  "range_bl16_faults test_top,test_review                      24   12   8  5 16  2  256  4  test_(single_bit_upsets|double_bit_\w+|reset_mid_traffic|reset_first_cycle|axi_backpressure|axi_random_backpressure)$"
+  "range_wb8_faults  test_top,test_review                      24   16   8  6  2  8  256  2  test_(single_bit_upsets|double_bit_\w+|reset_mid_traffic|reset_first_cycle|axi_backpressure|axi_random_backpressure)$"
   "range_p2048  test_range                                   2048    8   8  8  2  2  256  2  test_window_fill(_onboard)?$"
   "range_seg1   test_segments                                  16    8   8  1  2  2  256  1  test_segmented_window_fill$"
   "range_seg8   test_segments                                  32    8   8  4  8  2  256  8  test_segmented_window_fill$"
@@ -101,7 +103,7 @@ verilator_builds="${TOP_VERILATOR_BUILDS-defwin_long fullwin_long segwin_long}"
 
 # Far ends of D and PIXELS and two of the three soaks, each over 5 minutes
 # on the simulator, kept out of CI to hold it near an hour
-outside_ci="range_d64 range_mid target_d64 walker_d36 soak_odd soak_bl4"
+outside_ci="range_d64 range_mid target_d64 walker_d36 soak_odd soak_bl4 range_bl16_faults range_wb8_faults"
 verilator_env=(VERILATOR_COVERAGE=0 VERILATOR_PUBLIC_DEPTH=1
                VERILATOR_OPT="${TOP_VERILATOR_OPT:--O2}"
                VERILATOR_THREADS="${TOP_VERILATOR_THREADS:-1}")

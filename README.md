@@ -185,10 +185,12 @@ target of its own, so that no part waits for another to end, and the
 longest jobs start first (the default build's test and the three longest
 mutant rows, then each list longest first). The suites are judged at the
 end by their summaries, and `make ci` fails when any target fails.
-`make mutants` alone still runs every row on NPROC slots. Six proofs and
-six top-level builds of over a quarter of an hour or five minutes each are
-left out of CI and run under `make formal-long` and `make test-top-extra`
-(targets outside CI, below).
+`make mutants` alone still runs every row on NPROC slots. Six proofs of
+over a quarter of an hour, six top-level builds of over five minutes, and
+the upset, double-bit, reset and backpressure tests of the range builds
+range_bl16 and range_wb8, whose window fills stay in CI, are left out of CI
+and run under `make formal-long` and `make test-top-extra` (targets outside
+CI, below).
 
 CI runs a top-level test only once. A test that a coverage run also runs,
 on a build with the same parameters, runs only under coverage, where the
@@ -241,7 +243,7 @@ Targets outside CI:
 | `make test-long` | default datapath, BLOCK_LINES 2 and WINDOW_BLOCKS 2, through a window fill, on a Verilator model (`make test-long-sim` on the simulator) | 11 min on one core (75 min on the simulator) |
 | `make test-default-window` | default build through its first window fill and swap (73 lines), on a Verilator model (`make test-default-window-sim` on the simulator) | 131 min on one core with other work on the machine (release 1.1) |
 | `make test-segment-window` | default datapath with SEGMENTS 4, BLOCK_LINES 4 and WINDOW_BLOCKS 2 through a segmented window fill (13 lines), on a Verilator model | 18 min on one core, compile included, beside another long run |
-| `make test-top-extra` | six top-level builds over five minutes each on the simulator: range_d64, range_mid, target_d64, walker_d36, soak_odd and soak_bl4 | about 80 CPU minutes by the job times kept in `dv/tests/top_seconds.txt`, not yet run alone |
+| `make test-top-extra` | six top-level builds over five minutes each on the simulator (range_d64, range_mid, target_d64, walker_d36, soak_odd and soak_bl4) and the upset, double-bit, reset and backpressure tests of range_bl16 and range_wb8 (builds range_bl16_faults and range_wb8_faults) | about 130 CPU minutes by the job times kept in `dv/tests/top_seconds.txt`, not yet run alone |
 | `make formal-long` | the record FIFO's offer and drain progress proofs, its offer and progress proofs and cover under an upset, and the event writer's progress proof under an upset | each 15 to 75 minutes on a loaded machine (the offer proof 49 minutes in a CI rehearsal); `make formal` runs them with the rest |
 | `make coverage-long` | coverage with the engine at D = 64 | not measured |
 | `make -C formal secded-every-width` | SECDED single and double flips with free data, BDD proofs at every data width from 4 to 256 bits | 22 min on three jobs |
