@@ -315,9 +315,9 @@ on-board statistics.
 | Upsets in one copy of the triplicated steering registers of the tables, ring, scatter accumulator, coefficient banks, transposer and row accumulator | no misdirected or lost write in the unit testbenches, every bit of every copy flipped | invisible | `make test` |
 | Upsets in one copy of the scatter's block counts, the engine's window count and MIN_COUNT copy and the register port's channel state | unit testbenches: every bit of every copy flipped while in use (while a block accumulates, at its last slot and as the ring takes the count; between the count's sample and the low-count decision and while it is held, at n equal to MIN_COUNT and one below; in every state of the write, read and unit access channels, with AW and W apart and together and B and R held), every output equal in every cycle to the run without upsets; a flip in all three copies of each register is seen | invisible | `make test` |
 | Upsets in one copy of the record FIFO's triplicated registers | 1,187 flips at random cycles, each of the 102 copy bits 11 or 12 times, with the RAM full at 125 of them and the FIFO empty at 539: every port equal in every cycle to the run without upsets, 1,936 records with 532 dropped; the same bit flipped in all three copies of each of the 10 registers changes the record stream | invisible | `make test` |
-| Upsets in one copy of the event writer's triplicated registers | 6,881 flips over 1,872 copy bits in 36,000 cycles of traffic, with W and AW stalls, B responses due, the ring full, the FIFO full and wrapped bursts: every port equal in every cycle, 11,104 records with 4,531 dropped; a flip in all three copies of each of the 25 registers changes a port | invisible | `make test` |
+| Upsets in one copy of the event writer's triplicated registers | 6,881 flips over 1,875 copy bits in 36,000 cycles of traffic, with W and AW stalls, B responses due, the ring full, the FIFO full and wrapped bursts: every port equal in every cycle, 11,104 records with 4,531 dropped; a flip in all three copies of each of the 26 registers changes a port | invisible | `make test` |
 | Upsets in one copy of the SECDED RAM wrappers' triplicated read and write-back registers | every copy bit flipped twice, at a random cycle and while its register is in use, under owner and walker traffic with single-bit RAM upsets, in every wrapper configuration: outputs and RAM writes equal in every cycle, RAM content right; a flip in all three copies of each bit is seen | invisible | `make test` |
-| Upsets in one copy of every triplicated register of the design, top level (build tmr) | 230 registers found at run time, 3,057 bits a copy and 9,171 copy bits, 12,315 upsets 1 to 9 cycles apart over 12 lines with on-board statistics and host traffic (writes with AW and W together and apart, B and R responses held), never two copies of one register within 16 cycles, every bit of every copy flipped by upset 9,189 and every register of the register file in each transfer phase: every record, summary and register read as the model predicts, at its cycle; a flip in all three copies of a threshold is seen | invisible | `make test` |
+| Upsets in one copy of every triplicated register of the design, top level (build tmr) | 232 registers found at run time, 3,059 bits a copy and 9,177 copy bits, 13,757 upsets 1 to 8 cycles apart over 12 lines with on-board statistics and host traffic (writes with AW and W together and apart, B and R responses held), never two copies of one register within 16 cycles, every bit of every copy flipped by upset 9,193 and every register of the register file in each transfer phase: every record, summary and register read as the model predicts, at its cycle; a flip in all three copies of a threshold is seen | invisible | `make test` |
 | Constrained-random soak, three builds (SEGMENTS 2, 3 and 4), seeds 1 to 3 | 18 stretches between resets, each starting in the global or the segmented mode at random, 169 of 289 lines in the segmented mode, 26 mode changes both ways among upsets, commits, restarts, uploads by segment and resets, two segment restarts (one on the first line of a block), 3,122 records as the model predicts on the tap and in memory, every bit of every record and summary compared, 155 double-bit upsets, every segment register read as the model predicts | every record as predicted | `make test` |
 | Table commits | a commit takes effect at a first beat 3 cycles (mask) or DET_BANDS + 5 cycles (band map) after the CMD write and one line later at one cycle less, at D = 8 and 12 | as specified | `make test` |
 | Run outcomes | every counter and FACT_STATUS as the Inowroclaw-RXD Interface Specification, section 4.6, states for good, low count, pivot, range, abort, three discard causes and stop | as specified | `make test` |
@@ -330,8 +330,8 @@ on-board statistics.
 | SECDED RAM wrapper, TMR register, sequencer latency | one access per cycle, write-back cancelled by an owner write, corrected read, also with one bit of one copy of a read or write-back register flipped in any cycle, a bad word reported exactly when it is not held, single upset never seen, fixed start latency at the small, default, odd, min and max builds: unbounded proofs | pass | `make formal` |
 | Scatter chains and ring entry access, segmented statistics | every segment's chain ends the block in the final entry of the pair, and no ring entry RAM sees two accesses in one cycle, with the sequencer's schedule and the mode, restarts and segment restarts free, at 3 slots in 2 segments and 4 slots in 3 segments: unbounded proofs (k-induction, depth 12), each also rejecting a planted fault | pass | `make formal` |
 | Coefficient bank access, segmented statistics | no W or mu RAM takes two of a score or feed read, a run write and a host write in one cycle, and the bank's own checks hold, with the schedule, runs and host writes free under the rules of the Inowroclaw-RXD Test Plan, section 6, at 3 slots in 2 segments and 4 slots in 3 segments: unbounded proofs (k-induction, depth 12) in 7 and 9 s; two planted faults (a write steered to the active half, run writes let through in the host-loaded mode) rejected by each | pass | `make formal` |
-| Formal run | every task passes: 56 proofs (42 solver tasks and 14 BDD widths), 8 cover tasks, the five planted codec faults and the eight planted faults of the segment proofs, each rejected; on release 1.1 the 14 BDD widths and the codec faults were rerun alone after a fix of the proof script, the rest in the CI rehearsal | pass | `make formal` |
-| Line and branch coverage | 98.6 % lines (4,466 of 4,531), 98.7 % branches (1,230 of 1,246) over 121 runs on release 1.1, the engine at D = 8, 12 and 36 and the range build range_bl16 included (98.3 % lines, 4,476 of 4,554, and the same branches on this version in a CI rehearsal before range_bl16 left the coverage runs); lowest unit rtl/prim at 91.7 % lines, then rtl/seq at 96.4 %; the same figures as before release 1.1 | 90 % | `make coverage` |
+| Formal run | every task passes: 56 proofs (42 solver tasks and 14 BDD widths), 8 cover tasks, the five planted codec faults and the eight planted faults of the segment proofs, each rejected; on this version every task of CI passed in the CI rehearsal, the record FIFO's offer proof included, and the five proofs of `make formal-long` were not run (the event writer's RTL and its proof harness changed with the write-response ready, so its progress proof under an upset is not rerun) | pass | `make formal` |
+| Line and branch coverage | 98.3 % lines (4,478 of 4,556), 98.7 % branches (1,230 of 1,246) over the 49 coverage runs of CI (25 top-level, 24 unit), the engine at D = 8, 12 and 36 included, in a CI rehearsal of this version before the range builds' fault tests left CI (they ran on the simulator, not under coverage); lowest unit rtl/prim at 91.7 % lines, then rtl/regs at 95.5 % | 90 % | `make coverage` |
 | Cover points | 83 points: 81 hit, among them every point of the per-segment outcomes and mode changes, and 2 unreachable by construction (known issue 3) | every point | `make coverage` |
 | Mutants | 84 rows in every unit, 27 of them drawn in the lines of the segmented statistics: 68 killed, 14 proved equivalent by a sequential miter, each proof also finding a planted fault, 2 waived (M08, M10) | all accounted for | `make mutants` |
 | Synthesis, default build (SEGMENTS 4), slow corner | 620,873 cells, 150,352 registers, 543,215 µm² with SRAM macros | | `make synth-check` |
@@ -341,7 +341,7 @@ on-board statistics.
 | Equivalence, routed netlists | both proved in the strict form, top level (SEGMENTS 2) in 267 s, engine in 73 s, beside other runs | exit 0 | `make eq-pnr` |
 | Gate level, synthesized small build with SEGMENTS 2 (248,378 cells) | from unknown state with the kit's cell models, every control output known from the second reset cycle on; `test_long_line` with cell models written from the Liberty functions, every record at its cycle and in memory | pass | `make gl` |
 | Gate level, eight lines (248,378 cells) | `test_host_end_to_end` with cell models written from the Liberty functions passes with every record at its cycle and a worst score error of 2^-14.09, 601 s of simulation beside a CI run | pass | `make gl-long` |
-| CI time, clean clone, empty HOME, 8 cores | 103 min (6,182 s, 778 CPU minutes) alone, with the five long proofs and six long builds already out of CI; the range_bl16 coverage runs left CI after it, not measured since | near 30 min | `.ci/run` |
+| CI time, clean clone, empty HOME, 8 cores | 111 min (6,633 s, 799 CPU minutes) in a rehearsal of this version that passed, its first half hour beside an equivalence check and a gate-level run; the changes after it (known issue 1) were not measured | near 30 min | `.ci/run` |
 
 The worst setup slack, cells and area of each unit from the same synthesis
 run are listed below (static timing of the synthesized netlist, data pins
@@ -369,19 +369,17 @@ score engine.
 Each item is a missing feature, a missed target or a known weakness.
 
 1. CI is not within the hour. A rehearsal of this version in a clean clone,
-   alone on 8 cores with an empty HOME and the distribution's Python, took
-   103 minutes (6,182 s, 778 CPU minutes), and its only failure, a coefficient
-   bank build whose environment the unit build queue dropped, was mended
-   after it and passed alone (`make test-coef`, 196 tests). The five longest
-   proofs and six long top-level builds were already out of CI in that
-   rehearsal. The range_bl16 coverage runs left CI after it, and no
-   rehearsal was run since. The top-level coverage runs were the bulk of the
-   rest: a test under coverage costs about three and a half times its run on
-   the simulator, and by the rehearsal's coverage data 72 of the 97
-   top-level coverage runs (15,180 CPU s) hit no line, branch or cover point
-   that the others miss. By the coverage data of a later run, 60 of the 85
-   that were left have since moved to the simulator with every figure
-   unchanged.
+   with an empty HOME and the distribution's Python, passed in 111 minutes
+   (6,633 s, 799 CPU minutes), its first half hour beside an equivalence
+   check and a gate-level run. The top-level coverage runs had been cut to
+   25 before it, with every figure unchanged. The top-level simulator jobs
+   are the bulk of the rest (20,596 CPU s), then the proofs (6,139 s), the
+   unit suites (4,601 s) and the engine's jobs (4,236 s). After it the record
+   FIFO's offer proof (2,944 s) and the upset, double-bit, reset and
+   backpressure tests of range_bl16 and range_wb8 (about 3,400 CPU s) left
+   CI, and the default build's job (1,442 s), which make had started
+   78 minutes into the run behind the covered list, now starts first. No
+   rehearsal was run since.
 2. The mutant proofs use a sequential miter of the original and mutated unit
    proved by abc's `dprove`, each with a planted fault that the same proof
    must find, and not eqy. eqy's SAT strategy was seen to pass a planted
