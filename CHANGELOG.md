@@ -31,6 +31,10 @@
   point that the 85 do, and runs the other 60 on the simulator.
   `make coverage-top-spare` checks the choice.
 * A mutant row with an equivalence proof tries the proof before its test.
+* The record FIFO's offer proof and the upset, double-bit, reset and
+  backpressure tests of range_bl16 and range_wb8 run outside CI, under
+  `make formal-long` and `make test-top-extra`. The default build's job no
+  longer waits for the covered list, so it starts first.
 * Every concurrent assertion that compares values of more than one cycle
   takes the sampled reset in its antecedent over those cycles, so that it
   holds after a reset of one or two cycles.
