@@ -466,3 +466,12 @@ Each item is a missing feature, a missed target or a known weakness.
     yet checked against their legal range. The record former alone, with
     LANES 8 and TARGETS 8 and 375 ps port delays, missed 1,875 ps by 50 ps in
     synthesis.
+13. The reference model treats the band map as busy only while an accepted
+    commit waits for its first beat. A commit during the check of a refused
+    map or during the background copy after a swap is refused by the block
+    but not predicted by the model, so no top-level test commits in those
+    windows through the model. The ingest unit tests cover them.
+14. A write response that arrives after a reset for a burst issued before it
+    stops the event writer until the next reset. The Inowroclaw-RXD
+    Interface Specification, section 1, requires the memory port's slave to
+    be reset with `i_rst_n`, so that no such response can come.
