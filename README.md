@@ -469,8 +469,9 @@ Each item is a missing feature, a missed target or a known weakness.
 13. The reference model treats the band map as busy only while an accepted
     commit waits for its first beat. A commit during the check of a refused
     map or during the background copy after a swap is refused by the block
-    but not predicted by the model, so no top-level test commits in those
-    windows through the model. The ingest unit tests cover them.
+    but not predicted by the model. Second commits are tested during a
+    running check of a valid map and while a commit waits for its first
+    beat, in the ingest unit tests and at the top level.
 14. A write response that arrives after a reset for a burst issued before it
     stops the event writer until the next reset. The Inowroclaw-RXD
     Interface Specification, section 1, requires the memory port's slave to
