@@ -154,11 +154,15 @@ top-covered:
 	@cd $(ROOT) && TOP_COVERED=$(TOP_COVERED_FILE) TOP_SPARE=$(TOP_SPARE_FILE) \
 	  dv/tests/run_top.sh -c
 
+# The default build has no coverage run, so its jobs wait for no covered
+# list. Behind that list make was seen to start the longest job of CI last.
+TOP_RUN_PLAIN := cd $(ROOT) && BUILD_DIR=$(TOP_OUT) dv/tests/run_top.sh
+
 ifeq ($(SKIP_COVERED),1)
 TOP_RUN := cd $(ROOT) && BUILD_DIR=$(TOP_OUT) TOP_COVERED=$(TOP_COVERED_FILE) dv/tests/run_top.sh
 TOP_COVERED_DEPS  = $(addsuffix /status,$(addprefix $(COV_BUILD)/,$(sort $(covered_runs))))
 else
-TOP_RUN := cd $(ROOT) && BUILD_DIR=$(TOP_OUT) dv/tests/run_top.sh
+TOP_RUN := $(TOP_RUN_PLAIN)
 TOP_COVERED_DEPS  =
 endif
 
@@ -173,10 +177,6 @@ $(foreach j,$(TOP_LIST) $(TOP_DEFAULT_LIST),$(if $(call top_need,$(j)),\
 
 top-job-%: | $(if $(filter 1,$(SKIP_COVERED)),top-covered)
 	@$(TOP_RUN) -x $* || true
-
-# The default build has no coverage run, so its jobs wait for no covered
-# list. Behind that list make was seen to start the longest job of CI last.
-TOP_RUN_PLAIN := cd $(ROOT) && BUILD_DIR=$(TOP_OUT) dv/tests/run_top.sh
 
 $(addprefix top-job-,$(TOP_DEFAULT_JOBS)): top-job-%:
 	@$(TOP_RUN_PLAIN) -x $* || true
