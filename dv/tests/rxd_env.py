@@ -406,6 +406,14 @@ class RxdEnv:
         if wait_ready:
             await self.wait_ready()
 
+    def release_reset(self):
+        """i_rst_n high now, with the model and the seen records and beats cleared"""
+        self.model.reset()
+        self.seen = []
+        self.beats = []
+        self.dut.rst_n.value = 1
+        self.in_reset = False
+
     async def wait_ready(self, limit=200_000):
         start = self.cycle
         while not (await self.read(REG_STATUS)) & ST_READY:

@@ -513,12 +513,8 @@ async def test_reset_first_cycle(dut):
     env.ram.b_channel.pause = False
 
     # Every port is offered a transfer in the first cycle out of reset
-    env.model.reset()
-    env.seen = []
-    env.beats = []
     beats = scene.beats(5)
-    dut.rst_n.value = 1
-    env.in_reset = False
+    env.release_reset()
     dut.s_axis_tdata.value = beats[0]
     dut.s_axis_tuser.value = 1
     dut.s_axis_tlast.value = 0
@@ -594,11 +590,7 @@ async def test_short_reset_in_scatter(dut):
             await FallingEdge(dut.clk)
 
         # A read and a write are offered as the reset ends
-        env.model.reset()
-        env.seen = []
-        env.beats = []
-        dut.rst_n.value = 1
-        env.in_reset = False
+        env.release_reset()
         released = env.cycle
         read = cocotb.start_soon(raw_read(env, env_mod.REG_ID))
         write = cocotb.start_soon(env.raw_write(env_mod.REG_SAT_LEVEL, 0x3FF0))
@@ -652,11 +644,7 @@ async def test_reset_with_response_due(dut):
         bready.append(int(dut.m_axi_bready.value))
     await FallingEdge(dut.clk)
     dut.m_axi_bvalid.value = 0
-    env.model.reset()
-    env.seen = []
-    env.beats = []
-    dut.rst_n.value = 1
-    env.in_reset = False
+    env.release_reset()
     env.ram.b_channel.pause = False
 
     # The first reset edge still sees the outputs of before the reset
